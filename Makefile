@@ -1,0 +1,102 @@
+# Loggerhead-TSU build and test
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD := build
+TOP := lh_tsu
+TOP_FILES := rtl/lh_tsu.f
+MACRO_MODELS := $(shell cat dv/models/models.f)
+KNOWN_ISSUES := dv/known_issues.txt
+LINT_WAIVERS := lint/verilator_waivers.vlt
+SLANG_WAIVERS := lint/slang_waivers.f
+SDC := syn/constraints.sdc
+
+# Python from the project's virtual environment when there is one
+VENV ?= $(BUILD)/venv
+ifneq ($(wildcard $(VENV)/bin/python),)
+export PATH := $(abspath $(VENV))/bin:$(PATH)
+export VIRTUAL_ENV := $(abspath $(VENV))
+endif
+PYTHON ?= python3
+
+include tools/tools.mk
+
+# Test suites register themselves with SUITES += name and name_DIR, _TOP, _FILES, _MODULES, _DUT, _SEEDS
+SUITES :=
+include $(sort $(wildcard dv/unit/*/suite.mk dv/tests/*/suite.mk))
+
+.PHONY: help lint lint-verilator lint-slang test elab synth mutants mutants-ci tool-versions FORCE
+
+help:
+	@echo "make lint        Verilator -Wall and slang on $(TOP_FILES)"
+	@echo "make test        every registered suite at each seed, closing with 'N passed, N failed'"
+	@echo "make test-NAME   one suite ($(SUITES))"
+	@echo "make elab        synthesis lint of the whole design (latches, loops, undriven, multiple drivers)"
+	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
+	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
+
+# Lint
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(TOP_FILES) $(MACRO_MODELS)
+
+lint-slang:
+	slang --quiet -Wextra -Werror --top $(TOP) -f $(SLANG_WAIVERS) -f $(TOP_FILES) $(MACRO_MODELS)
+
+# Tests
+
+TEST_TIMEOUT ?= 900
+
+define SUITE_RULES
+$(1)_RUNS := $$(foreach seed,$$($(1)_SEEDS),$(BUILD)/test/$(1)/seed$$(seed))
+$(BUILD)/test/$(1)/seed%/exit_code: FORCE
+	@echo "run $(1) seed $$*"
+	@$(SIM_COCOTB) --suite $(1) --top $$($(1)_TOP) --dut "$$($(1)_DUT)" --seed $$* \
+	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --timeout $(TEST_TIMEOUT) -- $$($(1)_FILES)
+
+test-$(1): $$(addsuffix /exit_code,$$($(1)_RUNS))
+	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $$($(1)_RUNS)
+endef
+$(foreach suite,$(SUITES),$(eval $(call SUITE_RULES,$(suite))))
+
+ALL_RUNS := $(foreach suite,$(SUITES),$($(suite)_RUNS))
+
+test: $(addsuffix /exit_code,$(ALL_RUNS))
+	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(ALL_RUNS)
+
+# Synthesis lint of the whole design
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_CMD,$(TOP),$(TOP_FILES)) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# Mutants (deliberate one-line test bugs, applied to copies under build/)
+
+MUTANT_JOBS ?= 4
+
+mutants:
+	dv/mutants/run.sh --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+
+mutants-ci:
+	dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS)
+
+# Synthesis at the slow corner
+
+SYNTH_TOP ?= $(TOP)
+SYNTH_FILES ?= $(TOP_FILES)
+SYNTH_OUT := $(BUILD)/synth/$(SYNTH_TOP)
+
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_OUT),$(SDC),$(SYNTH_FILES)) 2>&1 | tee $(SYNTH_OUT)/synth.log
+	$(SYNTH_REPORT) $(SYNTH_OUT)/synth.log | tee $(SYNTH_OUT)/units.txt
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+
+FORCE:
