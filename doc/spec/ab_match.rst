@@ -1,0 +1,360 @@
+A/B matcher (lh_ab_match)
+=========================
+
+Each feed has one ``lh_ab_match``. It takes the stamped messages of both lines of its feed, one per cycle, and pairs
+the line A and line B copies of each sequence number. A pair becomes one pair record with line A's stamp, the skew of
+B against A and both decision latencies. A message that finds no partner becomes one one-sided record, which says why
+(late, duplicate, aged by sequence, aged). Every record is also offered to the feed's histogram unit as a sample.
+
+The pairing table has ``WINDOW`` (4,096) slots, indexed by sequence[11:0]. Each slot has a state (empty, pending or
+paired) held in reset flops, and a payload word held in SRAM. A pending slot holds one message waiting for its
+partner. A paired slot remembers the sequence that was paired there, so that a later copy of it is seen as a
+duplicate.
+
+Lookups and scrub visits go through one pipeline that accepts one operation per cycle. The pipeline forwards every
+slot write still in flight to later reads of the same slot, so the outcome of every operation is exactly that of
+handling the operations one at a time, in the order they were accepted. The rest of this section describes the
+matcher in those terms, and gives the cycle at which each effect is seen at the ports.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - core clock, synchronous active-low reset
+   * - ``i_tod``
+     - in
+     - time bus (``tod_bus_t``)
+   * - ``i_cfg``
+     - in
+     - configuration (``match_cfg_t``). ``flush`` and ``resync`` are one-cycle pulses.
+   * - ``i_msg_valid``, ``o_msg_ready``, ``i_msg``
+     - in, out, in
+     - stamped messages (``smsg_t``). A message is accepted in a cycle with both valid and ready high.
+   * - ``o_rec_valid``, ``o_rec``
+     - out
+     - records (``rec_t``, laid out as ``rec_pair_t`` or ``rec_solo_t``), one cycle each, with no ready
+   * - ``i_rec_level``
+     - in
+     - entries held in this matcher's FIFO in the record writer, used only by the scrubber
+   * - ``o_smp_valid``, ``o_smp``
+     - out
+     - histogram sample (``hist_smp_t``), in the same cycle as its record
+   * - ``o_sts``
+     - out
+     - status and counters (``match_sts_t``)
+
+The parameter ``FEED`` (0 or 1) is written to the source field of every record.
+
+``o_msg_ready`` is low while ``i_rst_n`` is low and in the first cycle after it rises, and high in every other cycle.
+So a message offered in the first cycle out of reset is accepted in the second.
+
+Operations and timing
+---------------------
+
+In every cycle the matcher starts at most one operation:
+
+* If ``i_msg_valid`` and ``o_msg_ready`` are high, the message is accepted and looked up.
+* Otherwise, if ``o_msg_ready`` would be high, ``i_cfg.scrub_en`` is high and the scrubber's gate is open (see
+  below), the scrubber visits the slot at its pointer, and the pointer moves on by one, from 4,095 back to 0.
+
+Below, an operation "of cycle c" is the one started in cycle c. Its record, if it makes one, is on ``o_rec`` in cycle
+c + 7, with its sample on ``o_smp`` in the same cycle. Records leave in the order their operations started, and each
+operation makes at most one record. The matcher never stalls, so ``o_msg_ready`` does not depend on traffic,
+commands or ``i_rec_level``.
+
+H and its valid bit in ``o_sts`` show the outcome of the operation of cycle c from cycle c + 3, and ``pending`` and
+the counters from cycle c + 4. ``cnt_stamp_invalid`` counts a record in cycle c + 8, one cycle after the record, and
+``cnt_scrub_pause`` counts a paused cycle c from cycle c + 2.
+
+High-water sequence
+-------------------
+
+The matcher keeps the highest sequence it has seen, H, with a valid bit. Sequences are compared with serial number
+arithmetic (RFC 1982) on 32 bits. For a sequence s let d = (H - s) mod 2^32. Then:
+
+* s is *late* when d is at least 4,096 and below 2^31, that is, s is at or below H - ``WINDOW``.
+* s is *ahead* when d is 2^31 or more, that is, s is after H. We take the midpoint d = 2^31 as ahead.
+* Otherwise s is in the window [H - 4,095, H].
+
+While H is not valid no sequence is late, and every sequence is ahead. Every lookup that is not late and is ahead
+sets H to its sequence and makes H valid. Reset and resync clear the valid bit. So the first lookup after them loads
+H and installs, whatever its sequence. A flush keeps H, so that copies older than the window are still reported as
+late after it. Resync is for a feed that restarts at a new sequence.
+
+Lookup outcomes
+---------------
+
+A lookup of message m with sequence s reads slot s[11:0]. A stored entry holds sequence t, where t[31:12] comes from
+the payload and t[11:0] is the slot index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - the lookup finds
+     - outcome and slot after it
+     - record
+   * - s late (whatever the slot holds)
+     - late, slot untouched
+     - one-sided for m, reason late
+   * - an empty slot
+     - install, pending m
+     - none
+   * - pending t = s from the other line
+     - pair, paired s
+     - pair of the entry and m
+   * - pending t = s from the same line
+     - duplicate, slot untouched
+     - one-sided for m, reason duplicate
+   * - paired t = s
+     - duplicate, slot untouched
+     - one-sided for m, reason duplicate
+   * - pending t different from s
+     - install, pending m
+     - one-sided for the entry t, reason aged by sequence
+   * - paired t different from s
+     - install, pending m
+     - none
+
+Note that an entry t that differs from s at the same slot is always older than the window, because both cannot lie
+in the same 4,096 sequences. A third or later copy of a paired sequence is a duplicate for as long as the slot is not
+reused, and a late message once H has moved on by the window.
+
+Scrubber
+--------
+
+The scrubber retires pending entries whose partner will not come. A visit to a slot whose state is pending, with
+entry t, retires it when either holds:
+
+* t is out of the window: H is valid and (H - t) mod 2^32 is 4,096 or more.
+* t has aged out: its stamp is older than the cutoff described below.
+
+A retired slot becomes empty and gives one one-sided record for t, reason aged. A visit to an empty or paired slot,
+or to a pending entry that is in the window and not aged, changes nothing.
+
+**Gate.** The scrubber may start a visit in cycle c only if
+
+    ``i_rec_level`` (of cycle c) + P < 8, where P is the number of operations started in cycles c - 1 and c - 2
+    plus the number of records made by operations started in cycles c - 3 to c - 9, counting only operations
+    started since the last reset.
+
+P counts the records that are in our own pipeline or that left it too recently to show in ``i_rec_level``. So the
+scrubber never brings the record writer's FIFO for this matcher above half of its 16 entries, and the FIFO keeps
+room for the records of lookups, which never wait. A cycle in which the scrubber would have visited but the gate is
+closed is a paused cycle. It adds one to ``cnt_scrub_pause`` and leaves the pointer where it is. This matters when one
+line of a feed is lost. The scrubber then retires an entry for every message of the other line, and without the gate
+those records would overflow the FIFO while the other feed's pairs also need the record writer.
+
+**Age-out.** A visit of cycle c uses the cutoff
+
+    cutoff = T - A, where T is the time on ``i_tod`` in cycle c - 2 and A is ``i_cfg.age_out_ns`` in cycle c - 3,
+
+computed in whole nanoseconds (subns fields are ignored). The entry has aged out when its stamp, also in whole
+nanoseconds, is below the cutoff. In other words, it has aged out when the bus time minus the stamp is more than
+``age_out_ns``. Only the low 8 bits of the stamp's seconds are kept in the table, so the comparison takes the
+seconds serially in 8 bits. This is exact for every entry younger than 128 s.
+
+For example, with the default ``age_out_ns`` of 100,000, an entry stamped at 5.000 000 000 s ages out once the bus
+time two cycles before the visit is past 5.000 100 000 s. The scrubber visits each slot at least once in every 4,096
+visits, so at low traffic an entry is retired within about 12 us after that.
+
+Records
+-------
+
+A table entry keeps only the low 8 bits of its stamp's seconds. When an entry goes into a record, the full seconds
+are rebuilt from the time on ``i_tod`` in cycle c + 2, for the operation of cycle c: the rebuilt seconds are the
+latest value at or before the bus seconds whose low 8 bits match. This is exact while the entry is younger than
+256 s and no step has happened since it was stamped. If the entry's epoch differs from the bus epoch in that cycle,
+its seconds cannot be rebuilt, and the record marks the entry's stamp as not exact (see the flags below). An
+incoming message always keeps its full stamp.
+
+**Pair record** (``rec_pair_t``). Line A's message is called A and line B's is B, whichever was pending.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - value
+   * - ``hdr.rtype``
+     - ``REC_PAIR``
+   * - ``hdr.source``
+     - ``FEED``
+   * - ``hdr.epoch``
+     - A's epoch
+   * - ``hdr.reason``
+     - ``REASON_NONE``
+   * - ``hdr.flags``
+     - as in the flag table below
+   * - ``seq``
+     - the sequence
+   * - ``stamp_a``
+     - A's stamp, with rebuilt seconds if A was the pending entry
+   * - ``skew``
+     - B's stamp minus A's stamp as a signed record interval: the difference in 2^-16 ns shifted right by 8
+       (floor), saturated to 32 bits. When the seconds of the two stamps differ by more than one, it is
+       0x7FFF_FFFF if B's seconds are the later and 0x8000_0000 otherwise.
+   * - ``lat_a``, ``lat_b``
+     - A's and B's decision latency as carried by the messages
+
+**One-sided record** (``rec_solo_t``) for message x, which is the incoming message for late and duplicate, and the
+entry for aged by sequence and aged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - value
+   * - ``hdr.rtype``
+     - ``REC_SOLO``
+   * - ``hdr.source``
+     - ``FEED``
+   * - ``hdr.epoch``
+     - x's epoch
+   * - ``hdr.reason``
+     - ``REASON_LATE``, ``REASON_DUPLICATE``, ``REASON_AGED_SEQ`` or ``REASON_AGED``
+   * - ``seq``
+     - x's sequence
+   * - ``stamp``
+     - x's stamp, with rebuilt seconds if x was an entry
+   * - ``latency``
+     - x's decision latency
+   * - ``reserved_w5``, ``reserved_w7``
+     - zero
+
+**Flags** (``hdr.flags``). "Exact" is true for an incoming message, and for an entry when its epoch equals the bus
+epoch used to rebuild it. Bits 15 to 13 are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - bit
+     - pair record
+     - one-sided record
+   * - ``RF_STAMP_VALID`` (0)
+     - A is exact and A and B have the same epoch
+     - x is exact
+   * - ``RF_SKEW_VALID`` (1)
+     - stamp valid, B exact, and both messages have all three stamp flags clear
+     - 0
+   * - ``RF_LAT_A_VALID`` (2), ``RF_LAT_B_VALID`` (3)
+     - A's and B's ``lat_valid``
+     - x's ``lat_valid`` in the bit of x's line, 0 in the other
+   * - ``RF_WIN_A`` (4), ``RF_WIN_B`` (5)
+     - A's and B's winner flag
+     - x's winner flag in the bit of x's line, 0 in the other
+   * - ``RF_LINE_B`` (6)
+     - 1 when the lookup that made the pair was line B's, so B arrived second
+     - 1 when x is on line B
+   * - ``RF_FLAGS_A`` (9:7), ``RF_FLAGS_B`` (12:10)
+     - A's and B's ``stamp_flags_t`` (epoch_cross, stale, sof_bad from bit 9 or 12 down)
+     - x's stamp flags in the field of x's line, 0 in the other
+
+``cnt_stamp_invalid`` counts the records that leave with ``RF_STAMP_VALID`` clear. Note that the matcher never
+clears ``RF_STAMP_VALID`` for the stamp flags of a message, which are passed on in ``RF_FLAGS_A`` and ``RF_FLAGS_B``.
+
+Histogram samples
+-----------------
+
+With every record the matcher offers one sample. ``o_smp_valid`` is high in the record's cycle if either half of the
+sample is valid, and a half that is not valid is zero.
+
+* Latency: for a pair, the latency of A if A's winner flag is set, otherwise that of B if B's winner flag is set. For
+  a one-sided record, x's latency if x's winner flag is set. The half is valid when that message's ``lat_valid`` is
+  set, and there is no latency sample when no message of the record is the winner.
+* Skew: for a pair record with ``RF_SKEW_VALID`` set, the record's skew. One-sided records have no skew sample.
+
+Flush and resync
+----------------
+
+A pulse of ``i_cfg.flush`` or ``i_cfg.resync`` in cycle p empties every slot in one cycle and adds the number of
+pending entries to ``cnt_flushed``. Resync also clears the valid bit of H. The command sits between the operations of
+cycles p - 1 and p. Every operation started in cycle p - 1 or earlier is handled against the table before the
+command, and any entry it installs is counted in ``cnt_flushed``. Every operation started in cycle p or later sees
+the emptied table. Records of the earlier operations still leave as usual. Neither command stalls a lookup. The
+status shows ``pending`` of 0 and the new ``cnt_flushed`` from cycle p + 3, and a cleared H from cycle p + 2. A pulse of both at once acts as resync.
+
+Reset
+-----
+
+Reset empties every slot, clears H and its valid bit, the scrubber pointer and every counter, and drops every
+operation in the pipeline. A record whose cycle on ``o_rec`` is the first cycle with ``i_rst_n`` low is still shown
+in that cycle. No record of an operation started before the reset appears after that cycle. The payload SRAM is not
+cleared, and nothing reads it for an empty slot. ``i_cfg.age_out_ns`` is followed through reset, so the first visits
+after reset already use it.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field
+     - meaning
+   * - ``high_valid``, ``high_seq``
+     - H and its valid bit
+   * - ``pending``
+     - slots now pending (0 to 4,096)
+   * - ``cnt_lookups``
+     - lookups
+   * - ``cnt_installs``
+     - lookups that installed their message, including those that evicted an entry
+   * - ``cnt_pairs``
+     - pair records
+   * - ``cnt_late``
+     - late lookups
+   * - ``cnt_dup``
+     - duplicate lookups
+   * - ``cnt_aged_seq``
+     - entries evicted by a newer sequence
+   * - ``cnt_aged``
+     - entries retired by the scrubber
+   * - ``cnt_flushed``
+     - pending entries dropped by flush and resync
+   * - ``cnt_stamp_invalid``
+     - records sent with ``RF_STAMP_VALID`` clear
+   * - ``cnt_scrub_pause``
+     - paused scrubber cycles
+
+Counters are 32 bits and wrap. Two identities hold at all times once the pipeline is idle:
+``cnt_lookups = cnt_installs + cnt_pairs + cnt_late + cnt_dup``, and
+``pending = cnt_installs - cnt_pairs - cnt_aged_seq - cnt_aged - cnt_flushed`` since the last reset (mod 2^32).
+
+Limits
+------
+
+* The epoch is 4 bits wide, so an entry that stays pending across exactly 16 steps is taken as being of the current
+  epoch.
+* The age-out test is exact for entries younger than 128 s, and the rebuilt seconds for entries younger than 256 s.
+  With the scrubber enabled and ``age_out_ns`` at its 32-bit maximum of about 4.3 s, every entry is retired long
+  before either limit, unless the gate holds the scrubber paused for that long.
+* A change of ``age_out_ns`` applies to visits started from the third cycle after it.
+
+Implementation
+--------------
+
+The pipeline has a read stage and a resolve stage. In the issue cycle the payload SRAM is read. In the next cycle
+the slot state is read from the flops, and the writes of the two operations ahead, which the SRAM read cannot yet
+show, are forwarded over it. The operation just ahead is still being resolved at that point, so
+the read stage also prepares that operation's view of the slot and of H, and the resolve stage picks it when that
+operation wrote the same slot. The slot write is registered and lands one cycle after the resolve stage. The record
+stage rebuilds the entry's seconds, takes the skew through the shared timestamp subtractor (two cycles), and packs
+the record. The counters are updated from registered outcome flags one cycle after the resolve stage, which keeps
+their adders off the resolve path. The age-out cutoff is computed from the bus in its own three-stage pipeline, which splits
+``age_out_ns`` into whole seconds and a remainder by comparing it with 1, 2, 3 and 4 seconds.
+
+The design's assertions check that the resolve stage always sees a table shadow plus the write in flight, at every
+distance between operations, that a lookup either installs its message or reports it, that a pending entry leaves
+the table exactly when a record reports it, the slot state encoding, that a flush leaves every slot empty, and that
+the scrubber never starts a visit with the gate closed.

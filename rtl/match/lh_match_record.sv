@@ -1,0 +1,308 @@
+// Record stage of the A/B matcher: builds pair and one-sided records from resolved operations.
+// The first stage rebuilds a table entry's full seconds from the bus seconds, the next two take the
+// pair skew through the shared timestamp subtractor, and the last packs the record and the
+// histogram sample into the output registers.
+module lh_match_record
+  import lh_pkg::*;
+  import lh_match_pkg::*;
+#(
+    parameter int FEED = 0
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic      [47:0] i_sec,
+    input  logic      [ 3:0] i_epoch,
+    input  rec_req_t         i_req,
+    output logic             o_rec_valid,
+    output rec_t             o_rec,
+    output logic             o_smp_valid,
+    output hist_smp_t        o_smp,
+    output logic             o_stamp_invalid,
+    output logic      [ 3:0] o_inflight
+);
+
+  localparam logic [3:0] SOURCE = 4'(FEED);
+  localparam int SKEW_DELAY = TS_SUB_LAT;
+
+  // Stage three: views of the entry and the incoming message
+  logic      [  SEC_LO_W-1:0]      sec_back;
+  rec_msg_t                        entry_view;
+  rec_msg_t                        msg_view;
+  rec_msg_t                        first_view;
+  rec_msg_t                        second_view;
+  logic                            req_valid;
+  logic                            req_pair;
+  logic                            entry_is_a;
+
+  // Stage four onwards
+  logic      [  SKEW_DELAY:0]      valid_r;
+  rec_kind_e [  SKEW_DELAY:0]      kind_r;
+  logic      [  SKEW_DELAY:0][3:0] reason_r;
+  rec_msg_t  [  SKEW_DELAY:0]      first_r;
+  rec_msg_t  [  SKEW_DELAY:0]      second_r;
+  line_e     [  SKEW_DELAY:0]      closer_r;
+  logic      [SKEW_DELAY-1:0]      b_later_r;
+  logic                            b_later;
+
+  // Skew
+  logic                            skew_valid_out;
+  ival_t                           skew_ival;
+  logic                            skew_err;
+  rival_t                          skew;
+
+  // Record packing
+  rec_msg_t                        first;
+  // The second message's stamp and sequence are used only by the skew stage, so the
+  // delay flops behind them are left for synthesis to remove
+  /* verilator lint_off UNUSEDSIGNAL */
+  rec_msg_t                        second;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            is_pair;
+  logic                            stamp_valid;
+  logic                            skew_ok;
+  logic      [          15:0]      flags;
+  rec_hdr_t                        hdr;
+  rec_pair_t                       pair_rec;
+  rec_solo_t                       solo_rec;
+  hist_smp_t                       smp;
+
+  // Output registers
+  logic                            rec_valid_r;
+  rec_t                            rec_r;
+  logic                            smp_valid_r;
+  hist_smp_t                       smp_r;
+  logic                            stamp_invalid_r;
+  logic      [           1:0]      sent_r;
+
+  // Rebuild the entry's seconds from the bus
+  assign sec_back = i_sec[SEC_LO_W-1:0] - i_req.entry.sec_lo;
+
+  always_comb begin
+    entry_view.line        = i_req.entry.line;
+    entry_view.seq         = {i_req.entry.seq_hi, i_req.idx};
+    entry_view.stamp.sec   = i_sec - 48'(sec_back);
+    entry_view.stamp.ns    = i_req.entry.ns;
+    entry_view.stamp.subns = i_req.entry.subns;
+    entry_view.epoch       = i_req.entry.epoch;
+    entry_view.latency     = i_req.entry.latency;
+    entry_view.lat_valid   = i_req.entry.lat_valid;
+    entry_view.winner      = i_req.entry.winner;
+    entry_view.flags       = i_req.entry.flags;
+    entry_view.exact       = (i_req.entry.epoch == i_epoch);
+
+    msg_view.line          = i_req.msg.line;
+    msg_view.seq           = i_req.msg.seq;
+    msg_view.stamp         = i_req.msg.stamp;
+    msg_view.epoch         = i_req.msg.epoch;
+    msg_view.latency       = i_req.msg.latency;
+    msg_view.lat_valid     = i_req.msg.lat_valid;
+    msg_view.winner        = i_req.msg.winner;
+    msg_view.flags         = i_req.msg.flags;
+    msg_view.exact         = 1'b1;
+  end
+
+  // A pair keeps line A first; a one-sided record keeps its message first
+  assign req_valid  = (i_req.kind != RK_NONE);
+  assign req_pair   = (i_req.kind == RK_PAIR);
+  assign entry_is_a = (i_req.entry.line == LINE_A);
+
+  always_comb begin
+    if (i_req.kind == RK_SOLO_ENTRY || (req_pair && entry_is_a)) begin
+      first_view  = entry_view;
+      second_view = msg_view;
+    end else begin
+      first_view  = msg_view;
+      second_view = entry_view;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r[0] <= 1'b0;
+    end else begin
+      valid_r[0] <= req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kind_r[0]   <= i_req.kind;
+    reason_r[0] <= i_req.reason;
+    first_r[0]  <= first_view;
+    second_r[0] <= second_view;
+    closer_r[0] <= i_req.msg.line;
+  end
+
+  // Stage four: skew of B against A
+  assign b_later = second_r[0].stamp.sec > first_r[0].stamp.sec;
+
+  lh_ts_sub u_skew (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_r[0] && kind_r[0] == RK_PAIR),
+      .i_a    (second_r[0].stamp),
+      .i_b    (first_r[0].stamp),
+      .o_valid(skew_valid_out),
+      .o_ival (skew_ival),
+      .o_err  (skew_err)
+  );
+
+  always_ff @(posedge i_clk) begin
+    b_later_r <= {b_later_r[SKEW_DELAY-2:0], b_later};
+  end
+
+  for (genvar stage = 1; stage <= SKEW_DELAY; stage++) begin : g_delay
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        valid_r[stage] <= 1'b0;
+      end else begin
+        valid_r[stage] <= valid_r[stage-1];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      kind_r[stage]   <= kind_r[stage-1];
+      reason_r[stage] <= reason_r[stage-1];
+      first_r[stage]  <= first_r[stage-1];
+      second_r[stage] <= second_r[stage-1];
+      closer_r[stage] <= closer_r[stage-1];
+    end
+  end
+
+  // Skew beyond the subtractor's range saturates toward the later line
+  always_comb begin
+    if (skew_err) begin
+      skew = b_later_r[SKEW_DELAY-1] ? 32'sh7fff_ffff : 32'sh8000_0000;
+    end else begin
+      skew = ival_to_rival(skew_ival);
+    end
+  end
+
+  // Last stage: flags, record and sample
+  assign first   = first_r[SKEW_DELAY];
+  assign second  = second_r[SKEW_DELAY];
+  assign is_pair = (kind_r[SKEW_DELAY] == RK_PAIR);
+
+  always_comb begin
+    flags = '0;
+    if (is_pair) begin
+      stamp_valid = first.exact && (first.epoch == second.epoch);
+      skew_ok = stamp_valid && second.exact && (first.flags == '0) && (second.flags == '0);
+      flags[RF_STAMP_VALID] = stamp_valid;
+      flags[RF_SKEW_VALID] = skew_ok;
+      flags[RF_LAT_A_VALID] = first.lat_valid;
+      flags[RF_LAT_B_VALID] = second.lat_valid;
+      flags[RF_WIN_A] = first.winner;
+      flags[RF_WIN_B] = second.winner;
+      flags[RF_LINE_B] = (closer_r[SKEW_DELAY] == LINE_B);
+      flags[RF_FLAGS_A+:3] = first.flags;
+      flags[RF_FLAGS_B+:3] = second.flags;
+    end else begin
+      stamp_valid = first.exact;
+      skew_ok = 1'b0;
+      flags[RF_STAMP_VALID] = stamp_valid;
+      flags[RF_LINE_B] = (first.line == LINE_B);
+      if (first.line == LINE_A) begin
+        flags[RF_LAT_A_VALID] = first.lat_valid;
+        flags[RF_WIN_A] = first.winner;
+        flags[RF_FLAGS_A+:3] = first.flags;
+      end else begin
+        flags[RF_LAT_B_VALID] = first.lat_valid;
+        flags[RF_WIN_B] = first.winner;
+        flags[RF_FLAGS_B+:3] = first.flags;
+      end
+    end
+  end
+
+  always_comb begin
+    hdr.flags            = flags;
+    hdr.reason           = is_pair ? 4'(REASON_NONE) : reason_r[SKEW_DELAY];
+    hdr.epoch            = first.epoch;
+    hdr.source           = SOURCE;
+    hdr.rtype            = is_pair ? REC_PAIR : REC_SOLO;
+
+    pair_rec.hdr         = hdr;
+    pair_rec.seq         = first.seq;
+    pair_rec.stamp_a     = ts_to_rec(first.stamp);
+    pair_rec.skew        = skew;
+    pair_rec.lat_a       = first.latency;
+    pair_rec.lat_b       = second.latency;
+
+    solo_rec.hdr         = hdr;
+    solo_rec.seq         = first.seq;
+    solo_rec.stamp       = ts_to_rec(first.stamp);
+    solo_rec.reserved_w5 = '0;
+    solo_rec.latency     = first.latency;
+    solo_rec.reserved_w7 = '0;
+  end
+
+  // Winner's latency, line A first when both claim it
+  always_comb begin
+    smp.skew_valid = is_pair && skew_ok;
+    smp.skew = smp.skew_valid ? skew : '0;
+    smp.lat_valid = 1'b0;
+    smp.latency = '0;
+    if (first.winner && first.lat_valid) begin
+      smp.lat_valid = 1'b1;
+      smp.latency   = first.latency;
+    end else if (!first.winner && is_pair && second.winner && second.lat_valid) begin
+      smp.lat_valid = 1'b1;
+      smp.latency   = second.latency;
+    end
+  end
+
+  // Output registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r     <= 1'b0;
+      smp_valid_r     <= 1'b0;
+      stamp_invalid_r <= 1'b0;
+      sent_r          <= '0;
+    end else begin
+      rec_valid_r     <= valid_r[SKEW_DELAY];
+      smp_valid_r     <= valid_r[SKEW_DELAY] && (smp.lat_valid || smp.skew_valid);
+      stamp_invalid_r <= valid_r[SKEW_DELAY] && !stamp_valid;
+      sent_r          <= {sent_r[0], rec_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_r <= is_pair ? rec_t'(pair_rec) : rec_t'(solo_rec);
+    smp_r <= smp;
+  end
+
+  assign o_rec_valid     = rec_valid_r;
+  assign o_rec           = rec_r;
+  assign o_smp_valid     = smp_valid_r;
+  assign o_smp           = smp_r;
+  assign o_stamp_invalid = stamp_invalid_r;
+
+  // Records held here or sent too recently to show in the record writer's level
+  always_comb begin
+    o_inflight = 4'(req_valid) + 4'(rec_valid_r) + 4'(sent_r[0]) + 4'(sent_r[1]);
+    for (int stage = 0; stage <= SKEW_DELAY; stage++) begin
+      o_inflight = o_inflight + 4'(valid_r[stage]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The subtractor keeps pace with the record pipeline
+  a_skew_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skew_valid_out == (valid_r[SKEW_DELAY] && kind_r[SKEW_DELAY] == RK_PAIR));
+
+  // Only pair and one-sided records leave the matcher
+  a_rec_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid |-> o_rec[3:0] == REC_PAIR || o_rec[3:0] == REC_SOLO);
+
+  // One-sided records carry a reason, pairs none
+  a_rec_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid |-> (o_rec[3:0] == REC_PAIR) == (o_rec[15:12] == REASON_NONE));
+
+  // Samples only with records
+  a_smp_with_rec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_smp_valid |-> o_rec_valid);
+`endif
+
+endmodule
