@@ -1,0 +1,414 @@
+"""Unit tests of the record writer against the AXI memory model and a software ring model."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from dma_env import (ERROR, RESETTING, RUNNING, ST_BAD, ST_DONE, ST_ERROR, ST_RESET, ST_TIMEOUT,
+                     STOPPED, RESP_OKAY, RESP_SLVERR, Env, TbError)
+
+
+def seed_of(dut, salt):
+    return (cocotb.RANDOM_SEED * 7919 + salt) & 0xFFFFFFFF
+
+
+def init_inputs(dut):
+    for name in ("cfg_enable", "cfg_ring_reset", "cfg_tail_wr", "mrec_valid", "hrec_valid",
+                 "axi_awready", "axi_wready", "axi_bvalid", "axi_arready", "axi_rvalid"):
+        getattr(dut, name).value = 0
+    dut.i_rst_n.value = 0
+
+
+async def start(dut, salt, **kw):
+    init_inputs(dut)
+    env = Env(dut, seed_of(dut, salt), **kw)
+    cocotb.start_soon(env.run())
+    await env.hard_reset(10)
+    return env
+
+
+async def enable(env, buffers):
+    env.ring.post(buffers)
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+
+
+async def ring_reset_and_wait(env, limit=20000):
+    env.ring_reset()
+    await env.wait_for(lambda: env.status("state") == RESETTING, 10, "resetting state")
+
+    def stopped():
+        env.ring.reap()
+        return env.status("state") == STOPPED
+    await env.wait_for(stopped, limit, "stopped state after ring reset")
+    env.ring.reap()
+
+
+def completions(env):
+    return [(idx, count, status) for idx, _, _, count, status in env.ring.completed]
+
+
+@cocotb.test()
+async def test_quiet_feed(dut):
+    """Single records at a low rate become visible within the buffer timeout bound."""
+    env = await start(dut, 1)
+    env.mem.wlat = env.mem.rlat = 40
+    env.set_cfg(flush_time=64, buf_timeout=1500, irq_count=1)
+    await enable(env, 8)
+    bound = 64 + 1500 + 2 * 40 + 40
+    for n in range(6):
+        src = n % 4
+        if src < 2:
+            env.m_limit[src] = env.produced[src] + 1
+            env.m_rate[src] = 1.0
+        else:
+            env.h_limit[src - 2] = env.h_wait[src - 2] + 1
+            env.h_rate[src - 2] = 1.0
+        await env.cycles(2)
+        target = env.produced[src]
+        start_cycle = env.cycle
+
+        def seen():
+            env.ring.reap()
+            return len(env.delivered[src]) >= target
+        await env.wait_for(seen, bound + 200, f"record of source {src}")
+        waited = env.cycle - start_cycle
+        assert waited <= bound, f"record visible after {waited} cycles, bound {bound}"
+        env.m_rate = [0.0, 0.0]
+        env.h_rate = [0.0, 0.0]
+    # write-back responses trail the memory update by the write latency
+    await env.cycles(100)
+    env.ring.reap()
+    for idx, count, status in completions(env):
+        assert status == ST_DONE | ST_TIMEOUT, f"descriptor {idx} status {status:#x}"
+        assert count == 32, f"descriptor {idx} holds {count} bytes"
+    assert env.status("cnt_completions") == 6
+    assert env.irq_pulses == 6, f"{env.irq_pulses} interrupts for 6 completions"
+    assert env.status("head") == 6
+    env.check_identity()
+    env.check_order(strict_gaps=True)
+
+
+@cocotb.test()
+async def test_full_ring_drops(dut):
+    """An exhausted ring drops matcher records into loss records; histogram records wait."""
+    env = await start(dut, 2, ring_log2=3)
+    env.mem.wlat = env.mem.rlat = 30
+    env.mem.aw_p = env.mem.w_p = 0.8
+    env.set_cfg(flush_time=32, buf_timeout=400)
+    await enable(env, 3)
+    env.m_rate = [0.5, 0.4]
+    env.h_rate = [0.1, 0.1]
+    await env.cycles(2500)
+    assert env.status("cnt_drop0") > 0 and env.status("cnt_drop1") > 0
+    # a pause lets the loss records freeze, then fewer records follow
+    env.m_rate = [0.0, 0.0]
+    await env.cycles(50)
+    env.m_rate = [0.05, 0.05]
+    env.auto_repost = 6
+    await env.wait_for(lambda: False if env.cycle % 1000 else True, 4000, "time")
+    await env.drain()
+    env.check_identity()
+    env.check_order(strict_gaps=True)
+    assert env.lost() == [0, 0, 0, 0]
+    for s in range(2):
+        assert env.status(f"cnt_drop{s}") == env.loss_delivered[s], \
+            f"source {s} dropped {env.status(f'cnt_drop{s}')}, loss records say {env.loss_delivered[s]}"
+    n_loss = sum(len(x) for x in env.loss_seen)
+    assert env.status("cnt_loss_records") == n_loss
+    assert n_loss >= 2
+
+
+@cocotb.test()
+async def test_ring_reset_mid_traffic(dut):
+    """Ring resets with bursts in flight and with a queued loss record keep the accounting."""
+    env = await start(dut, 3, ring_log2=4)
+    env.mem.wlat = env.mem.rlat = 120
+    env.mem.aw_p = env.mem.w_p = 0.9
+    env.set_cfg(flush_time=40, buf_timeout=3000)
+    await enable(env, 10)
+    env.m_rate = [0.3, 0.25]
+    env.h_rate = [0.05, 0.05]
+    env.auto_repost = 10
+    await env.wait_for(lambda: env.mem.out_data >= 8, 3000, "bursts in flight")
+    env.auto_repost = 0
+    await ring_reset_and_wait(env)
+    flags = [status for _, _, status in completions(env)]
+    assert any(status & ST_RESET for status in flags), "no buffer completed by the reset"
+    assert env.status("head") == 0
+    env.ring.check_untouched()
+    env.ring.reset()
+
+    # second reset with the ring exhausted and a loss record frozen behind a full queue
+    await env.cycles(5)
+    env.ring.post(2)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 50, "running again")
+    env.m_rate = [0.6, 0.0]
+    env.h_rate = [0.0, 0.0]
+    await env.wait_for(lambda: env.status("cnt_drop0") > 40, 5000, "drops")
+    env.m_rate = [0.0, 0.0]
+    await env.cycles(10)
+    drops = env.status("cnt_drop0")
+    await ring_reset_and_wait(env)
+    lost0 = env.status("cnt_lost0")
+    assert lost0 >= drops, f"drop count {drops} not carried into the lost count {lost0}"
+    env.ring.reset()
+
+    # traffic after the resets
+    await env.cycles(5)
+    env.ring.post(6)
+    env.auto_repost = 6
+    env.m_rate = [0.2, 0.2]
+    env.h_rate = [0.05, 0.05]
+    await env.cycles(3000)
+    await env.drain()
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_bresp_error_ring_order(dut):
+    """A failed burst in a full buffer: that buffer keeps the bytes before it, later ones none."""
+    env = await start(dut, 4, ring_log2=5)
+    env.mem.wlat = env.mem.rlat = 333
+    env.set_cfg(flush_time=64, buf_timeout=5000)
+    failed_index = 16 * 3 + 6
+    env.mem.w_resp = lambda kind, addr, index: (
+        RESP_SLVERR if kind == "data" and index == failed_index else RESP_OKAY)
+    await enable(env, 16)
+    env.auto_repost = 16
+    # the feed starts once the first descriptors are in
+    await env.cycles(2 * 333 + 20)
+    env.m_rate = [0.275, 0.275]
+    env.h_rate = [0.02, 0.02]
+    out_at_error = []
+
+    def errored():
+        if env.status("state") == ERROR and not out_at_error:
+            out_at_error.append(env.mem.out_data)
+        return env.status("state") == ERROR
+    await env.wait_for(errored, 20000, "error state")
+    await env.wait_for(lambda: env.mem.out_data == 0 and env.mem.out_wb == 0, 3000, "drain")
+    await env.cycles(400)
+    env.ring.reap()
+    assert out_at_error[0] >= 16, f"only {out_at_error[0]} bursts in flight at the error"
+    done = completions(env)
+    assert [idx for idx, _, _ in done] == list(range(len(done))), "completions out of ring order"
+    for idx, count, status in done[:3]:
+        assert status == ST_DONE and count == 4096, f"buffer {idx}: {status:#x} {count}"
+    idx, count, status = done[3]
+    assert status & ST_ERROR and status & ST_DONE, f"failed buffer status {status:#x}"
+    assert count == 6 * 256, f"failed buffer holds {count} bytes"
+    assert len(done) >= 5, "no buffer after the failed one was completed"
+    for idx, count, status in done[4:]:
+        assert status & ST_ERROR and count == 0, f"later buffer {idx}: {status:#x} {count}"
+    code = env.status("err_code")
+    assert code == 0x12, f"error code {code:#x}"
+    assert env.status("err_addr") == env.ring.completed[3][1] + 6 * 256
+    assert env.status("cnt_bresp_err") == 1
+    # records offered while stopped are counted, histogram records wait
+    await env.cycles(300)
+    assert env.h_ready_seen_stopped == 0
+    await env.quiesce()
+    env.set_cfg(enable=0)
+    await ring_reset_and_wait(env)
+    await env.quiesce()
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_rresp_error(dut):
+    """A descriptor read error stops the ring, completes the open buffer and counts the rest."""
+    env = await start(dut, 5)
+    env.mem.wlat = env.mem.rlat = 30
+    env.set_cfg(flush_time=32, buf_timeout=3000)
+    env.mem.r_resp = lambda addr, index: RESP_SLVERR if index == 2 else RESP_OKAY
+    env.m_rate = [0.1, 0.1]
+    await enable(env, 4)
+    await env.wait_for(lambda: env.status("state") == ERROR, 2000, "error state")
+    code = env.status("err_code")
+    assert code == 0x32, f"error code {code:#x}"
+    assert env.status("err_addr") == env.ring.desc_addr(2)
+    assert env.status("cnt_rresp_err") == 1
+    await env.cycles(300)
+    env.ring.reap()
+    done = completions(env)
+    assert len(done) == 1 and done[0][2] & ST_ERROR, f"completions {done}"
+    await env.quiesce()
+    env.set_cfg(enable=0)
+    await ring_reset_and_wait(env)
+    await env.quiesce()
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_writeback_error(dut):
+    """A failed write-back counts that buffer's records as lost, and the head still moves on."""
+    env = await start(dut, 6)
+    env.mem.wlat = env.mem.rlat = 50
+    env.set_cfg(flush_time=32, buf_timeout=3000)
+    env.mem.w_resp = lambda kind, addr, index: (
+        RESP_SLVERR if kind == "wb" and index == 1 else RESP_OKAY)
+    await enable(env, 6)
+    env.m_rate = [0.3, 0.3]
+    await env.wait_for(lambda: env.status("state") == ERROR, 5000, "error state")
+    assert env.status("err_code") == 0x22
+    assert env.status("err_addr") == env.ring.desc_addr(1)
+    env.m_rate = [0.0, 0.0]
+    await ring_reset_and_wait(env)
+    # software skips the descriptor whose write-back failed
+    failed = env.ring.cons
+    assert failed == 1, f"software stopped at descriptor {failed}"
+    env.ring.posted.pop(failed)
+    env.ring.cons += 1
+    env.ring.reap()
+    await env.quiesce()
+    assert env.lost()[0] > 0 and env.lost()[1] > 0
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_bad_descriptors(dut):
+    """Misaligned, short and ragged buffers complete at once as bad, in ring order."""
+    env = await start(dut, 7)
+    env.mem.wlat = env.mem.rlat = 25
+    env.set_cfg(flush_time=32, buf_timeout=600)
+    base = 0x400000
+    ring = env.ring
+    ring.post(1, base, 4096)
+    ring.post(1, base + 0x10080, 4096)
+    ring.post(1, base + 0x20000, 4096)
+    ring.post(1, base + 0x30000, 2048)
+    ring.post(1, base + 0x40000, 4096 + 32)
+    ring.post(1, base + 0x50000, 4096)
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+    env.m_rate = [0.4, 0.4]
+    await env.wait_for(lambda: env.status("cnt_bad_desc") == 3, 5000, "bad descriptors")
+    env.m_rate = [0.0, 0.0]
+    await env.drain()
+    done = completions(env)
+    assert [idx for idx, _, _ in done] == list(range(6))
+    for idx in (1, 3, 4):
+        assert done[idx][2] == ST_DONE | ST_BAD and done[idx][1] == 0, f"descriptor {idx}: {done[idx]}"
+    for idx in (0, 2):
+        assert done[idx][2] == ST_DONE and done[idx][1] == 4096
+    env.check_identity()
+    env.check_order(strict_gaps=True)
+
+
+@cocotb.test()
+async def test_hist_while_stopped(dut):
+    """Histogram records wait while the ring is stopped, exhausted or in error, and are never dropped."""
+    env = await start(dut, 8, ring_log2=3)
+    env.mem.wlat = env.mem.rlat = 40
+    env.set_cfg(flush_time=32, buf_timeout=500)
+    env.h_rate = [1.0, 1.0]
+    env.m_rate = [0.05, 0.0]
+    await env.cycles(200)
+    assert env.produced[2] == 0 and env.produced[3] == 0, "histogram record taken while stopped"
+    assert env.status("cnt_lost0") == env.produced[0] > 0
+    # a dump against an exhausted ring
+    env.ring.post(2)
+    env.set_cfg(enable=1)
+    env.m_rate = [0.3, 0.3]
+    await env.cycles(3000)
+    assert env.status("cnt_drop0") > 0
+    assert env.lost()[2:] == [0, 0]
+    env.auto_repost = 5
+    await env.cycles(1000)
+    # a write error in the middle of the dump
+    fail_from = env.mem.data_index + 3
+    env.mem.w_resp = lambda kind, addr, index: (
+        RESP_SLVERR if kind == "data" and index == fail_from else RESP_OKAY)
+    await env.wait_for(lambda: env.status("state") == ERROR, 3000, "error state")
+    taken = list(env.produced)
+    await env.cycles(500)
+    assert env.produced[2:] == taken[2:], "histogram record taken in the error state"
+    assert env.h_ready_seen_stopped == 0
+    env.auto_repost = 0
+    await env.quiesce()
+    env.set_cfg(enable=0)
+    await ring_reset_and_wait(env)
+    await env.quiesce()
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_line_rate_latency(dut):
+    """0.55 records per cycle with 1 us read and write latency and 4 KB buffers: no drops."""
+    env = await start(dut, 9, ring_log2=6, watchdog=90000)
+    env.mem.wlat = env.mem.rlat = 333
+    env.set_cfg(flush_time=256, buf_timeout=33333, irq_count=4, irq_time=3333)
+    await enable(env, 32)
+    env.auto_repost = 32
+    await env.cycles(2 * 333 + 20)
+    env.m_rate = [0.275, 0.275]
+    first = env.cycle
+    beats0 = env.mem.stats_w_beats
+    await env.wait_for(lambda: env.cycle - first >= 12000, 12001, "run time")
+    beats = env.mem.stats_w_beats - beats0
+    cycles = env.cycle - first
+    await env.drain(limit=40000)
+    drops = [env.status("cnt_drop0"), env.status("cnt_drop1")]
+    dut._log.info("line rate: %d records, W beats %.3f per cycle, %d data and %d write-backs in "
+                  "flight at most, drops %s, worst record latency %d cycles",
+                  sum(env.produced), beats / cycles, env.mem.max_data_out, env.mem.max_wb_out,
+                  drops, env.latency_max)
+    assert drops == [0, 0], f"drops {drops}"
+    assert env.status("cnt_loss_records") == 0
+    assert env.mem.max_data_out <= 32
+    assert beats / cycles < 0.6
+    env.check_identity()
+    env.check_order(strict_gaps=True)
+
+
+@cocotb.test()
+async def test_hard_reset_mid_traffic(dut):
+    """A hard reset in mid-traffic clears everything, and a record in the first cycle after it counts."""
+    env = await start(dut, 10)
+    env.mem.wlat = env.mem.rlat = 100
+    env.mem.aw_p = env.mem.w_p = 0.7
+    env.set_cfg(flush_time=32, buf_timeout=2000)
+    await enable(env, 8)
+    env.auto_repost = 8
+    env.m_rate = [0.3, 0.3]
+    env.h_rate = [0.1, 0.0]
+    await env.wait_for(lambda: env.mem.out_data >= 4, 3000, "bursts in flight")
+    # reset, with one record offered in the first cycle out of it
+    env.auto_repost = 0
+    env.m_rate = [0.0, 0.0]
+    env.h_rate = [0.0, 0.0]
+    env.set_cfg(enable=0)
+    await env.cycles(1)
+    env.reset_accounting()
+    env.h_hold = [None, None]
+    env.m_limit[0] = 1
+    env.m_rate[0] = 1.0
+    await env.hard_reset(6)
+    env.m_rate = [0.0, 0.0]
+    env.m_limit = [None, None]
+    assert env.status("state") == STOPPED
+    await env.cycles(3)
+    assert env.produced[0] == 1
+    assert env.lost() == [1, 0, 0, 0], f"lost {env.lost()}"
+    for name in ("cnt_records", "cnt_bursts", "cnt_completions", "head", "cnt_drop0"):
+        assert env.status(name) == 0, f"{name} not cleared"
+    assert int(dut.axi_awvalid.value) == 0 and int(dut.axi_wvalid.value) == 0
+    # a fresh ring in other memory
+    env.ring.base = 0x20000
+    env.mem.ring_lo, env.mem.ring_hi = 0x20000, 0x20000 + 32 * env.ring.size
+    env.set_cfg(ring_base=0x20000)
+    env.ring.reset()
+    await env.cycles(2)
+    await enable(env, 8)
+    env.auto_repost = 8
+    env.m_rate = [0.3, 0.3]
+    env.h_rate = [0.05, 0.05]
+    await env.cycles(3000)
+    await env.drain()
+    env.check_identity()
+    env.check_order(strict_gaps=False)

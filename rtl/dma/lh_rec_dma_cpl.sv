@@ -1,0 +1,359 @@
+// Buffer completion: a table of the buffers taken from the ring, oldest first, and the B channel.
+// Every B response is matched to the write logged in AW order. Data responses credit bytes and record
+// weights to their buffer until the first write error, after which they only count as lost. A closed
+// buffer with no data burst left is written back in ring order, and its B response advances the head.
+module lh_rec_dma_cpl
+  import lh_pkg::*;
+  import lh_rec_dma_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic     [AXI_ADDR_W-1:0] i_ring_base,
+    input  logic     [          15:0] i_ring_mask,
+    input  logic     [           7:0] i_irq_count,
+    input  logic     [          31:0] i_irq_time,
+    // Table updates from the burst writer
+    input  logic                      i_alloc_valid,
+    input  logic                      i_alloc_bad,
+    input  logic                      i_alloc_irq,
+    input  logic     [AXI_ADDR_W-1:0] i_alloc_addr,
+    output logic     [    SLOT_W-1:0] o_alloc_slot,
+    output logic                      o_table_room,
+    input  logic                      i_issue_valid,
+    input  logic     [    SLOT_W-1:0] i_issue_slot,
+    input  logic                      i_close_valid,
+    input  logic     [    SLOT_W-1:0] i_close_slot,
+    input  logic                      i_close_timeout,
+    input  logic                      i_close_reset,
+    input  logic                      i_close_error,
+    output logic                      o_wb_valid,
+    output logic     [AXI_ADDR_W-1:0] o_wb_addr,
+    output logic     [          31:0] o_wb_count,
+    output logic     [          31:0] o_wb_status,
+    input  logic                      i_wb_issue,
+    input  logic                      i_trk_valid,
+    input  trk_t                      i_trk,
+    // B channel
+    input  logic                      i_axi_bvalid,
+    output logic                      o_axi_bready,
+    input  logic     [           1:0] i_axi_bresp,
+    output logic                      o_b_data,
+    output logic                      o_b_wb,
+    // Accounting and status
+    output logic                      o_lost_valid,
+    output weights_t                  o_lost,
+    output logic                      o_berr,
+    output logic     [AXI_ADDR_W-1:0] o_berr_addr,
+    output logic     [           1:0] o_berr_resp,
+    output logic                      o_berr_wb,
+    output logic     [          15:0] o_head,
+    output logic                      o_evt_done,
+    output logic     [     CNT_W-1:0] o_cnt_records,
+    output logic     [     CNT_W-1:0] o_cnt_completions,
+    output logic     [     CNT_W-1:0] o_cnt_bad_desc,
+    output logic     [     CNT_W-1:0] o_cnt_bresp_err,
+    output logic                      o_idle
+);
+
+  localparam int PTR_W = SLOT_W + 1;
+  localparam int OUT_W = 6;
+  localparam int DESC_SHIFT = $clog2(DESC_BYTES);
+
+  // Buffer table
+  logic [TABLE_DEPTH-1:0] t_closed_r;
+  logic [TABLE_DEPTH-1:0] t_bad_r;
+  logic [TABLE_DEPTH-1:0] t_irq_r;
+  logic [TABLE_DEPTH-1:0] t_err_r;
+  logic [TABLE_DEPTH-1:0] t_loss_r;
+  logic [TABLE_DEPTH-1:0] t_timeout_r;
+  logic [TABLE_DEPTH-1:0] t_reset_r;
+  logic [AXI_ADDR_W-1:0] t_addr_r[TABLE_DEPTH];
+  logic [31:0] t_acked_r[TABLE_DEPTH];
+  logic [OUT_W-1:0] t_out_r[TABLE_DEPTH];
+  weights_t t_weight_r[TABLE_DEPTH];
+
+  logic [PTR_W-1:0] alloc_ptr_r;
+  logic [PTR_W-1:0] wb_ptr_r;
+  logic [PTR_W-1:0] done_ptr_r;
+  logic [15:0] wb_idx_r;
+  logic [15:0] head_r;
+  logic werr_r;
+
+  // Write log
+  logic trk_ready;
+  logic trk_valid;
+  trk_t trk_head;
+  // The log's fill level is only checked through its ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(TRACK_DEPTH+1)-1:0] trk_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic b_fire;
+  logic b_ok;
+  logic b_data;
+  logic b_wb;
+  logic credit;
+  logic [SLOT_W-1:0] b_slot;
+  logic [SLOT_W-1:0] done_slot;
+  logic [SLOT_W-1:0] wb_slot;
+  weights_t trk_weight;
+  weights_t credit_weight;
+  logic [31:0] credit_acked;
+
+  logic [7:0] irq_pending_r;
+  logic [31:0] irq_timer_r;
+  logic [7:0] irq_threshold;
+  logic irq_fire;
+  logic irq_by_count;
+
+  logic [CNT_W-1:0] cnt_records_r;
+  logic [CNT_W-1:0] cnt_completions_r;
+  logic [CNT_W-1:0] cnt_bad_desc_r;
+  logic [CNT_W-1:0] cnt_bresp_err_r;
+
+  lh_fifo #(
+      .WIDTH($bits(trk_t)),
+      .DEPTH(TRACK_DEPTH)
+  ) u_track (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_trk_valid),
+      .o_ready(trk_ready),
+      .i_data (i_trk),
+      .o_valid(trk_valid),
+      .i_ready(b_fire),
+      .o_data (trk_head),
+      .o_count(trk_count)
+  );
+
+  // B response decode
+  assign o_axi_bready = trk_valid;
+  assign b_fire = i_axi_bvalid && trk_valid;
+  assign b_ok = (i_axi_bresp == 2'b00);
+  assign b_data = b_fire && !trk_head.wb;
+  assign b_wb = b_fire && trk_head.wb;
+  assign credit = b_data && b_ok && !werr_r;
+  assign b_slot = trk_head.slot;
+  assign done_slot = done_ptr_r[SLOT_W-1:0];
+  assign wb_slot = wb_ptr_r[SLOT_W-1:0];
+  assign o_b_data = b_data;
+  assign o_b_wb = b_wb;
+
+  always_comb begin
+    for (int source = 0; source < N_FEEDS; source++) begin
+      trk_weight[source] = trk_head.mweight[source];
+      trk_weight[N_FEEDS+source] = CNT_W'(trk_head.hcount[source]);
+    end
+  end
+
+  // Shared adders for the buffer being credited
+  assign credit_acked = t_acked_r[b_slot] + (32'(trk_head.beats) << BEAT_SHIFT);
+  always_comb begin
+    for (int source = 0; source < N_REC_SRC; source++) begin
+      credit_weight[source] = t_weight_r[b_slot][source] + trk_weight[source];
+    end
+  end
+
+  // Table entries
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < TABLE_DEPTH; entry++) begin
+      if (i_alloc_valid && (alloc_ptr_r[SLOT_W-1:0] == SLOT_W'(entry))) begin
+        t_closed_r[entry]  <= i_alloc_bad;
+        t_bad_r[entry]     <= i_alloc_bad;
+        t_irq_r[entry]     <= i_alloc_irq;
+        t_err_r[entry]     <= 1'b0;
+        t_loss_r[entry]    <= 1'b0;
+        t_timeout_r[entry] <= 1'b0;
+        t_reset_r[entry]   <= 1'b0;
+        t_addr_r[entry]    <= i_alloc_addr;
+        t_acked_r[entry]   <= '0;
+        t_out_r[entry]     <= '0;
+        t_weight_r[entry]  <= '0;
+      end else begin
+        if (i_close_valid && (i_close_slot == SLOT_W'(entry))) begin
+          t_closed_r[entry]  <= 1'b1;
+          t_timeout_r[entry] <= i_close_timeout;
+          t_reset_r[entry]   <= i_close_reset;
+          if (i_close_error) begin
+            t_err_r[entry] <= 1'b1;
+          end
+        end
+        t_out_r[entry] <= t_out_r[entry]
+            + OUT_W'(i_issue_valid && (i_issue_slot == SLOT_W'(entry)))
+            - OUT_W'(b_data && (b_slot == SLOT_W'(entry)));
+        if (b_data && (b_slot == SLOT_W'(entry))) begin
+          if (credit) begin
+            t_acked_r[entry]  <= credit_acked;
+            t_weight_r[entry] <= credit_weight;
+            if (trk_head.has_loss) begin
+              t_loss_r[entry] <= 1'b1;
+            end
+          end else begin
+            t_err_r[entry] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Table pointers, head and the sticky write error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      alloc_ptr_r <= '0;
+      wb_ptr_r    <= '0;
+      done_ptr_r  <= '0;
+      wb_idx_r    <= '0;
+      head_r      <= '0;
+      werr_r      <= 1'b0;
+    end else begin
+      if (i_alloc_valid) begin
+        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+      end
+      if (i_wb_issue) begin
+        wb_ptr_r <= wb_ptr_r + 1'b1;
+        wb_idx_r <= (wb_idx_r + 1'b1) & i_ring_mask;
+      end
+      if (b_wb) begin
+        done_ptr_r <= done_ptr_r + 1'b1;
+        head_r <= (head_r + 1'b1) & i_ring_mask;
+      end
+      if (b_fire && !b_ok) begin
+        werr_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_alloc_slot = alloc_ptr_r[SLOT_W-1:0];
+  assign o_table_room = ((alloc_ptr_r - done_ptr_r) != PTR_W'(TABLE_DEPTH));
+
+  // Write-back request for the oldest buffer not yet written back
+  assign o_wb_valid = (wb_ptr_r != alloc_ptr_r) && t_closed_r[wb_slot] && (t_out_r[wb_slot] == '0);
+  assign o_wb_addr = i_ring_base + (AXI_ADDR_W'(wb_idx_r) << DESC_SHIFT);
+  assign o_wb_count = t_acked_r[wb_slot];
+  always_comb begin
+    o_wb_status = '0;
+    o_wb_status[DESC_ST_DONE] = 1'b1;
+    o_wb_status[DESC_ST_ERROR] = t_err_r[wb_slot];
+    o_wb_status[DESC_ST_LOSS] = t_loss_r[wb_slot];
+    o_wb_status[DESC_ST_BAD] = t_bad_r[wb_slot];
+    o_wb_status[DESC_ST_TIMEOUT] = t_timeout_r[wb_slot];
+    o_wb_status[DESC_ST_RESET] = t_reset_r[wb_slot];
+  end
+
+  // Lost records, registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lost_valid <= 1'b0;
+    end else begin
+      o_lost_valid <= (b_data && !credit) || (b_wb && !b_ok);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_lost <= b_data ? trk_weight : t_weight_r[done_slot];
+  end
+
+  // Error report, registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_berr <= 1'b0;
+    end else begin
+      o_berr <= b_fire && !b_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_fire && !b_ok) begin
+      o_berr_resp <= i_axi_bresp;
+      o_berr_wb   <= trk_head.wb;
+      if (trk_head.wb) begin
+        o_berr_addr <= i_ring_base + (AXI_ADDR_W'(head_r) << DESC_SHIFT);
+      end else begin
+        o_berr_addr <= t_addr_r[b_slot] + AXI_ADDR_W'(t_acked_r[b_slot]);
+      end
+    end
+  end
+
+  // Interrupt moderation
+  assign irq_threshold = (i_irq_count == '0) ? 8'd1 : i_irq_count;
+  assign irq_by_count = b_wb && (((irq_pending_r + 1'b1) >= irq_threshold) || t_irq_r[done_slot]);
+  assign irq_fire = irq_by_count
+      || ((irq_pending_r != '0) && (i_irq_time != '0) && (irq_timer_r >= i_irq_time));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_pending_r <= '0;
+      irq_timer_r   <= '0;
+      o_evt_done    <= 1'b0;
+    end else begin
+      o_evt_done <= irq_fire;
+      if (irq_fire) begin
+        irq_pending_r <= '0;
+        irq_timer_r   <= '0;
+      end else begin
+        if (b_wb && (irq_pending_r != '1)) begin
+          irq_pending_r <= irq_pending_r + 1'b1;
+        end
+        if (irq_pending_r != '0) begin
+          irq_timer_r <= irq_timer_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_records_r     <= '0;
+      cnt_completions_r <= '0;
+      cnt_bad_desc_r    <= '0;
+      cnt_bresp_err_r   <= '0;
+    end else begin
+      if (credit) begin
+        cnt_records_r <= cnt_records_r + CNT_W'(trk_head.beats);
+      end
+      if (b_wb) begin
+        cnt_completions_r <= cnt_completions_r + 1'b1;
+      end
+      if (i_alloc_valid && i_alloc_bad) begin
+        cnt_bad_desc_r <= cnt_bad_desc_r + 1'b1;
+      end
+      if (b_fire && !b_ok) begin
+        cnt_bresp_err_r <= cnt_bresp_err_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_cnt_records = cnt_records_r;
+  assign o_cnt_completions = cnt_completions_r;
+  assign o_cnt_bad_desc = cnt_bad_desc_r;
+  assign o_cnt_bresp_err = cnt_bresp_err_r;
+  assign o_head = head_r;
+  assign o_idle = (alloc_ptr_r == done_ptr_r) && !trk_valid;
+
+`ifndef SYNTHESIS
+  // The log never overflows, and every B answers a logged write
+  a_trk_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trk_valid |-> trk_ready);
+  a_b_logged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> trk_valid);
+
+  // Table order
+  a_alloc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_table_room);
+  a_ptr_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((wb_ptr_r - done_ptr_r) <= (alloc_ptr_r - done_ptr_r))
+      && ((alloc_ptr_r - done_ptr_r) <= PTR_W'(TABLE_DEPTH)));
+
+  // Data responses land in buffers not yet written back
+  a_b_slot_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_data |-> (t_out_r[b_slot] != '0));
+
+  // A write-back answers the oldest buffer
+  a_wb_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> (wb_ptr_r != done_ptr_r));
+`endif
+
+endmodule
