@@ -1,0 +1,442 @@
+"""Unit tests of lh_tod against the cycle model, checked in every cycle."""
+
+import os
+import random
+from dataclasses import fields
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from tod_model import (ADDEND_MAX_RESET, ADDEND_MIN_RESET, ADDEND_NOMINAL, FRAC_ONE, NS_PER_SEC, SUBNS_ONE, Cfg,
+                       TodModel, sext, ts_to_units)
+
+# Fixed seed unless the run gives one
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+CFG_SIGNALS = {
+    "addend": 40, "addend_wr": 1, "addend_min": 40, "addend_max": 40, "clamp_wr": 1,
+    "step_sec": 48, "step_ns": 32, "step_subns": 16, "step_wr": 1,
+    "set_sec": 48, "set_ns": 32, "set_subns": 16, "set_wr": 1,
+    "slew_amt": 64, "slew_wr": 1, "slew_rate": 32,
+    "utc_pending": 16, "utc_apply_sec": 48, "utc_wr": 1, "snap_req": 1,
+}
+
+OUT_SIGNALS = {
+    "sec": "tod_sec", "ns": "tod_ns", "subns": "tod_subns", "epoch": "tod_epoch",
+    "sec_edge": "tod_sec_edge", "stepped": "tod_stepped", "addend": "sts_addend",
+    "utc_offset": "sts_utc_offset", "utc_sec": "sts_utc_sec", "utc_pending": "sts_utc_pending",
+    "slew_active": "sts_slew_active", "slew_remain": "sts_slew_remain",
+    "snap_sec": "sts_snap_sec", "snap_ns": "sts_snap_ns", "snap_subns": "sts_snap_subns",
+    "snap_epoch": "sts_snap_epoch", "snap_utc_sec": "sts_snap_utc_sec", "snap_valid": "sts_snap_valid",
+    "cnt_step": "sts_cnt_step", "cnt_set": "sts_cnt_set", "cnt_refused": "sts_cnt_refused",
+    "cnt_clamp": "sts_cnt_clamp", "evt_refused": "sts_evt_refused", "evt_snap": "sts_evt_snap",
+}
+SIGNED_OUT = {"utc_offset": 16, "slew_remain": 64}
+
+
+def ns_to_addend(value_ns):
+    return round(value_ns * FRAC_ONE)
+
+
+def split_step(amount_units):
+    """Signed amount in 2^-16 ns to (sec signed, ns, subns)."""
+    per_sec = NS_PER_SEC * SUBNS_ONE
+    sec, rest = divmod(amount_units, per_sec)
+    ns, subns = divmod(rest, SUBNS_ONE)
+    return sec, ns, subns
+
+
+class TodEnv:
+    """Drives one cycle at a time on the falling edge and checks the cycle's outputs against the model."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = None
+        self.rate = 0
+        self.checked = 0
+
+    def drive(self, cfg):
+        for name, width in CFG_SIGNALS.items():
+            getattr(self.dut, "cfg_" + name).value = getattr(cfg, name) & ((1 << width) - 1)
+
+    def read(self):
+        values = {}
+        for name, signal in OUT_SIGNALS.items():
+            value = int(getattr(self.dut, signal).value)
+            if name in SIGNED_OUT:
+                value = sext(value, SIGNED_OUT[name])
+            values[name] = value
+        return values
+
+    def check(self):
+        got = self.read()
+        expected = self.model.outputs()
+        wrong = [(f.name, got[f.name], getattr(expected, f.name)) for f in fields(expected)
+                 if got[f.name] != getattr(expected, f.name)]
+        assert not wrong, f"cycle {self.model.cycle}: (field, rtl, model) {wrong}"
+        self.checked += 1
+        return got
+
+    async def reset(self, cycles=4):
+        self.dut.rst_n.value = 0
+        self.drive(Cfg(slew_rate=self.rate))
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.rate = 0
+        self.model = TodModel()
+
+    async def tick(self, **pulses):
+        """Check this cycle, apply its inputs and move to the next falling edge. Returns the checked outputs."""
+        got = self.check()
+        cfg = Cfg(slew_rate=self.rate, **pulses)
+        self.drive(cfg)
+        self.model.advance(cfg)
+        await FallingEdge(self.dut.clk)
+        return got
+
+    async def idle(self, cycles):
+        outs = []
+        for _ in range(cycles):
+            outs.append(await self.tick())
+        return outs
+
+    async def set_time(self, sec, ns, subns=0):
+        return await self.tick(set_wr=1, set_sec=sec, set_ns=ns, set_subns=subns)
+
+    async def step(self, units):
+        sec, ns, subns = split_step(units)
+        return await self.tick(step_wr=1, step_sec=sec, step_ns=ns, step_subns=subns)
+
+
+async def start(dut):
+    env = TodEnv(dut)
+    dut.rst_n.value = 0
+    env.drive(Cfg())
+    await FallingEdge(dut.clk)
+    await env.reset(6)
+    return env
+
+
+def bus_units(out):
+    return ts_to_units(out["sec"], out["ns"], out["subns"])
+
+
+@cocotb.test()
+async def test_reset_and_count(dut):
+    """Time 0 after reset, then 3.0 ns per cycle from the fifth cycle, with every status field at its reset value."""
+    env = await start(dut)
+    outs = await env.idle(2000)
+    for cycle, out in enumerate(outs):
+        expected_ns = 3 * max(cycle - 4, 0)
+        assert (out["sec"], out["ns"], out["subns"]) == (0, expected_ns, 0), f"cycle {cycle}: {out}"
+        assert out["epoch"] == 0 and out["stepped"] == 0 and out["sec_edge"] == 0
+    first = outs[0]
+    assert first["addend"] == ADDEND_NOMINAL
+    assert first["utc_offset"] == 0 and first["slew_active"] == 0 and first["snap_valid"] == 0
+    assert first["cnt_step"] == first["cnt_set"] == first["cnt_refused"] == first["cnt_clamp"] == 0
+
+
+@cocotb.test()
+async def test_rollover_every_addend(dut):
+    """Second rollover under the minimum, nominal, maximum and random addends within the clamp."""
+    rng = random.Random(SEED * 101 + 1)
+    addends = [ADDEND_MIN_RESET, ADDEND_NOMINAL, ADDEND_MAX_RESET]
+    addends += [rng.randint(ADDEND_MIN_RESET, ADDEND_MAX_RESET) for _ in range(4)]
+    env = await start(dut)
+    for index, addend in enumerate(addends):
+        await env.tick(addend_wr=1, addend=addend)
+        await env.idle(8)
+        sec = 7 + index
+        await env.set_time(sec, NS_PER_SEC - 300 - rng.randint(0, 40), rng.randint(0, 0xFFFF))
+        outs = await env.idle(180)
+        edges = [out for out in outs if out["sec_edge"]]
+        assert len(edges) == 1, f"addend {addend:#x}: {len(edges)} rollovers"
+        assert edges[0]["sec"] == sec + 1 and edges[0]["ns"] < 4
+        assert outs[-1]["addend"] == addend
+        # After the rollover the step per cycle is the addend, within one subns of truncation
+        tail = [bus_units(out) for out in outs[-20:]]
+        for before, after in zip(tail, tail[1:]):
+            assert abs((after - before) - (addend >> 16)) <= 1
+    assert env.model.cnt_clamp == 0
+
+
+@cocotb.test()
+async def test_negative_slew_across_rollover(dut):
+    """A negative slew spread over the ns-to-second rollover, once within the rate and once held by the limit."""
+    env = await start(dut)
+    limit = ADDEND_NOMINAL >> 9
+
+    async def run_slew(start_sec, start_ns, amount, rate, cycles):
+        env.rate = rate
+        await env.idle(4)
+        await env.set_time(start_sec, start_ns)
+        set_cycle = env.model.cycle - 1
+        await env.idle(3)
+        await env.tick(slew_wr=1, slew_amt=amount)
+        outs = await env.idle(cycles)
+        assert sum(out["sec_edge"] for out in outs) == 1
+        assert outs[-1]["sec"] == start_sec + 1
+        assert outs[-1]["slew_active"] == 0 and outs[-1]["slew_remain"] == 0
+        # One active cycle per step, each step the rate or the limit, whichever is lower
+        per_cycle = min(rate, limit)
+        assert sum(out["slew_active"] for out in outs) == -(-(abs(amount) << 16) // per_cycle)
+        # The bus is the set time plus one addend per cycle from the set's third cycle, plus the whole slew
+        last_cycle = env.model.cycle - 1
+        expected = ts_to_units(start_sec, start_ns, 0) * SUBNS_ONE + (last_cycle - set_cycle - 7) * ADDEND_NOMINAL
+        assert bus_units(outs[-1]) == (expected + (amount << 16)) >> 16
+        return outs
+
+    # Rate below the limit: -16 ns at 2^-8 ns per cycle
+    await run_slew(3, NS_PER_SEC - 6000, -16 * SUBNS_ONE, 0x0100_0000, 4400)
+
+    # Rate above the limit: -20 ns held to c >> 9 per cycle
+    outs = await run_slew(5, NS_PER_SEC - 5000, -20 * SUBNS_ONE, 0xFFFF_FFFF, 3700)
+    # The first three cycles still show the set time
+    steps = [bus_units(b) - bus_units(a) for a, b in zip(outs[2:], outs[3:])]
+    assert min(steps) >= ((ADDEND_NOMINAL - limit) >> 16) - 1
+
+
+@cocotb.test()
+async def test_step_and_set_at_rollover(dut):
+    """Steps and sets whose first bus cycle falls on or near the counted second rollover."""
+    env = await start(dut)
+    amounts = [1, -1, SUBNS_ONE, -5 * SUBNS_ONE, 500_000_000 * SUBNS_ONE, -(NS_PER_SEC * SUBNS_ONE) // 2,
+               NS_PER_SEC * SUBNS_ONE, -NS_PER_SEC * SUBNS_ONE - 1]
+    for amount in amounts:
+        for delta in range(-6, 7):
+            await env.set_time(10, NS_PER_SEC - 60)
+            # The bus reaches the rollover 20 increments after the set shows; the step shows 7 cycles after its pulse
+            await env.idle(19 + delta)
+            await env.step(amount)
+            outs = await env.idle(30)
+            assert all(not (out["sec_edge"] and out["stepped"]) for out in outs)
+            assert sum(out["stepped"] for out in outs) == 1
+    # A set landing on the rollover
+    for delta in range(-4, 5):
+        await env.set_time(20, NS_PER_SEC - 45)
+        await env.idle(16 + delta)
+        await env.set_time(21, NS_PER_SEC - 3, 0x8000)
+        outs = await env.idle(20)
+        # A set shown after the counted rollover leaves that rollover on the bus as well
+        assert sum(out["sec_edge"] for out in outs) == (1 if delta <= 0 else 2), f"delta {delta}"
+        assert sum(out["stepped"] for out in outs) == 1
+    assert env.model.cnt_refused == 0
+
+
+@cocotb.test()
+async def test_step_refused_below_zero(dut):
+    """A step to below zero is refused and counted; a step to exactly zero is taken."""
+    env = await start(dut)
+    await env.idle(100)
+    await env.step(-NS_PER_SEC * SUBNS_ONE)
+    outs = await env.idle(10)
+    assert [o["evt_refused"] for o in outs[:4]] == [0, 0, 1, 0]
+    assert outs[-1]["cnt_refused"] == 1 and outs[-1]["cnt_step"] == 0
+    assert all(o["stepped"] == 0 for o in outs)
+
+    # One subns below zero
+    bus = env.model.bus_units()
+    await env.step(-bus - 1)
+    outs = await env.idle(10)
+    assert outs[-1]["cnt_refused"] == 2 and outs[-1]["cnt_step"] == 0
+
+    # Exactly to zero against the bus of the pulse cycle
+    bus = env.model.bus_units()
+    await env.step(-bus)
+    outs = await env.idle(10)
+    assert outs[-1]["cnt_refused"] == 2 and outs[-1]["cnt_step"] == 1
+    shown = [o for o in outs if o["stepped"]]
+    assert len(shown) == 1 and bus_units(shown[0]) == 7 * 3 * SUBNS_ONE
+
+    # Invalid ns fields, a command while busy, a step meeting a set
+    await env.tick(step_wr=1, step_sec=0, step_ns=NS_PER_SEC, step_subns=0)
+    await env.idle(8)
+    await env.tick(set_wr=1, set_sec=1, set_ns=NS_PER_SEC + 5)
+    await env.idle(8)
+    assert env.model.cnt_refused == 4
+    await env.step(SUBNS_ONE)
+    await env.idle(2)
+    await env.step(SUBNS_ONE)
+    await env.idle(8)
+    await env.tick(step_wr=1, step_ns=1, set_wr=1, set_sec=2)
+    outs = await env.idle(10)
+    assert outs[-1]["cnt_refused"] == 6 and outs[-1]["cnt_step"] == 2 and outs[-1]["cnt_set"] == 1
+
+
+@cocotb.test()
+async def test_addend_write_during_slew(dut):
+    """Addend writes while a slew runs move its limit but not the slewed total."""
+    env = await start(dut)
+
+    # Held by the limit, which follows the addend
+    env.rate = 0xFFFF_FFFF
+    await env.idle(4)
+    await env.tick(slew_wr=1, slew_amt=10 * SUBNS_ONE)
+    await env.idle(500)
+    await env.tick(addend_wr=1, addend=ns_to_addend(2.95))
+    await env.idle(500)
+    await env.tick(addend_wr=1, addend=ns_to_addend(3.05))
+    outs = await env.idle(300)
+    assert outs[-1]["slew_active"] == 1 and outs[-1]["slew_remain"] > 0
+
+    # A new write of the other sign replaces what is left
+    await env.tick(slew_wr=1, slew_amt=-3 * SUBNS_ONE)
+    await env.idle(3)
+    await env.tick(addend_wr=1, addend=ADDEND_MIN_RESET)
+    outs = await env.idle(1200)
+    assert outs[-1]["slew_active"] == 0
+
+    # A rate just under the nominal limit, then an addend write that brings the limit below the rate
+    env.rate = 0x0179_0000
+    await env.tick(addend_wr=1, addend=ADDEND_NOMINAL)
+    await env.idle(4)
+    await env.tick(slew_wr=1, slew_amt=8 * SUBNS_ONE)
+    await env.idle(600)
+    await env.tick(addend_wr=1, addend=ADDEND_MIN_RESET)
+    outs = await env.idle(1000)
+    assert outs[-1]["slew_active"] == 0
+    assert env.model.cnt_clamp == 0
+
+
+@cocotb.test()
+async def test_addend_outside_clamp(dut):
+    """Addends above and below the range are clamped and counted; a new range re-clamps the requested addend."""
+    env = await start(dut)
+    await env.tick(addend_wr=1, addend=ns_to_addend(3.5))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ADDEND_MAX_RESET and outs[-1]["cnt_clamp"] == 1
+    await env.tick(addend_wr=1, addend=ns_to_addend(2.0))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ADDEND_MIN_RESET and outs[-1]["cnt_clamp"] == 2
+    await env.tick(addend_wr=1, addend=ns_to_addend(3.0001))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ns_to_addend(3.0001) and outs[-1]["cnt_clamp"] == 2
+    await env.tick(addend_wr=1, addend=ns_to_addend(2.0))
+    await env.tick(clamp_wr=1, addend_min=ns_to_addend(3.2), addend_max=ns_to_addend(3.3))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ns_to_addend(3.2) and outs[-1]["cnt_clamp"] == 4
+    # A range with its minimum above its maximum gives the minimum for low values and the maximum for high ones
+    await env.tick(clamp_wr=1, addend_min=ns_to_addend(3.1), addend_max=ns_to_addend(2.9))
+    await env.tick(addend_wr=1, addend=ns_to_addend(4.0))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ns_to_addend(2.9)
+    await env.tick(clamp_wr=1, addend_min=0, addend_max=(1 << 40) - 1)
+    await env.tick(addend_wr=1, addend=(1 << 40) - 1)
+    await env.idle(40)
+    await env.tick(addend_wr=1, addend=0)
+    await env.idle(40)
+    await env.tick(addend_wr=1, addend=1)
+    await env.idle(40)
+
+
+@cocotb.test()
+async def test_utc_change_at_boundary(dut):
+    """A pending UTC offset takes effect in the first bus cycle of its apply second."""
+    env = await start(dut)
+    await env.set_time(5, NS_PER_SEC - 200)
+    await env.tick(utc_wr=1, utc_pending=37, utc_apply_sec=6)
+    outs = await env.idle(120)
+    before = [o for o in outs if o["sec"] == 5 and o["utc_pending"] == 1]
+    after = [o for o in outs if o["sec"] == 6]
+    assert before and after
+    assert all(o["utc_offset"] == 0 and o["utc_sec"] == 5 for o in before)
+    assert all(o["utc_offset"] == 37 and o["utc_sec"] == (6 - 37) % (1 << 48) for o in after)
+    assert after[0]["sec_edge"] == 1 and after[0]["utc_pending"] == 0
+
+    # An apply second already passed takes effect at once; a negative offset
+    await env.tick(utc_wr=1, utc_pending=-2, utc_apply_sec=3)
+    outs = await env.idle(4)
+    assert [o["utc_offset"] for o in outs] == [37, -2, -2, -2]
+    assert outs[-1]["utc_sec"] == outs[-1]["sec"] + 2
+
+    # A second write replaces the pending one
+    await env.set_time(8, NS_PER_SEC - 100)
+    await env.tick(utc_wr=1, utc_pending=10, utc_apply_sec=9)
+    await env.idle(3)
+    await env.tick(utc_wr=1, utc_pending=11, utc_apply_sec=9)
+    outs = await env.idle(80)
+    assert [o["utc_offset"] for o in outs if o["sec"] == 9][0] == 11
+
+
+@cocotb.test()
+async def test_snapshot(dut):
+    """A snapshot holds the bus, epoch and UTC seconds of the request cycle."""
+    rng = random.Random(SEED * 101 + 2)
+    env = await start(dut)
+    await env.tick(utc_wr=1, utc_pending=37, utc_apply_sec=0)
+    await env.set_time(100, 123)
+    for _ in range(20):
+        await env.idle(rng.randint(0, 30))
+        if rng.random() < 0.3:
+            await env.step(rng.randint(1, 10**6))
+            await env.idle(rng.randint(0, 12))
+        requested = await env.tick(snap_req=1)
+        out = (await env.idle(1))[0]
+        assert out["evt_snap"] == 1 and out["snap_valid"] == 1
+        assert (out["snap_sec"], out["snap_ns"], out["snap_subns"]) == (
+            requested["sec"], requested["ns"], requested["subns"])
+        assert out["snap_epoch"] == requested["epoch"] and out["snap_utc_sec"] == requested["utc_sec"]
+
+
+@cocotb.test()
+async def test_reset_mid_operation(dut):
+    """Reset while a slew, a step, a set and a UTC change are in flight, then a command in the first cycle after."""
+    rng = random.Random(SEED * 101 + 3)
+    env = await start(dut)
+    for position in range(8):
+        env.rate = 0x8000_0000
+        await env.tick(addend_wr=1, addend=ns_to_addend(3.05))
+        await env.tick(slew_wr=1, slew_amt=-500 * SUBNS_ONE)
+        await env.tick(utc_wr=1, utc_pending=5, utc_apply_sec=1)
+        await env.idle(rng.randint(0, 40))
+        if position % 2:
+            await env.set_time(2, 5)
+        else:
+            await env.step(3 * SUBNS_ONE)
+        await env.idle(position)
+        await env.reset(rng.randint(1, 3))
+        # Cycle 0 after reset: a step or set in the very first cycle is taken
+        if position % 2:
+            out = await env.step(7 * SUBNS_ONE)
+        else:
+            out = await env.set_time(1, 2, 3)
+        assert (out["sec"], out["ns"], out["subns"], out["epoch"]) == (0, 0, 0, 0)
+        assert out["addend"] == ADDEND_NOMINAL and out["slew_active"] == 0 and out["utc_pending"] == 0
+        outs = await env.idle(20)
+        assert outs[-1]["cnt_step"] + outs[-1]["cnt_set"] == 1
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random commands, including ones that meet in the same cycles, checked cycle by cycle."""
+    rng = random.Random(SEED * 101 + 4)
+    env = await start(dut)
+    for _ in range(40000):
+        pulses = {}
+        roll = rng.random()
+        if roll < 0.02:
+            pulses.update(addend_wr=1, addend=rng.randint(ADDEND_MIN_RESET - 2**28, ADDEND_MAX_RESET + 2**28))
+        if rng.random() < 0.005:
+            low = rng.randint(ns_to_addend(1.0), ns_to_addend(3.0))
+            pulses.update(clamp_wr=1, addend_min=low, addend_max=low + rng.randint(0, ns_to_addend(2.0)))
+        if rng.random() < 0.02:
+            units = rng.choice([rng.randint(-10**6, 10**6), rng.randint(-2 * 10**14, 2 * 10**14)])
+            sec, ns, subns = split_step(units)
+            pulses.update(step_wr=1, step_sec=sec, step_ns=ns, step_subns=subns)
+        if rng.random() < 0.005:
+            pulses.update(set_wr=1, set_sec=rng.randint(0, 50), set_ns=rng.randint(NS_PER_SEC - 3000, NS_PER_SEC - 1),
+                          set_subns=rng.randint(0, 0xFFFF))
+        if rng.random() < 0.01:
+            span = rng.choice([2 * SUBNS_ONE, 100 * SUBNS_ONE])
+            pulses.update(slew_wr=1, slew_amt=rng.randint(-span, span))
+        if rng.random() < 0.005:
+            env.rate = rng.choice([rng.randint(0, 0x0200_0000), rng.randint(0, 0xFFFF_FFFF)])
+        if rng.random() < 0.01:
+            pulses.update(utc_wr=1, utc_pending=rng.randint(-40, 40), utc_apply_sec=rng.randint(0, 52))
+        if rng.random() < 0.02:
+            pulses.update(snap_req=1)
+        await env.tick(**pulses)
+    assert env.checked >= 40000
+    dut._log.info("steps %d sets %d refused %d clamps %d", env.model.cnt_step, env.model.cnt_set,
+                  env.model.cnt_refused, env.model.cnt_clamp)

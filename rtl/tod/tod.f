@@ -1,0 +1,3 @@
+rtl/tod/lh_tod_step.sv
+rtl/tod/lh_tod_counter.sv
+rtl/tod/lh_tod.sv
