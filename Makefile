@@ -63,7 +63,18 @@ test-$(1): $$(addsuffix /exit_code,$$($(1)_RUNS))
 endef
 $(foreach suite,$(SUITES),$(eval $(call SUITE_RULES,$(suite))))
 
-ALL_RUNS := $(foreach suite,$(SUITES),$($(suite)_RUNS))
+# The Python reference model's own tests, run with pytest and summarized with the suites
+MODEL_RUN := $(BUILD)/test/model/seed0
+$(MODEL_RUN)/exit_code: FORCE
+	@echo "run model tests"
+	@rm -rf $(@D) && mkdir -p $(@D) && echo "model seed 0" > $(@D)/run.txt
+	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests --junitxml=$(@D)/results.xml \
+	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit_code
+
+test-model: $(MODEL_RUN)/exit_code
+	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(MODEL_RUN)
+
+ALL_RUNS := $(foreach suite,$(SUITES),$($(suite)_RUNS)) $(MODEL_RUN)
 
 test: $(addsuffix /exit_code,$(ALL_RUNS))
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(ALL_RUNS)

@@ -1,0 +1,358 @@
+"""A/B matcher: pairing table, high-water sequence, scrubber retirement, records and histogram samples.
+
+The model handles operations one at a time in the order the matcher accepted them, which is what the pipeline's
+forwarding guarantees. Each operation returns the records it makes as ``ExpRecord`` objects, which know which fields
+the specification fixes and can be compared with a record read from memory.
+"""
+
+from dataclasses import dataclass, field
+
+from . import records as r
+from .tod import Ts, ival_to_rival
+
+WINDOW = 4096
+SEQ_MOD = 1 << 32
+HALF = 1 << 31
+
+EMPTY = 0
+PENDING = 1
+PAIRED = 2
+
+LINE_A = 0
+LINE_B = 1
+
+
+@dataclass
+class MatchMsg:
+    """A stamped message as it reaches the matcher (``smsg_t``)."""
+
+    feed: int
+    line: int
+    seq: int
+    stamp: Ts | None  # None when the stamp is undefined (no SOF time)
+    epoch: int
+    latency: int
+    lat_valid: bool
+    winner: bool
+    flags: int  # stamp_flags_t: bit 0 sof_bad, 1 stale, 2 epoch_cross
+    key: object = None  # the test's handle on the message
+
+    def ns_total(self):
+        return self.stamp.sec * 1_000_000_000 + self.stamp.ns
+
+
+@dataclass
+class ExpRecord:
+    """An expected record: fields that must match, with ``None`` where the specification leaves a field open."""
+
+    rtype: int
+    source: int
+    seq: int
+    fields: dict
+    reasons: tuple = ()  # allowed reasons of a one-sided record
+    messages: tuple = ()  # the MatchMsg objects the record reports
+    sample: tuple = (False, 0, False, 0)  # histogram sample: lat_valid, latency, skew_valid, skew
+    line_b_free: bool = False  # RF_LINE_B of a pair is open (the two copies met too close to order them)
+
+    def key(self):
+        return (self.source, self.rtype, self.seq)
+
+    def compare(self, rec):
+        """List of differences between this expectation and a decoded record (``records.Record``)."""
+        diffs = []
+        if rec.rtype != self.rtype:
+            return [f"type {rec.rtype} != {self.rtype}"]
+        hdr = rec["hdr"]
+        if hdr["source"] != self.source:
+            diffs.append(f"source {hdr['source']} != {self.source}")
+        if self.rtype == r.REC_SOLO:
+            if hdr["reason"] not in self.reasons:
+                diffs.append(f"reason {hdr['reason']} not in {self.reasons}")
+        elif hdr["reason"] != 0:
+            diffs.append(f"reason {hdr['reason']} != 0")
+        for name, want in self.fields.items():
+            if want is None:
+                continue
+            if name == "epoch":
+                got = hdr["epoch"]
+            elif name == "flags":
+                got = hdr["flags"]
+                mask = 0xFFFF
+                if self.line_b_free:
+                    mask &= ~(1 << r.RF_LINE_B)
+                if (got ^ want) & mask:
+                    diffs.append(f"flags {got:#06x} != {want:#06x}")
+                continue
+            elif name in ("stamp_a", "stamp"):
+                got_ts = rec[name]
+                sec, ns, subns = want
+                if sec is not None and got_ts.sec != sec:
+                    diffs.append(f"{name} seconds {got_ts.sec} != {sec}")
+                if (got_ts.ns, got_ts.subns) != (ns, subns):
+                    diffs.append(f"{name} {got_ts.ns}+{got_ts.subns:#06x} != {ns}+{subns:#06x}")
+                continue
+            else:
+                got = rec[name]
+            if got != want:
+                diffs.append(f"{name} {got} != {want}")
+        return diffs
+
+
+def serial_diff(high, seq):
+    return (high - seq) % SEQ_MOD
+
+
+class MatcherModel:
+    """One feed's matcher. ``lookup`` and ``scrub`` return lists of ExpRecord."""
+
+    def __init__(self, feed, window=WINDOW):
+        self.feed = feed
+        self.window = window
+        self.reset()
+
+    def reset(self):
+        self.state = [EMPTY] * self.window
+        self.entry = [None] * self.window  # MatchMsg pending, or the paired sequence
+        self.high = 0
+        self.high_valid = False
+        self.pending = 0
+        self.counts = dict(lookups=0, installs=0, pairs=0, late=0, dup=0, aged_seq=0, aged=0, flushed=0,
+                           stamp_invalid=0)
+
+    # high-water sequence
+
+    def is_late(self, seq):
+        if not self.high_valid:
+            return False
+        d = serial_diff(self.high, seq)
+        return self.window <= d < HALF
+
+    def is_ahead(self, seq):
+        if not self.high_valid:
+            return True
+        return serial_diff(self.high, seq) >= HALF
+
+    def out_of_window(self, seq):
+        return self.high_valid and serial_diff(self.high, seq) >= self.window
+
+    # commands
+
+    def flush(self, resync=False):
+        self.counts["flushed"] += self.pending
+        self.state = [EMPTY] * self.window
+        self.entry = [None] * self.window
+        self.pending = 0
+        if resync:
+            self.high_valid = False
+
+    # operations
+
+    def lookup(self, msg, bus_epoch=None):
+        """Look up one message. `bus_epoch` is the epoch used to rebuild an entry's seconds (None: the entry's)."""
+        self.counts["lookups"] += 1
+        seq = msg.seq % SEQ_MOD
+        slot = seq % self.window
+        if self.is_late(seq):
+            self.counts["late"] += 1
+            return [self._solo(msg, r.REASON_LATE, incoming=True, bus_epoch=bus_epoch)]
+        before = (self.high, self.high_valid)
+        if self.is_ahead(seq):
+            self.high = seq
+            self.high_valid = True
+        state = self.state[slot]
+        out = []
+        if state == EMPTY:
+            self._install(slot, msg)
+        elif state == PENDING:
+            entry = self.entry[slot]
+            if entry.seq % SEQ_MOD == seq:
+                if entry.line != msg.line:
+                    self.counts["pairs"] += 1
+                    self.state[slot] = PAIRED
+                    self.entry[slot] = seq
+                    self.pending -= 1
+                    out.append(self._pair(entry, msg, bus_epoch))
+                else:
+                    self.counts["dup"] += 1
+                    out.append(self._solo(msg, r.REASON_DUPLICATE, incoming=True, bus_epoch=bus_epoch))
+            else:
+                self.counts["aged_seq"] += 1
+                self.pending -= 1
+                rec = self._solo(entry, r.REASON_AGED_SEQ, incoming=False, bus_epoch=bus_epoch)
+                # an entry already out of the window before this lookup may have met the scrubber first
+                if before[1] and serial_diff(before[0], entry.seq) >= self.window:
+                    rec.reasons = (r.REASON_AGED_SEQ, r.REASON_AGED)
+                out.append(rec)
+                self._install(slot, msg)
+        else:
+            if self.entry[slot] == seq:
+                self.counts["dup"] += 1
+                out.append(self._solo(msg, r.REASON_DUPLICATE, incoming=True, bus_epoch=bus_epoch))
+            else:
+                self._install(slot, msg)
+        return out
+
+    def _install(self, slot, msg):
+        self.counts["installs"] += 1
+        self.state[slot] = PENDING
+        self.entry[slot] = msg
+        self.pending += 1
+
+    def scrub(self, slot, cutoff_ns=None, bus_epoch=None):
+        """One scrubber visit. `cutoff_ns` is the age-out cutoff in whole ns (None: no time ageing)."""
+        if self.state[slot] != PENDING:
+            return []
+        entry = self.entry[slot]
+        aged = cutoff_ns is not None and entry.stamp is not None and entry.ns_total() < cutoff_ns
+        if not (self.out_of_window(entry.seq) or aged):
+            return []
+        return [self.retire(slot, bus_epoch)]
+
+    def retire(self, slot, bus_epoch=None):
+        entry = self.entry[slot]
+        self.counts["aged"] += 1
+        self.state[slot] = EMPTY
+        self.entry[slot] = None
+        self.pending -= 1
+        return self._solo(entry, r.REASON_AGED, incoming=False, bus_epoch=bus_epoch)
+
+    def pending_entries(self):
+        return [(slot, self.entry[slot]) for slot in range(self.window) if self.state[slot] == PENDING]
+
+    def retire_all(self, older_than_ns=None, bus_epoch=None):
+        """Retire every pending entry (older than a time, if given) as the scrubber would, in slot order."""
+        out = []
+        for slot, entry in self.pending_entries():
+            if older_than_ns is None or self.out_of_window(entry.seq) or (
+                entry.stamp is not None and entry.ns_total() < older_than_ns
+            ):
+                out.append(self.retire(slot, bus_epoch))
+        return out
+
+    # records
+
+    @staticmethod
+    def _ts_fields(msg, exact):
+        if msg.stamp is None:
+            return None
+        return (msg.stamp.sec if exact else None, msg.stamp.ns, msg.stamp.subns)
+
+    @staticmethod
+    def _exact(msg, incoming, bus_epoch):
+        return incoming or bus_epoch is None or msg.epoch == bus_epoch
+
+    def _pair(self, entry, msg, bus_epoch):
+        a, b = (entry, msg) if entry.line == LINE_A else (msg, entry)
+        a_exact = self._exact(a, a is msg, bus_epoch)
+        b_exact = self._exact(b, b is msg, bus_epoch)
+        stamp_valid = a_exact and a.epoch == b.epoch
+        skew_valid = stamp_valid and b_exact and a.flags == 0 and b.flags == 0
+        flags = 0
+        flags |= int(stamp_valid) << r.RF_STAMP_VALID
+        flags |= int(skew_valid) << r.RF_SKEW_VALID
+        flags |= int(a.lat_valid) << r.RF_LAT_A_VALID
+        flags |= int(b.lat_valid) << r.RF_LAT_B_VALID
+        flags |= int(a.winner) << r.RF_WIN_A
+        flags |= int(b.winner) << r.RF_WIN_B
+        flags |= int(msg.line == LINE_B) << r.RF_LINE_B
+        flags |= (a.flags & 7) << r.RF_FLAGS_A
+        flags |= (b.flags & 7) << r.RF_FLAGS_B
+        if not stamp_valid:
+            self.counts["stamp_invalid"] += 1
+        skew = None
+        if skew_valid and a.stamp is not None and b.stamp is not None:
+            skew = ival_to_rival(b.stamp - a.stamp)
+        elif a.stamp is not None and b.stamp is not None and a_exact and b_exact:
+            skew = ival_to_rival(b.stamp - a.stamp)
+        fields = {
+            "epoch": a.epoch,
+            "flags": flags,
+            "seq": a.seq % SEQ_MOD,
+            "stamp_a": self._ts_fields(a, a_exact),
+            "skew": skew,
+            "lat_a": a.latency,
+            "lat_b": b.latency,
+        }
+        lat_sample = (False, 0)
+        if a.winner:
+            lat_sample = (a.lat_valid, a.latency if a.lat_valid else 0)
+        elif b.winner:
+            lat_sample = (b.lat_valid, b.latency if b.lat_valid else 0)
+        skew_sample = (skew_valid, skew if skew_valid else 0)
+        return ExpRecord(r.REC_PAIR, self.feed, a.seq % SEQ_MOD, fields, (), (a, b), lat_sample + skew_sample)
+
+    def _solo(self, msg, reason, incoming, bus_epoch):
+        exact = self._exact(msg, incoming, bus_epoch)
+        line_b = msg.line == LINE_B
+        flags = int(exact) << r.RF_STAMP_VALID
+        flags |= int(msg.lat_valid) << (r.RF_LAT_B_VALID if line_b else r.RF_LAT_A_VALID)
+        flags |= int(msg.winner) << (r.RF_WIN_B if line_b else r.RF_WIN_A)
+        flags |= int(line_b) << r.RF_LINE_B
+        flags |= (msg.flags & 7) << (r.RF_FLAGS_B if line_b else r.RF_FLAGS_A)
+        if not exact:
+            self.counts["stamp_invalid"] += 1
+        fields = {
+            "epoch": msg.epoch,
+            "flags": flags,
+            "seq": msg.seq % SEQ_MOD,
+            "stamp": self._ts_fields(msg, exact),
+            "latency": msg.latency,
+            "reserved_w5": 0,
+            "reserved_w7": 0,
+        }
+        reasons = (reason,)
+        lat_sample = (False, 0)
+        if msg.winner:
+            lat_sample = (msg.lat_valid, msg.latency if msg.lat_valid else 0)
+        return ExpRecord(r.REC_SOLO, self.feed, msg.seq % SEQ_MOD, fields, reasons, (msg,), lat_sample + (False, 0))
+
+
+@dataclass
+class Comparison:
+    matched: int = 0
+    errors: list = field(default_factory=list)
+    missing: list = field(default_factory=list)
+    unexpected: list = field(default_factory=list)
+    pairs: list = field(default_factory=list)  # (record seen, its expectation) in the order seen
+
+
+def compare_records(expected, seen, limit=40):
+    """Match expected records with decoded records of the same source, type and sequence.
+
+    Records with the same key are matched in order, so a sequence reported twice (a duplicate after a pair) is
+    compared with its expectations in the order they were produced. Returns a Comparison.
+    """
+    result = Comparison()
+    by_key = {}
+    for exp in expected:
+        by_key.setdefault(exp.key(), []).append(exp)
+    used = {}
+    for rec in seen:
+        hdr = rec["hdr"]
+        key = (hdr["source"], rec.rtype, rec["seq"])
+        candidates = by_key.get(key, [])
+        index = used.get(key, 0)
+        if index >= len(candidates):
+            result.unexpected.append(rec)
+            continue
+        # among several expectations of one key, take the first that matches, else the next in order
+        chosen = None
+        for k in range(index, len(candidates)):
+            if not candidates[k].compare(rec):
+                chosen = k
+                break
+        if chosen is None:
+            chosen = index
+            diffs = candidates[index].compare(rec)
+            if len(result.errors) < limit:
+                result.errors.append(f"source {key[0]} type {key[1]} seq {key[2]:#x}: " + ", ".join(diffs))
+            else:
+                result.errors.append("...")
+        candidates[index], candidates[chosen] = candidates[chosen], candidates[index]
+        used[key] = index + 1
+        result.matched += 1
+        result.pairs.append((rec, candidates[index]))
+    for key, candidates in by_key.items():
+        for exp in candidates[used.get(key, 0):]:
+            result.missing.append(exp)
+    return result

@@ -1,0 +1,197 @@
+"""Record writer as software sees it: descriptors, completed buffers, status rules and record accounting."""
+
+from dataclasses import dataclass, field
+
+from . import records as r
+
+DESC_BYTES = 32
+BUF_ALIGN = 256
+BUF_MIN_BYTES = 4096
+N_SOURCES = 4
+MATCH_SOURCES = (r.SRC_MATCH0, r.SRC_MATCH1)
+HIST_SOURCES = (r.SRC_HIST0, r.SRC_HIST1)
+WB_STRB = 0x00FF_0000
+
+ST_DONE = 1 << r.DESC_ST_DONE
+ST_ERROR = 1 << r.DESC_ST_ERROR
+ST_LOSS = 1 << r.DESC_ST_LOSS
+ST_BAD = 1 << r.DESC_ST_BAD
+ST_TIMEOUT = 1 << r.DESC_ST_TIMEOUT
+ST_RESET = 1 << r.DESC_ST_RESET
+ST_KNOWN = ST_DONE | ST_ERROR | ST_LOSS | ST_BAD | ST_TIMEOUT | ST_RESET
+
+
+def descriptor_ok(addr, length):
+    """The address and length rules of a descriptor."""
+    return addr % BUF_ALIGN == 0 and length % BUF_ALIGN == 0 and length >= BUF_MIN_BYTES
+
+
+@dataclass
+class Completion:
+    """One descriptor as software finds it after RING_HEAD moved past it."""
+
+    index: int  # ring index
+    serial: int  # completions since the ring was set up
+    addr: int
+    length: int
+    control: int
+    status: int
+    byte_count: int
+    records: list = field(default_factory=list)  # decoded records of the first byte_count bytes
+    written_back: bool = True  # the status word shows DONE
+
+    def flag(self, bit):
+        return bool(self.status & bit)
+
+
+def parse_buffer(data):
+    """Decode every 32-byte record of a buffer's valid bytes."""
+    out = []
+    for offset in range(0, len(data) - len(data) % r.REC_BYTES, r.REC_BYTES):
+        out.append(r.unpack_record(data[offset : offset + r.REC_BYTES]))
+    return out
+
+
+def check_completion(comp, expect_bad=None):
+    """Rules every completed descriptor follows. Returns a list of problems."""
+    problems = []
+    where = f"descriptor {comp.index} (completion {comp.serial})"
+    if not comp.written_back:
+        return problems
+    if comp.status & ~ST_KNOWN:
+        problems.append(f"{where}: unknown status bits {comp.status:#x}")
+    if not comp.flag(ST_DONE):
+        problems.append(f"{where}: status {comp.status:#x} without DONE")
+    bad = not descriptor_ok(comp.addr, comp.length)
+    if comp.flag(ST_BAD) != bad:
+        problems.append(f"{where}: BAD is {comp.flag(ST_BAD)} for address {comp.addr:#x} length {comp.length}")
+    if expect_bad is not None and expect_bad != bad:
+        problems.append(f"{where}: the test expected BAD {expect_bad}")
+    if comp.flag(ST_BAD) and comp.byte_count:
+        problems.append(f"{where}: bad descriptor with byte count {comp.byte_count}")
+    if comp.byte_count % r.REC_BYTES:
+        problems.append(f"{where}: byte count {comp.byte_count} is not whole records")
+    if not bad and comp.byte_count > comp.length:
+        problems.append(f"{where}: byte count {comp.byte_count} beyond length {comp.length}")
+    closed_early = comp.status & (ST_ERROR | ST_TIMEOUT | ST_RESET | ST_BAD)
+    if not bad and not closed_early and comp.byte_count != comp.length:
+        problems.append(f"{where}: status {comp.status:#x} (full) with {comp.byte_count} of {comp.length} bytes")
+    has_loss = any(rec.rtype == r.REC_LOSS for rec in comp.records)
+    if comp.flag(ST_LOSS) != has_loss:
+        problems.append(f"{where}: LOSS is {comp.flag(ST_LOSS)} but the buffer has loss records: {has_loss}")
+    return problems
+
+
+class Accounting:
+    """Per-source totals of what reached memory, for the identity produced = delivered + reported + lost."""
+
+    def __init__(self):
+        self.delivered = [0] * N_SOURCES  # records other than loss records
+        self.reported = [0] * N_SOURCES  # counts of loss records
+        self.loss_records = [0] * N_SOURCES
+        self.by_source = [[] for _ in range(N_SOURCES)]  # records in memory order
+
+    def add(self, comp):
+        for rec in comp.records:
+            src = rec.source
+            if src >= N_SOURCES:
+                continue
+            if rec.rtype == r.REC_LOSS:
+                self.reported[src] += rec["count"]
+                self.loss_records[src] += 1
+            else:
+                self.delivered[src] += 1
+            self.by_source[src].append(rec)
+
+    def identity(self, produced, cnt_lost):
+        """Problems with produced[s] = delivered[s] + reported[s] + cnt_lost[s] (mod 2^32) for each source."""
+        problems = []
+        for s in range(N_SOURCES):
+            lhs = produced[s] & 0xFFFF_FFFF
+            rhs = (self.delivered[s] + self.reported[s] + cnt_lost[s]) & 0xFFFF_FFFF
+            if lhs != rhs:
+                problems.append(
+                    f"source {s}: produced {produced[s]} != delivered {self.delivered[s]} + reported "
+                    f"{self.reported[s]} + lost {cnt_lost[s]}"
+                )
+        return problems
+
+    def loss_record_checks(self, cnt_drop=None):
+        """Loss records come from matcher sources, with a count of at least one and first drop <= last drop."""
+        problems = []
+        for s in range(N_SOURCES):
+            for rec in self.by_source[s]:
+                if rec.rtype != r.REC_LOSS:
+                    continue
+                if s not in MATCH_SOURCES:
+                    problems.append(f"loss record from source {s}")
+                if rec["count"] < 1:
+                    problems.append(f"source {s}: loss record with count {rec['count']}")
+                if rec["first_drop"] > rec["last_drop"]:
+                    problems.append(f"source {s}: loss record first drop {rec['first_drop']} after last")
+        if cnt_drop is not None:
+            for f, s in enumerate(MATCH_SOURCES):
+                if self.reported[s] > cnt_drop[f]:
+                    problems.append(f"source {s}: loss records report {self.reported[s]} > cnt_drop {cnt_drop[f]}")
+        return problems
+
+
+class RingModel:
+    """Software's view of the descriptor ring: which buffer each index holds, and parsing of completions."""
+
+    def __init__(self, memory, ring_base, log2, buf_base, buf_len):
+        self.memory = memory
+        self.ring_base = ring_base
+        self.log2 = log2
+        self.size = 1 << log2
+        self.buf_base = buf_base
+        self.buf_len = buf_len
+        self.tail = 0  # next index software posts
+        self.head = 0  # next index software expects to complete
+        self.serial = 0
+        self.posted = {}  # index -> (addr, length, control)
+        self.override = {}  # index -> (addr, length) for the next posting of that index (bad descriptors)
+
+    def desc_addr(self, index):
+        return self.ring_base + DESC_BYTES * (index % self.size)
+
+    def buffer_addr(self, index):
+        return self.buf_base + self.buf_len * (index % self.size)
+
+    def free_slots(self):
+        return self.size - 1 - ((self.tail - self.head) % self.size)
+
+    def post(self, count=None, control=0):
+        """Write descriptors for up to `count` free slots (all if None) and return the new tail."""
+        n = self.free_slots() if count is None else min(count, self.free_slots())
+        for _ in range(n):
+            index = self.tail
+            addr, length = self.override.pop(index, (self.buffer_addr(index), self.buf_len))
+            self.memory.write(self.desc_addr(index), r.pack_desc(addr, length, control))
+            if descriptor_ok(addr, length) and addr + length <= self.memory.size:
+                self.memory.clear(addr, length)
+            self.posted[index] = (addr, length, control)
+            self.tail = (self.tail + 1) % self.size
+        return self.tail
+
+    def collect(self, new_head):
+        """Completions for every index from the current head up to `new_head`."""
+        out = []
+        while self.head != new_head % self.size:
+            index = self.head
+            addr, length, control = self.posted.pop(index, (None, 0, 0))
+            desc = r.unpack_desc(self.memory.read(self.desc_addr(index), DESC_BYTES))
+            status = desc["status"]
+            byte_count = desc["byte_count"]
+            comp = Completion(index, self.serial, desc["addr"], desc["length"], desc["control"], status, byte_count,
+                              written_back=bool(status & ST_DONE))
+            if addr is None:
+                comp.written_back = False
+            elif (desc["addr"], desc["length"], desc["control"]) != (addr, length, control):
+                comp.written_back = False
+            if comp.written_back and not comp.flag(ST_BAD) and byte_count <= length:
+                comp.records = parse_buffer(self.memory.read(addr, byte_count))
+            out.append(comp)
+            self.serial += 1
+            self.head = (self.head + 1) % self.size
+        return out
