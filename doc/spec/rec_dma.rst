@@ -216,10 +216,21 @@ With a free descriptor available, a record is in memory and its buffer written b
 Interrupt
 ~~~~~~~~~
 
-``evt_done`` pulses for one cycle, one cycle after the write-back response that makes the
-pending completion count reach ``IRQ_COUNT`` (0 acts as 1), or that completes a descriptor with
-``DESC_CTRL_IRQ``. It also pulses when completions are pending and about ``IRQ_TIME`` (if not 0)
-cycles have passed since the first of them (the timer starts in the cycle after that response). Each pulse clears the pending count and the timer.
+Completions are counted as pending from their write-back response on, and a timer counts the
+cycles in which at least one completion is pending. ``evt_done`` pulses for one cycle, one cycle
+after a cycle in which
+
+* a write-back response brings the pending count to ``IRQ_COUNT`` (0 acts as 1),
+* a write-back response completes a descriptor with ``DESC_CTRL_IRQ``, or
+* ``IRQ_TIME`` is not 0, completions are pending and the timer has reached ``IRQ_TIME``.
+
+A pulse clears the pending count and the timer, and it also covers a write-back response that
+arrives in the cycle the timer fires. So a lone completion whose response arrives in cycle t, with
+``IRQ_COUNT`` above 1, pulses in cycle t + ``IRQ_TIME`` + 2, and further responses before then
+share that pulse. With ``IRQ_TIME`` at 0 only the count and the descriptor bit raise the
+interrupt. The pending count saturates at 255, and neither it nor the timer is cleared by a ring
+reset.
+
 ``evt_err`` pulses two cycles after an error response (once when a B and an R error arrive in
 the same cycle), and ``evt_drop`` one cycle after each cycle with a drop.
 
@@ -332,15 +343,17 @@ For a histogram source, "produced" counts accepted records, and there are no los
 
 Other counters: ``cnt_records`` counts record beats (loss records included) of data bursts
 credited with an OKAY response, ``cnt_bursts`` data bursts issued, ``cnt_bad_desc`` bad
-descriptors taken, and ``cnt_completions`` write-back responses.
+descriptors taken, and ``cnt_completions`` write-back responses. ``cnt_bursts`` counts a burst one
+cycle after its address is first presented on AW.
 
 AXI use
 -------
 
 All transactions use ID 0, ``AxSIZE`` = 32 bytes, INCR, ``AxCACHE`` = ``0b0011`` and
 ``AxPROT`` = 0. Descriptor reads are single beats (``ARLEN`` = 0), up to eight in flight.
-``RREADY`` is always high and ``BREADY`` is high while a write is awaiting its response. At
-most 32 data bursts and 4 write-backs are in flight, counted from AW issue to B.
+``RREADY`` is always high. ``BREADY`` is high while a write awaits its response, from the cycle
+after its last W beat is first presented, which is the earliest cycle a response may come.
+At most 32 data bursts and 4 write-backs are in flight, counted from AW issue to B.
 
 Reset
 -----
@@ -349,7 +362,9 @@ A hard reset returns to ``STOPPED`` with every counter, pointer and queue cleare
 transactions in flight are abandoned, so the memory side must be reset with the unit. In the
 first cycle after reset a matcher record is counted lost, ``o_hrec_ready`` is low and no AXI
 valid is high. ``RING_BASE``, ``RING_LOG2`` and the timing fields must only change while the
-ring is ``STOPPED``.
+ring is ``STOPPED``. The unit takes two cycles to follow a new ``RING_BASE``, so it must be
+written at least two cycles before ``ENABLE`` is set, which the register block's write timing
+ensures.
 
 Verification
 ------------
@@ -390,3 +405,14 @@ in the tests without discards).
      - 0.55 records per cycle with 1 us read and write latency and 4 KB buffers: no drop
    * - ``test_hard_reset_mid_traffic``
      - hard reset with bursts in flight, and a record in the first cycle after it
+   * - ``test_irq_time``
+     - ``IRQ_TIME`` moderation: lone and grouped completions pulse by time, a run of bad
+       descriptors by count, then traffic with flagged descriptors. Every ``evt_done`` pulse is
+       compared, to the cycle, with the rule under Interrupt applied to the observed write-back
+       responses.
+   * - ``test_desc_irq_flag``
+     - ``DESC_CTRL_IRQ`` with ``IRQ_TIME`` at 0: pending completions below ``IRQ_COUNT`` never
+       pulse, a flagged buffer pulses one cycle after its response and restarts the count, and
+       flagged bad descriptors pulse too
+   * - ``test_min_latency``
+     - write and read responses in the first cycle allowed, with random ready on AW, W and B

@@ -83,7 +83,8 @@ module lh_rec_dma
   logic drained;
   logic clear;
   logic [15:0] ring_mask_r;
-  logic [AXI_ADDR_W-1:0] ring_base;
+  logic [AXI_ADDR_W-1:0] ring_base_r;
+  logic [RING_HI_W-1:0] ring_hi_inc_r;
 
   // Intake and main FIFO
   logic q_push;
@@ -155,6 +156,12 @@ module lh_rec_dma
 
   // Counters kept here
   logic [N_FEEDS-1:0][CNT_W-1:0] cnt_drop_r;
+  logic [N_FEEDS-1:0][CNT_W-1:0] cnt_drop_next;
+  logic [CNT_W-1:0] cnt_loss_records_one;
+  logic [CNT_W-1:0] cnt_loss_records_two;
+  logic [CNT_W-1:0] cnt_bursts_next;
+  logic burst_issued_r;
+  logic [CNT_W-1:0] cnt_rresp_err_next;
   logic [N_REC_SRC-1:0][CNT_W-1:0] cnt_lost_r;
   weights_t lost_in_r;
   weights_t lost_discard_r;
@@ -172,10 +179,20 @@ module lh_rec_dma
     tod_r <= i_tod;
   end
 
-  assign tod_time  = tod_r.now;
+  assign tod_time = tod_r.now;
 
-  // Descriptors sit on 32-byte lines whatever the low bits of the base say
-  assign ring_base = {i_cfg.ring_base[AXI_ADDR_W-1:5], 5'b0};
+  // Descriptors sit on 32-byte lines whatever the low bits of the base say. The base and the increment
+  // of its upper part follow a change two cycles late. That is safe because the base only changes
+  // while the ring is stopped, and the register block spaces the ENABLE write further apart.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_base_r   <= '0;
+      ring_hi_inc_r <= '0;
+    end else begin
+      ring_base_r   <= {i_cfg.ring_base[AXI_ADDR_W-1:DESC_SHIFT], DESC_SHIFT'(0)};
+      ring_hi_inc_r <= ring_base_r[AXI_ADDR_W-1:RING_LOW_W] + 1'b1;
+    end
+  end
 
   // Ring size mask, 1 to 16 index bits
   always_ff @(posedge i_clk) begin
@@ -273,7 +290,8 @@ module lh_rec_dma
       .i_rst_n      (i_rst_n),
       .i_running    (running),
       .i_clear      (clear),
-      .i_ring_base  (ring_base),
+      .i_ring_base  (ring_base_r),
+      .i_ring_hi_inc(ring_hi_inc_r),
       .i_ring_mask  (ring_mask_r),
       .i_tail       (i_cfg.tail),
       .i_tail_wr    (i_cfg.tail_wr),
@@ -358,7 +376,8 @@ module lh_rec_dma
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_clear          (clear),
-      .i_ring_base      (ring_base),
+      .i_ring_base      (ring_base_r),
+      .i_ring_hi_inc    (ring_hi_inc_r),
       .i_ring_mask      (ring_mask_r),
       .i_irq_count      (i_cfg.irq_count),
       .i_irq_time       (i_cfg.irq_time),
@@ -445,22 +464,46 @@ module lh_rec_dma
     end
   end
 
-  // Other counters
+  // Other counters. Their events arrive late in the cycle, so each event only selects an increment
+  // that was formed from the counter alone. The burst count takes its event from a register, since
+  // synthesis folded the select back into the increment there.
+  always_comb begin
+    for (int feed = 0; feed < N_FEEDS; feed++) begin
+      cnt_drop_next[feed] = cnt_drop_r[feed] + 1'b1;
+    end
+    cnt_loss_records_one = cnt_loss_records_r + 1'b1;
+    cnt_loss_records_two = cnt_loss_records_r + CNT_W'(2);
+    cnt_bursts_next = cnt_bursts_r + 1'b1;
+    cnt_rresp_err_next = cnt_rresp_err_r + 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cnt_drop_r         <= '0;
       cnt_loss_records_r <= '0;
       cnt_bursts_r       <= '0;
+      burst_issued_r     <= 1'b0;
       cnt_rresp_err_r    <= '0;
       evt_err_r          <= 1'b0;
       evt_drop_r         <= 1'b0;
     end else begin
       for (int feed = 0; feed < N_FEEDS; feed++) begin
-        cnt_drop_r[feed] <= cnt_drop_r[feed] + CNT_W'(in_drop[feed]);
+        if (in_drop[feed]) begin
+          cnt_drop_r[feed] <= cnt_drop_next[feed];
+        end
       end
-      cnt_loss_records_r <= cnt_loss_records_r + CNT_W'(in_loss_made[0]) + CNT_W'(in_loss_made[1]);
-      cnt_bursts_r <= cnt_bursts_r + CNT_W'(burst_issued);
-      cnt_rresp_err_r <= cnt_rresp_err_r + CNT_W'(rerr);
+      if (&in_loss_made) begin
+        cnt_loss_records_r <= cnt_loss_records_two;
+      end else if (|in_loss_made) begin
+        cnt_loss_records_r <= cnt_loss_records_one;
+      end
+      if (burst_issued_r) begin
+        cnt_bursts_r <= cnt_bursts_next;
+      end
+      if (rerr) begin
+        cnt_rresp_err_r <= cnt_rresp_err_next;
+      end
+      burst_issued_r <= burst_issued;
       evt_err_r <= error_go;
       evt_drop_r <= |in_drop;
     end

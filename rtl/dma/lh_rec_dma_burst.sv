@@ -1,7 +1,7 @@
 // Burst writer: keeps the open buffer, cuts queued records into INCR bursts of up to eight beats that
 // never cross a 256-byte boundary, and drives AW and W for data bursts and descriptor write-backs.
 // A burst is cut only from records already in the main FIFO, so its W beats follow back to back.
-// Every write is logged in AW order for the completion unit when its last W beat is loaded.
+// Every write is logged in AW order for the completion unit, one cycle after its last W beat is loaded.
 module lh_rec_dma_burst
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
@@ -105,6 +105,16 @@ module lh_rec_dma_burst
   logic [N_FEEDS-1:0][BEAT_W-1:0] acc_hcount_r;
   logic acc_loss_r;
 
+  // Beat loaded in the previous cycle, for the write log
+  logic load_valid_r;
+  logic load_wb_r;
+  logic load_last_r;
+  logic [SLOT_W-1:0] load_slot_r;
+  logic [BEAT_W-1:0] load_beats_r;
+  logic [1:0] load_src_r;
+  logic load_loss_r;
+  logic [CNT_W-1:0] load_weight_r;
+
   logic take;
   logic [BEAT_W-1:0] room;
   logic [BEAT_W-1:0] len;
@@ -130,7 +140,6 @@ module lh_rec_dma_burst
   logic w_load_wb;
   logic w_load_rec;
   logic w_rec_last;
-  logic [CNT_W-1:0] beat_weight;
   logic [N_FEEDS-1:0][CNT_W-1:0] sum_mweight;
   logic [N_FEEDS-1:0][BEAT_W-1:0] sum_hcount;
   logic sum_loss;
@@ -284,21 +293,43 @@ module lh_rec_dma_burst
   );
 
   // Write data
-  assign w_load_ok = !w_valid_r || i_axi_wready;
-  assign w_load_wb = w_load_ok && wcmd_valid && wcmd_head.wb;
+  assign w_load_ok  = !w_valid_r || i_axi_wready;
+  assign w_load_wb  = w_load_ok && wcmd_valid && wcmd_head.wb;
   assign w_load_rec = w_load_ok && wcmd_valid && !wcmd_head.wb && i_q_valid;
   assign w_rec_last = (w_beat_r == (wcmd_head.beats - 1'b1));
-  assign wcmd_pop = w_load_wb || (w_load_rec && w_rec_last);
-  assign beat_weight = rec_weight(i_q_data.loss, i_q_data.rec[LOSS_COUNT_LSB+:CNT_W]);
+  assign wcmd_pop   = w_load_wb || (w_load_rec && w_rec_last);
+
+  // Burst weights are summed one cycle behind the beats, because the adds do not fit behind the
+  // main FIFO's read mux. The write log entry follows one cycle after the last beat is loaded, which
+  // is still before its B response can arrive.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_valid_r <= 1'b0;
+    end else begin
+      load_valid_r <= w_load_wb || w_load_rec;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_load_wb || w_load_rec) begin
+      load_wb_r     <= wcmd_head.wb;
+      load_last_r   <= w_load_wb || w_rec_last;
+      load_slot_r   <= wcmd_head.slot;
+      load_beats_r  <= wcmd_head.beats;
+      load_src_r    <= i_q_data.src;
+      load_loss_r   <= i_q_data.loss;
+      load_weight_r <= rec_weight(i_q_data.loss, i_q_data.rec[LOSS_COUNT_LSB+:CNT_W]);
+    end
+  end
 
   always_comb begin
     sum_mweight = acc_mweight_r;
     sum_hcount  = acc_hcount_r;
-    sum_loss    = acc_loss_r || i_q_data.loss;
-    if (i_q_data.src[1]) begin
-      sum_hcount[i_q_data.src[0]] = acc_hcount_r[i_q_data.src[0]] + 1'b1;
+    sum_loss    = acc_loss_r || load_loss_r;
+    if (load_src_r[1]) begin
+      sum_hcount[load_src_r[0]] = acc_hcount_r[load_src_r[0]] + 1'b1;
     end else begin
-      sum_mweight[i_q_data.src[0]] = acc_mweight_r[i_q_data.src[0]] + beat_weight;
+      sum_mweight[load_src_r[0]] = acc_mweight_r[load_src_r[0]] + load_weight_r;
     end
   end
 
@@ -311,6 +342,17 @@ module lh_rec_dma_burst
       acc_hcount_r  <= '0;
       acc_loss_r    <= 1'b0;
     end else begin
+      if (load_valid_r && !load_wb_r) begin
+        if (load_last_r) begin
+          acc_mweight_r <= '0;
+          acc_hcount_r  <= '0;
+          acc_loss_r    <= 1'b0;
+        end else begin
+          acc_mweight_r <= sum_mweight;
+          acc_hcount_r  <= sum_hcount;
+          acc_loss_r    <= sum_loss;
+        end
+      end
       if (w_load_wb || w_load_rec) begin
         w_valid_r <= 1'b1;
       end else if (i_axi_wready) begin
@@ -318,15 +360,9 @@ module lh_rec_dma_burst
       end
       if (w_load_rec) begin
         if (w_rec_last) begin
-          w_beat_r      <= '0;
-          acc_mweight_r <= '0;
-          acc_hcount_r  <= '0;
-          acc_loss_r    <= 1'b0;
+          w_beat_r <= '0;
         end else begin
-          w_beat_r      <= w_beat_r + 1'b1;
-          acc_mweight_r <= sum_mweight;
-          acc_hcount_r  <= sum_hcount;
-          acc_loss_r    <= sum_loss;
+          w_beat_r <= w_beat_r + 1'b1;
         end
       end
       w_data_cmds_r <= w_data_cmds_r + WCMD_COUNT_W'(issue_data)
@@ -354,13 +390,13 @@ module lh_rec_dma_burst
   assign o_axi_wlast  = w_last_r;
 
   // Write log for the completion unit
-  assign o_trk_valid  = w_load_wb || (w_load_rec && w_rec_last);
+  assign o_trk_valid  = load_valid_r && load_last_r;
   always_comb begin
     o_trk = '0;
-    o_trk.wb = wcmd_head.wb;
-    o_trk.slot = wcmd_head.slot;
-    o_trk.beats = wcmd_head.beats;
-    if (!wcmd_head.wb) begin
+    o_trk.wb = load_wb_r;
+    o_trk.slot = load_slot_r;
+    o_trk.beats = load_beats_r;
+    if (!load_wb_r) begin
       o_trk.has_loss = sum_loss;
       o_trk.mweight  = sum_mweight;
       o_trk.hcount   = sum_hcount;

@@ -10,6 +10,7 @@ module lh_rec_dma_cpl
     input  logic                      i_rst_n,
     input  logic                      i_clear,
     input  logic     [AXI_ADDR_W-1:0] i_ring_base,
+    input  logic     [ RING_HI_W-1:0] i_ring_hi_inc,
     input  logic     [          15:0] i_ring_mask,
     input  logic     [           7:0] i_irq_count,
     input  logic     [          31:0] i_irq_time,
@@ -58,7 +59,6 @@ module lh_rec_dma_cpl
 
   localparam int PTR_W = SLOT_W + 1;
   localparam int OUT_W = 6;
-  localparam int DESC_SHIFT = $clog2(DESC_BYTES);
 
   // Buffer table
   logic [TABLE_DEPTH-1:0] t_closed_r;
@@ -80,14 +80,20 @@ module lh_rec_dma_cpl
   logic [15:0] head_r;
   logic werr_r;
 
-  // Write log
-  logic trk_ready;
-  logic trk_valid;
-  trk_t trk_head;
+  // Write log, a FIFO behind a head register
+  logic trk_fifo_push;
+  logic trk_fifo_ready;
+  logic trk_fifo_valid;
+  logic trk_fifo_pop;
+  trk_t trk_fifo_head;
   // The log's fill level is only checked through its ready
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(TRACK_DEPTH+1)-1:0] trk_count;
+  logic [$clog2(TRACK_DEPTH)-1:0] trk_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic trk_load;
+  logic trk_bypass;
+  logic trk_valid_r;
+  trk_t trk_head_r;
 
   logic b_fire;
   logic b_ok;
@@ -107,34 +113,61 @@ module lh_rec_dma_cpl
   logic irq_fire;
   logic irq_by_count;
 
+  logic [31:0] berr_hi_r;
+  logic berr_carry_r;
+  logic [31:0] berr_lo_r;
+  logic [32:0] burst_lo;
+  logic [AXI_ADDR_W-1:0] head_addr;
+
   logic [CNT_W-1:0] cnt_records_r;
   logic [CNT_W-1:0] cnt_completions_r;
   logic [CNT_W-1:0] cnt_bad_desc_r;
   logic [CNT_W-1:0] cnt_bresp_err_r;
 
+  // The B response logic works from the head register alone, because the log's read mux is too slow
+  // to sit in front of the table update. A write logged into an empty log goes straight to the head.
+  assign trk_load = !trk_valid_r || b_fire;
+  assign trk_bypass = trk_load && !trk_fifo_valid;
+  assign trk_fifo_push = i_trk_valid && !trk_bypass;
+  assign trk_fifo_pop = trk_load && trk_fifo_valid;
+
   lh_fifo #(
       .WIDTH($bits(trk_t)),
-      .DEPTH(TRACK_DEPTH)
+      .DEPTH(TRACK_DEPTH - 1)
   ) u_track (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_trk_valid),
-      .o_ready(trk_ready),
+      .i_valid(trk_fifo_push),
+      .o_ready(trk_fifo_ready),
       .i_data (i_trk),
-      .o_valid(trk_valid),
-      .i_ready(b_fire),
-      .o_data (trk_head),
-      .o_count(trk_count)
+      .o_valid(trk_fifo_valid),
+      .i_ready(trk_fifo_pop),
+      .o_data (trk_fifo_head),
+      .o_count(trk_fifo_count)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trk_valid_r <= 1'b0;
+    end else if (trk_load) begin
+      trk_valid_r <= trk_fifo_valid || i_trk_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trk_load) begin
+      trk_head_r <= trk_fifo_valid ? trk_fifo_head : i_trk;
+    end
+  end
+
   // B response decode
-  assign o_axi_bready = trk_valid;
-  assign b_fire = i_axi_bvalid && trk_valid;
+  assign o_axi_bready = trk_valid_r;
+  assign b_fire = i_axi_bvalid && trk_valid_r;
   assign b_ok = (i_axi_bresp == 2'b00);
-  assign b_data = b_fire && !trk_head.wb;
-  assign b_wb = b_fire && trk_head.wb;
+  assign b_data = b_fire && !trk_head_r.wb;
+  assign b_wb = b_fire && trk_head_r.wb;
   assign credit = b_data && b_ok && !werr_r;
-  assign b_slot = trk_head.slot;
+  assign b_slot = trk_head_r.slot;
   assign done_slot = done_ptr_r[SLOT_W-1:0];
   assign wb_slot = wb_ptr_r[SLOT_W-1:0];
   assign o_b_data = b_data;
@@ -142,13 +175,13 @@ module lh_rec_dma_cpl
 
   always_comb begin
     for (int source = 0; source < N_FEEDS; source++) begin
-      trk_weight[source] = trk_head.mweight[source];
-      trk_weight[N_FEEDS+source] = CNT_W'(trk_head.hcount[source]);
+      trk_weight[source] = trk_head_r.mweight[source];
+      trk_weight[N_FEEDS+source] = CNT_W'(trk_head_r.hcount[source]);
     end
   end
 
   // Shared adders for the buffer being credited
-  assign credit_acked = t_acked_r[b_slot] + (32'(trk_head.beats) << BEAT_SHIFT);
+  assign credit_acked = t_acked_r[b_slot] + (32'(trk_head_r.beats) << BEAT_SHIFT);
   always_comb begin
     for (int source = 0; source < N_REC_SRC; source++) begin
       credit_weight[source] = t_weight_r[b_slot][source] + trk_weight[source];
@@ -186,7 +219,7 @@ module lh_rec_dma_cpl
           if (credit) begin
             t_acked_r[entry]  <= credit_acked;
             t_weight_r[entry] <= credit_weight;
-            if (trk_head.has_loss) begin
+            if (trk_head_r.has_loss) begin
               t_loss_r[entry] <= 1'b1;
             end
           end else begin
@@ -229,7 +262,7 @@ module lh_rec_dma_cpl
 
   // Write-back request for the oldest buffer not yet written back
   assign o_wb_valid = (wb_ptr_r != alloc_ptr_r) && t_closed_r[wb_slot] && (t_out_r[wb_slot] == '0);
-  assign o_wb_addr = i_ring_base + (AXI_ADDR_W'(wb_idx_r) << DESC_SHIFT);
+  assign o_wb_addr = desc_addr(i_ring_base, i_ring_hi_inc, wb_idx_r);
   assign o_wb_count = t_acked_r[wb_slot];
   always_comb begin
     o_wb_status = '0;
@@ -263,17 +296,28 @@ module lh_rec_dma_cpl
     end
   end
 
+  // Address of the failed write. For a data burst the lower half is added in the response cycle and
+  // the carry goes into the upper half in the next, because a 64-bit carry chain does not fit in one.
+  assign burst_lo  = {1'b0, t_addr_r[b_slot][31:0]} + {1'b0, t_acked_r[b_slot]};
+  assign head_addr = desc_addr(i_ring_base, i_ring_hi_inc, head_r);
+
   always_ff @(posedge i_clk) begin
     if (b_fire && !b_ok) begin
       o_berr_resp <= i_axi_bresp;
-      o_berr_wb   <= trk_head.wb;
-      if (trk_head.wb) begin
-        o_berr_addr <= i_ring_base + (AXI_ADDR_W'(head_r) << DESC_SHIFT);
+      o_berr_wb   <= trk_head_r.wb;
+      if (trk_head_r.wb) begin
+        berr_hi_r    <= head_addr[AXI_ADDR_W-1:32];
+        berr_carry_r <= 1'b0;
+        berr_lo_r    <= head_addr[31:0];
       end else begin
-        o_berr_addr <= t_addr_r[b_slot] + AXI_ADDR_W'(t_acked_r[b_slot]);
+        berr_hi_r    <= t_addr_r[b_slot][AXI_ADDR_W-1:32];
+        berr_carry_r <= burst_lo[32];
+        berr_lo_r    <= burst_lo[31:0];
       end
     end
   end
+
+  assign o_berr_addr = {berr_hi_r + 32'(berr_carry_r), berr_lo_r};
 
   // Interrupt moderation
   assign irq_threshold = (i_irq_count == '0) ? 8'd1 : i_irq_count;
@@ -311,7 +355,7 @@ module lh_rec_dma_cpl
       cnt_bresp_err_r   <= '0;
     end else begin
       if (credit) begin
-        cnt_records_r <= cnt_records_r + CNT_W'(trk_head.beats);
+        cnt_records_r <= cnt_records_r + CNT_W'(trk_head_r.beats);
       end
       if (b_wb) begin
         cnt_completions_r <= cnt_completions_r + 1'b1;
@@ -330,14 +374,16 @@ module lh_rec_dma_cpl
   assign o_cnt_bad_desc = cnt_bad_desc_r;
   assign o_cnt_bresp_err = cnt_bresp_err_r;
   assign o_head = head_r;
-  assign o_idle = (alloc_ptr_r == done_ptr_r) && !trk_valid;
+  assign o_idle = (alloc_ptr_r == done_ptr_r) && !trk_valid_r;
 
 `ifndef SYNTHESIS
   // The log never overflows, and every B answers a logged write
   a_trk_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trk_valid |-> trk_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trk_fifo_push |-> trk_fifo_ready);
+  a_trk_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trk_fifo_valid |-> trk_valid_r);
   a_b_logged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> trk_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> trk_valid_r);
 
   // Table order
   a_alloc_room :

@@ -2,43 +2,44 @@
 // A cache entry is reserved when its read is issued, so the R channel is always accepted. Each
 // descriptor is checked on arrival and marked bad when its buffer is misaligned or too short.
 module lh_rec_dma_fetch (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_running,
-    input  logic                          i_clear,
-    input  logic [lh_pkg::AXI_ADDR_W-1:0] i_ring_base,
-    input  logic [                  15:0] i_ring_mask,
-    input  logic [                  15:0] i_tail,
-    input  logic                          i_tail_wr,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_running,
+    input  logic                                 i_clear,
+    input  logic [       lh_pkg::AXI_ADDR_W-1:0] i_ring_base,
+    input  logic [lh_rec_dma_pkg::RING_HI_W-1:0] i_ring_hi_inc,
+    input  logic [                         15:0] i_ring_mask,
+    input  logic [                         15:0] i_tail,
+    input  logic                                 i_tail_wr,
     // AR and R channels
-    output logic                          o_axi_arvalid,
-    input  logic                          i_axi_arready,
-    output logic [lh_pkg::AXI_ADDR_W-1:0] o_axi_araddr,
-    input  logic                          i_axi_rvalid,
-    output logic                          o_axi_rready,
-    input  logic [lh_pkg::AXI_DATA_W-1:0] i_axi_rdata,
-    input  logic [                   1:0] i_axi_rresp,
-    input  logic                          i_axi_rlast,
+    output logic                                 o_axi_arvalid,
+    input  logic                                 i_axi_arready,
+    output logic [       lh_pkg::AXI_ADDR_W-1:0] o_axi_araddr,
+    input  logic                                 i_axi_rvalid,
+    output logic                                 o_axi_rready,
+    input  logic [       lh_pkg::AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [                          1:0] i_axi_rresp,
+    input  logic                                 i_axi_rlast,
     // Cache head
-    output logic                          o_head_valid,
-    output logic [lh_pkg::AXI_ADDR_W-1:0] o_head_addr,
-    output logic [                  31:0] o_head_length,
-    output logic                          o_head_irq,
-    output logic                          o_head_bad,
-    input  logic                          i_head_pop,
+    output logic                                 o_head_valid,
+    output logic [       lh_pkg::AXI_ADDR_W-1:0] o_head_addr,
+    output logic [                         31:0] o_head_length,
+    output logic                                 o_head_irq,
+    output logic                                 o_head_bad,
+    input  logic                                 i_head_pop,
     // Errors and state
-    output logic                          o_rerr,
-    output logic [lh_pkg::AXI_ADDR_W-1:0] o_rerr_addr,
-    output logic [                   1:0] o_rerr_resp,
-    output logic                          o_idle
+    output logic                                 o_rerr,
+    output logic [       lh_pkg::AXI_ADDR_W-1:0] o_rerr_addr,
+    output logic [                          1:0] o_rerr_resp,
+    output logic                                 o_idle
 );
 
   import lh_pkg::*;
+  import lh_rec_dma_pkg::desc_addr;
 
   localparam int CACHE_DEPTH = DESC_CACHE_DEPTH;
   localparam int CACHE_PTR_W = $clog2(CACHE_DEPTH);
   localparam int CACHE_COUNT_W = $clog2(CACHE_DEPTH + 1);
-  localparam int DESC_SHIFT = $clog2(DESC_BYTES);
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
@@ -87,7 +88,7 @@ module lh_rec_dma_fetch (
 
   always_ff @(posedge i_clk) begin
     if (ar_issue) begin
-      ar_addr_r <= i_ring_base + (AXI_ADDR_W'(fetch_idx_r) << DESC_SHIFT);
+      ar_addr_r <= desc_addr(i_ring_base, i_ring_hi_inc, fetch_idx_r);
     end
   end
 
@@ -165,7 +166,7 @@ module lh_rec_dma_fetch (
 
   always_ff @(posedge i_clk) begin
     if (r_fire && !r_ok) begin
-      o_rerr_addr <= i_ring_base + (AXI_ADDR_W'(resp_idx_r) << DESC_SHIFT);
+      o_rerr_addr <= desc_addr(i_ring_base, i_ring_hi_inc, resp_idx_r);
       o_rerr_resp <= i_axi_rresp;
     end
   end

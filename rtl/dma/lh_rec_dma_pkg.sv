@@ -51,4 +51,18 @@ package lh_rec_dma_pkg;
   // Drop count field of a loss record
   localparam int LOSS_COUNT_LSB = $bits(rec_hdr_t);
 
+  // Descriptor addresses. A ring index moves the address below bit RING_LOW_W only, so above that bit
+  // the address is the base or the base plus one, and that increment is kept in a register.
+  localparam int DESC_SHIFT = $clog2(DESC_BYTES);
+  localparam int RING_LOW_W = 16 + DESC_SHIFT;
+  localparam int RING_HI_W = AXI_ADDR_W - RING_LOW_W;
+
+  function automatic logic [AXI_ADDR_W-1:0] desc_addr(input logic [AXI_ADDR_W-1:0] base,
+                                                      input logic [RING_HI_W-1:0] base_hi_inc,
+                                                      input logic [15:0] index);
+    logic [RING_LOW_W:0] low;
+    low = {1'b0, base[RING_LOW_W-1:0]} + {1'b0, index, DESC_SHIFT'(0)};
+    return {(low[RING_LOW_W] ? base_hi_inc : base[AXI_ADDR_W-1:RING_LOW_W]), low[RING_LOW_W-1:0]};
+  endfunction
+
 endpackage

@@ -76,6 +76,7 @@ class AxiMem:
         self.ar_index = 0
         self.max_data_out = 0
         self.max_wb_out = 0
+        self.wb_responses = []  # (cycle of the B handshake, descriptor address)
 
     def reset(self):
         self.aw_q = deque()
@@ -85,6 +86,7 @@ class AxiMem:
         self.out_data = 0
         self.out_wb = 0
         self.out_kinds = deque()
+        self.out_addrs = deque()
         self.b_drive = None
         self.r_drive = None
 
@@ -149,10 +151,12 @@ class AxiMem:
         if self.b_drive is not None and int(dut.axi_bready.value):
             self.b_q.popleft()
             kind = self.out_kinds.popleft()
+            addr = self.out_addrs.popleft()
             if self.trace:
                 print(f"{cycle} B {kind} {self.b_drive[1]}")
             if kind == "wb":
                 self.out_wb -= 1
+                self.wb_responses.append((cycle, addr))
             else:
                 self.out_data -= 1
         if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
@@ -201,6 +205,7 @@ class AxiMem:
         if self.out_wb > MAX_WB:
             self.violation(f"{self.out_wb} write-backs in flight")
         self.out_kinds.append(kind)
+        self.out_addrs.append(addr)
         resp = self.w_resp(kind, addr, index) if self.w_resp else RESP_OKAY
         self.aw_q.append([addr, beats, kind, resp, []])
         if self.trace:
@@ -271,7 +276,7 @@ class Ring:
             raw = (baddr.to_bytes(8, "little") + blen.to_bytes(4, "little")
                    + int(irq).to_bytes(4, "little") + bytes(16))
             mem.write_bytes(self.desc_addr(self.tail), raw)
-            self.posted[self.tail] = (baddr, blen)
+            self.posted[self.tail] = (baddr, blen, int(irq))
             self.tail = (self.tail + 1) % self.size
         self.env.tail_write(self.tail)
 
@@ -285,8 +290,8 @@ class Ring:
             if not status & ST_DONE:
                 break
             count = (word >> 128) & 0xFFFFFFFF
-            baddr, blen = self.posted.pop(self.cons)
-            if (word & ((1 << 128) - 1)) != (baddr | (blen << 64)):
+            baddr, blen, control = self.posted.pop(self.cons)
+            if (word & ((1 << 128) - 1)) != (baddr | (blen << 64) | (control << 96)):
                 raise TbError(f"descriptor {self.cons} address or length overwritten")
             self.completed.append((self.cons, baddr, blen, count, status))
             self.env.deliver(baddr, blen, count, status, self.cons)
@@ -325,6 +330,7 @@ class Env:
         self.pending_cfg = {}
         self.pulses = {}
         self.irq_pulses = 0
+        self.irq_cycles = []
         self.first_seen = {}
         self.latency_max = 0
         self.auto_repost = 0
@@ -444,6 +450,7 @@ class Env:
                 self.h_hold[h] = None
         if int(d.sts_evt_done.value):
             self.irq_pulses += 1
+            self.irq_cycles.append(self.cycle)
 
     async def run(self):
         d = self.dut

@@ -412,3 +412,224 @@ async def test_hard_reset_mid_traffic(dut):
     await env.drain()
     env.check_identity()
     env.check_order(strict_gaps=False)
+
+
+def irq_model(responses, irq_count, irq_time, end_cycle):
+    """Interrupt pulses predicted from the write-back responses (cycle, descriptor flag).
+
+    A pending count and a timer follow the rule of the specification: a response pulses when it brings
+    the count to IRQ_COUNT or carries the flag, and the timer, which counts cycles with completions
+    pending, pulses once it has reached IRQ_TIME. A pulse shows one cycle later and clears both.
+    Returns (pulse cycle, reason, completions covered) for pulses up to end_cycle.
+    """
+    flags = {}
+    for cycle, flag in responses:
+        assert cycle not in flags, f"two write-back responses in cycle {cycle}"
+        flags[cycle] = flag
+    threshold = irq_count if irq_count else 1
+    pending = 0
+    timer = 0
+    pulses = []
+    for cycle in range(min(flags, default=end_cycle), end_cycle):
+        response = cycle in flags
+        reason = None
+        if response and flags[cycle]:
+            reason = "flag"
+        elif response and pending + 1 >= threshold:
+            reason = "count"
+        elif pending and irq_time and timer >= irq_time:
+            reason = "time"
+        if reason:
+            pulses.append((cycle + 1, reason, pending + int(response)))
+            pending = 0
+            timer = 0
+        else:
+            if pending:
+                timer += 1
+            if response:
+                pending = min(pending + 1, 255)
+    return pulses
+
+
+class FlaggedRing:
+    """Posts descriptors one at a time and remembers each one's interrupt flag in ring order."""
+
+    def __init__(self, env):
+        self.env = env
+        self.flags = []  # (descriptor address, flag) in ring order
+
+    def post(self, flag=False, addr=None, length=None):
+        ring = self.env.ring
+        ring.reap()
+        self.flags.append((ring.desc_addr(ring.tail), flag))
+        ring.post(1, addr, length, irq=flag)
+
+    def responses(self):
+        """Write-back responses as (cycle, flag), checked against the posting order."""
+        got = self.env.mem.wb_responses
+        assert len(got) <= len(self.flags), f"{len(got)} write-backs for {len(self.flags)} descriptors"
+        out = []
+        for (cycle, addr), (want_addr, flag) in zip(got, self.flags):
+            assert addr == want_addr, f"write-back to {addr:#x}, expected {want_addr:#x}"
+            out.append((cycle, flag))
+        return out
+
+
+async def run_for(env, n):
+    """Let n cycles pass while software keeps reposting."""
+    end = env.cycle + n
+    await env.wait_for(lambda: env.cycle >= end, n + 1, "run time")
+
+
+async def lone_record(env, src=0):
+    env.m_limit[src] = env.produced[src] + 1
+    env.m_rate[src] = 1.0
+    await env.cycles(2)
+    env.m_rate[src] = 0.0
+    env.m_limit[src] = None
+
+
+def check_irq(env, flagged, irq_count, irq_time):
+    """Every evt_done pulse so far against the model; returns the model's pulses."""
+    end = env.cycle
+    want = irq_model(flagged.responses(), irq_count, irq_time, end)
+    got = [cycle for cycle in env.irq_cycles if cycle <= end]
+    assert got == [cycle for cycle, _, _ in want], \
+        f"interrupt pulses at {got}, expected {[(c, r) for c, r, _ in want]}"
+    return want
+
+
+@cocotb.test()
+async def test_irq_time(dut):
+    """IRQ_TIME moderation: lone and grouped completions by time, a run of completions by count."""
+    irq_count, irq_time = 6, 150
+    env = await start(dut, 11, ring_log2=5)
+    env.mem.wlat = env.mem.rlat = 20
+    env.set_cfg(flush_time=8, buf_timeout=60, irq_count=irq_count, irq_time=irq_time)
+    flagged = FlaggedRing(env)
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+
+    # lone completions, far apart: each pulses IRQ_TIME + 2 cycles after its response
+    for _ in range(3):
+        flagged.post()
+        await lone_record(env)
+        await env.cycles(500)
+    responses = flagged.responses()
+    assert len(responses) == 3
+    for (cycle, _), pulse in zip(responses, env.irq_cycles):
+        assert pulse == cycle + irq_time + 2, f"response {cycle}, pulse {pulse}"
+    check_irq(env, flagged, irq_count, irq_time)
+
+    # completions closer than IRQ_TIME share a pulse timed from the first of them
+    for _ in range(3):
+        flagged.post()
+        await lone_record(env)
+        await env.cycles(90)
+    await env.cycles(500)
+    check_irq(env, flagged, irq_count, irq_time)
+
+    # a run of bad descriptors completes quickly and pulses by count
+    base = 0x800000
+    for n in range(8):
+        flagged.post(addr=base + n * 0x1000, length=2048)
+    await env.cycles(600)
+    assert env.status("cnt_bad_desc") == 8
+
+    # traffic into full and timed-out buffers, with some flagged descriptors
+    for n in range(20):
+        flagged.post(flag=(env.rng.random() < 0.25))
+    env.m_rate = [0.25, 0.25]
+    env.h_rate = [0.02, 0.02]
+    await env.cycles(3000)
+    await env.drain()
+    await env.cycles(irq_time + 100)
+    want = check_irq(env, flagged, irq_count, irq_time)
+    reasons = [(reason, covered) for _, reason, covered in want]
+    dut._log.info("interrupts: %d pulses for %d completions, %s", len(want),
+                  len(flagged.responses()),
+                  {r: sum(1 for x, _ in reasons if x == r) for r in ("time", "count", "flag")})
+    assert ("time", 1) in reasons, "no pulse by time for a lone completion"
+    assert any(r == "time" and c > 1 for r, c in reasons), "no pulse by time for grouped completions"
+    assert any(r == "count" for r, _ in reasons), "no pulse by count"
+    assert env.status("cnt_completions") == len(flagged.responses())
+    env.check_identity()
+    env.check_order(strict_gaps=True)
+
+
+@cocotb.test()
+async def test_desc_irq_flag(dut):
+    """The descriptor's interrupt bit pulses at once and restarts the count; IRQ_TIME 0 never pulses."""
+    irq_count = 4
+    env = await start(dut, 12, ring_log2=4)
+    env.mem.wlat = env.mem.rlat = 30
+    env.mem.aw_p = env.mem.w_p = 0.8
+    env.set_cfg(flush_time=16, buf_timeout=80, irq_count=irq_count, irq_time=0)
+    flagged = FlaggedRing(env)
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+
+    # three completions below the count stay pending with the timer off
+    for _ in range(3):
+        flagged.post()
+        await lone_record(env, 1)
+        await env.cycles(300)
+    await env.cycles(2000)
+    assert len(flagged.responses()) == 3
+    assert env.irq_cycles == [], f"pulses {env.irq_cycles} with the count not reached"
+
+    # a flagged buffer pulses one cycle after its write-back response and clears the count
+    flagged.post(flag=True)
+    await lone_record(env, 0)
+    await env.cycles(300)
+    responses = flagged.responses()
+    assert len(responses) == 4
+    assert env.irq_cycles == [responses[3][0] + 1], f"pulses {env.irq_cycles}, response {responses[3]}"
+
+    # the count starts again: three completions pend, the fourth pulses
+    for n in range(4):
+        flagged.post()
+        await lone_record(env, n % 2)
+        await env.cycles(300)
+        assert len(env.irq_cycles) == (1 if n < 3 else 2), f"pulses {env.irq_cycles} after {n + 1}"
+    responses = flagged.responses()
+    assert env.irq_cycles[1] == responses[7][0] + 1
+
+    # flagged and unflagged bad descriptors, then traffic with random flags
+    flagged.post(addr=0x900000, length=1024)
+    flagged.post(flag=True, addr=0x901000, length=1024)
+    flagged.post(addr=0x902080, length=4096)
+    await env.cycles(400)
+    for n in range(12):
+        flagged.post(flag=(env.rng.random() < 0.3))
+    env.m_rate = [0.2, 0.2]
+    await env.cycles(3000)
+    await env.drain()
+    await env.cycles(200)
+    want = check_irq(env, flagged, irq_count, 0)
+    assert all(reason != "time" for _, reason, _ in want)
+    assert sum(1 for _, reason, _ in want if reason == "flag") >= 3
+    env.check_identity()
+    env.check_order(strict_gaps=True)
+
+
+@cocotb.test()
+async def test_min_latency(dut):
+    """Responses one cycle after the last W beat and after every descriptor read, with random ready."""
+    env = await start(dut, 13, ring_log2=4)
+    env.mem.wlat = env.mem.rlat = 1
+    env.mem.aw_p = env.mem.w_p = 0.7
+    env.mem.b_p = 0.8
+    env.set_cfg(flush_time=12, buf_timeout=200, irq_count=2, irq_time=50)
+    await enable(env, 8)
+    env.auto_repost = 8
+    env.m_rate = [0.25, 0.25]
+    env.h_rate = [0.05, 0.05]
+    await run_for(env, 2000)
+    env.mem.b_p = 1.0
+    env.mem.aw_p = env.mem.w_p = 1.0
+    await run_for(env, 2000)
+    await env.drain()
+    assert env.status("cnt_drop0") == 0 and env.status("cnt_drop1") == 0
+    env.check_identity()
+    env.check_order(strict_gaps=True)
