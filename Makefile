@@ -27,7 +27,7 @@ include tools/tools.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk dv/tests/*/suite.mk))
 
-.PHONY: help lint lint-verilator lint-slang test elab synth mutants mutants-ci tool-versions FORCE
+.PHONY: help lint lint-verilator lint-slang test elab synth mutants mutants-ci coverage tool-versions FORCE
 
 help:
 	@echo "make lint        Verilator -Wall and slang on $(TOP_FILES)"
@@ -35,6 +35,7 @@ help:
 	@echo "make test-NAME   one suite ($(SUITES))"
 	@echo "make elab        synthesis lint of the whole design (latches, loops, undriven, multiple drivers)"
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
+	@echo "make coverage    line and branch coverage of every suite in Verilator at one seed (outside CI)"
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
 
 # Lint
@@ -95,6 +96,29 @@ mutants:
 mutants-ci:
 	dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants \
 	  --jobs $(MUTANT_JOBS)
+
+# Line and branch coverage in Verilator (outside CI): every suite at one seed, merged and summarized by unit
+
+COVERAGE_SEED ?= 1
+COVERAGE_JOBS ?= 4
+COVERAGE_OUT := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_UNSUPPORTED := dv/coverage/unsupported.txt
+COVERAGE_SKIPPED := $(shell sed -e 's/#.*//' -e 's/[[:space:]].*//' $(wildcard $(COVERAGE_UNSUPPORTED)))
+COVERAGE_SUITES := $(filter-out $(COVERAGE_SKIPPED),$(SUITES))
+
+define COVERAGE_RULES
+$(COVERAGE_OUT)/$(1)/exit_code: FORCE
+	@echo "coverage build and run $(1) seed $(COVERAGE_SEED)"
+	@dv/scripts/coverage_suite.sh --suite $(1) --top $$($(1)_TOP) --seed $(COVERAGE_SEED) \
+	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --jobs $(COVERAGE_JOBS) \
+	  --timeout $(TEST_TIMEOUT) -- $$($(1)_FILES)
+endef
+$(foreach suite,$(COVERAGE_SUITES),$(eval $(call COVERAGE_RULES,$(suite))))
+
+coverage: $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_OUT)/$(suite)/exit_code)
+	@$(PYTHON) dv/scripts/coverage_report.py --out $(COVERAGE_OUT) --known $(KNOWN_ISSUES) \
+	  --unsupported $(COVERAGE_UNSUPPORTED) --exclusions $(COVERAGE_EXCLUSIONS) --suites "$(SUITES)"
 
 # Synthesis at the slow corner
 

@@ -6,7 +6,7 @@ module tb_lh_hist;
   localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
 
   logic i_clk = 1'b0;
-  logic i_rst_n;
+  logic i_rst_n = 1'b0;
   longint unsigned cycle = 0;
 
   always #1.5 i_clk = ~i_clk;

@@ -162,11 +162,12 @@ class Bench:
     # Sequences of cycles
 
     async def reset(self, cycles=4):
-        if self.accepted_base is None:
-            self.accepted_base = int(self.dut.accepted.value)
         self.rst_n = 0
-        for _ in range(cycles):
+        for index in range(cycles):
             await self.step()
+            # The harness clears its counter in an initial block, which some simulators run after time 0
+            if index == 0 and self.accepted_base is None:
+                self.accepted_base = int(self.dut.accepted.value)
         self.rst_n = 1
 
     async def idle(self, cycles):

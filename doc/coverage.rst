@@ -1,0 +1,188 @@
+Line and branch coverage
+========================
+
+We measure line and branch coverage with Verilator, because the simulator that runs ``make test`` counts
+neither. ``make coverage`` builds every registered cocotb suite (unit and top level) a second time in Verilator,
+runs it at seed 1, merges the counts of all suites and prints a table by RTL unit folder. The same test modules
+run unchanged. The target sits outside the per-landing CI for now.
+
+What is counted
+---------------
+
+Verilator 5.052 has no branch coverage option of its own. Its ``--coverage-line`` places a counter on every
+straight-line block of statements and on every arm of a decision, and we build with that option alone for the
+figures. The arms are the two arms of each ``if`` (an ``if`` without ``else`` gets a counter for the arm not
+written), each ``else if``, each ``case`` item including ``default``, and both arms of each ``?:``. From these
+counters we report two figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - figure
+     - definition
+   * - lines
+     - Source lines that belong to some counter. A line is hit when any counter that contains it counted at least
+       once.
+   * - branch arms
+     - The decision arms listed above. An arm is hit when it was taken at least once.
+
+Counts are merged over every instance, every parameter set and every suite, so an arm is hit when any test of any
+suite took it in any instance. A continuous assignment has no line counter, only the arms of a ``?:`` inside it,
+so a file made only of plain ``assign`` statements and instances (``lh_tsu.sv``) or of types
+(``lh_match_pkg.sv``) has no figure. Toggle, expression and FSM coverage are
+not measured. The build also has ``--coverage-user``, which counts SVA ``cover`` statements, but the RTL holds none
+yet.
+
+Only files under ``rtl/`` are counted. Harnesses, the register file models and the cocotb code are left out.
+
+How a suite runs
+----------------
+
+``dv/scripts/coverage_suite.sh`` builds one suite with the installed cocotb's Verilator main and VPI library,
+with ``--timing`` for the clock generators, ``--assert`` so that every concurrent assertion is checked, and
+``--x-assign unique --x-initial unique``. The model then starts with every variable randomized from the run's seed
+(``+verilator+rand+reset+2``). Note that this randomizes the harness as well as the design, where the simulator
+randomizes only the modules under test. The build defines ``LH_EXTERNAL_CLOCK``, which a harness can use to leave
+its clock to the test. Verilator shows cocotb the values after the edge of a clock made inside the model, so a
+driver that samples ``ready`` at the rising edge sees each handshake one cycle late.
+
+A failed assertion stops a Verilator run. The tests not yet run are then reported as failed, and the counts up to
+that point are still written.
+
+``dv/scripts/coverage_report.py`` merges the counts with ``verilator_coverage`` and applies the exclusions. It
+fails the target when a suite cannot be built or run, when a test fails that is not in the known-issues list, when
+an exclusion rule drops nothing, or when lines or branch arms fall below the requirement's 90%. A suite that cannot
+run in Verilator at all may be listed in ``dv/coverage/unsupported.txt`` with its reason. The list is empty.
+
+.. list-table:: Outputs in ``build/coverage/``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - file
+     - content
+   * - ``summary.txt``
+     - the table, test counts, build and run times, exclusions and failures, as printed
+   * - ``uncovered.txt``
+     - each RTL file's lines and branch arms that were not hit
+   * - ``excluded.txt``
+     - every counter that an exclusion rule dropped, with its count
+   * - ``coverage.dat``, ``coverage.info``
+     - merged counts in Verilator's format and in lcov format, before exclusions
+   * - ``annotated/``
+     - sources annotated with their counts by ``verilator_coverage``
+   * - ``<suite>/``
+     - the Verilator build, ``sim.log``, ``results.xml`` and the suite's own counts
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` holds the rules, each with its reason. Every dropped counter is listed in
+``excluded.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - rule
+     - reason
+   * - ```ifndef SYNTHESIS`` blocks in every RTL file
+     - The concurrent assertions and the logic that only feeds them. Verilator places counters in multi-line
+       property bodies that never count, whether the property holds or not.
+   * - ``tiled_area`` and ``pick_kind`` in ``lh_ram_1r1w.sv``
+     - Constant functions that size a localparam. They run during elaboration only.
+   * - ``if``, ``else`` and ``case`` arms that contain ``return``
+     - Verilator 5.052 never counts such an arm, even when it runs. We saw this on a small probe design with
+       ``return`` arms taken every few cycles. These arms are not measured at all, so they are listed below and
+       need a directed check of their own. The arms of a ``?:`` inside a ``return`` are counted as usual.
+
+The arms that the ``return`` rule drops are the saturation arms of ``ival_to_rival`` and ``ival_to_rlat`` in the
+package, the same-second arm of ``stamp_older`` in ``lh_ab_match.sv`` and the eight digit arms of
+``byte_time_multiple`` in ``lh_msg_stamp.sv``.
+
+Results
+-------
+
+Measured by ``make -j4 coverage`` at seed 1 on the current tree. The whole run took 2 min 18 s of wall time on
+8 cores, of which the Verilator builds are 421 s and the runs 74 s summed over the ten suites.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - lines
+     - branch arms hit
+     - branch arms
+   * - common
+     - 131 / 131
+     - 100.0%
+     - 62 / 62
+     - 100.0%
+   * - csr
+     - 456 / 456
+     - 100.0%
+     - 252 / 252
+     - 100.0%
+   * - dma
+     - 502 / 510
+     - 98.4%
+     - 205 / 214
+     - 95.8%
+   * - hist
+     - 240 / 240
+     - 100.0%
+     - 84 / 86
+     - 97.7%
+   * - match
+     - 416 / 422
+     - 98.6%
+     - 120 / 124
+     - 96.8%
+   * - pkg
+     - 19 / 19
+     - 100.0%
+     - 4 / 4
+     - 100.0%
+   * - tod
+     - 275 / 275
+     - 100.0%
+     - 87 / 87
+     - 100.0%
+   * - ts
+     - 155 / 155
+     - 100.0%
+     - 52 / 52
+     - 100.0%
+   * - total
+     - 2194 / 2208
+     - 99.4%
+     - 866 / 881
+     - 98.3%
+
+The total meets the 90% target, but the run fails, because these do not yet run cleanly in Verilator:
+
+- The ``top`` and ``rec`` suites stop at the first CSR write. The AXI4-Lite driver sees each handshake a cycle
+  late under the harness clock, and ``a_awvalid_master_hold`` in ``lh_csr_axil.sv`` fires. The top-level harness
+  already leaves the clock to the test under ``LH_EXTERNAL_CLOCK``, but the top-level environment does not start
+  one yet. Their share of the figures above comes from the first few microseconds only.
+- ``match:test_lh_ab_match.test_gap_sweep`` reads the harness's handshake counter at time zero, before Verilator
+  has run the ``initial`` block that clears it, so the count it compares is off by a random number. The other nine
+  matcher tests pass.
+
+All other suites pass in Verilator.
+
+Not yet hit
+-----------
+
+These arms were not taken by any suite in the run above, and each one needs a test:
+
+- record writer: a ring size of one entry (``ring_log2`` of 0) and the clamp at 16 bits, a ring reset while
+  stopped, loss records of two feeds in one cycle, the saturation of the open-buffer and flush timers, an interrupt
+  count of 0, and ``arready`` low while a descriptor read waits;
+- histograms: the saturation of a merged bin and of the 40-bit total;
+- matcher: most of the whole-second age-out arms in ``lh_match_cutoff.sv`` (age-out times of a second and
+  more).
+
+The ``default`` arm of the record writer's state machine has no way in from reset, because its four states fill
+the two state bits.
