@@ -11,7 +11,9 @@ The counter's 112-bit add is split into three lanes (fraction, nanoseconds, seco
 registered carry of the lane below. The offset is added in the same skewed form with the offset delayed per
 lane, and the lanes are re-aligned before the bus register. The bus never shows a half-carried or
 half-stepped value. Steps and sets go through a short pipeline of their own, off the counter's path, and
-reach every lane in the same cycle.
+reach every lane in the same cycle. Seconds are added in two 24-bit halves wherever they are summed (the
+counter, the offset, the step check and the UTC seconds), with the carry between the halves taken from a
+register, because a 48-bit ripple add does not fit in one cycle. None of this shows in the timing below.
 
 Ports
 -----
@@ -263,10 +265,12 @@ Assertions
 ----------
 
 The RTL checks these properties with concurrent assertions. The bus time never goes backward in a cycle
-without ``stepped``. The bus ns field stays below 10^9, as do the ns lanes inside the counter and the offset.
-A ``sec_edge`` moves the seconds by exactly one, and the epoch changes only with ``stepped``. The slew step
-stays within the limit of the addend it is added to, ``utc_sec`` matches the bus seconds less the offset in
-force, and only one step or set is in the pipeline at a time.
+without ``stepped``, except where the seconds wrap from 2^48 - 1 to 0. The bus ns field stays below 10^9,
+as do the ns lanes inside the counter and the offset. A ``sec_edge`` moves the seconds by exactly one, and
+the epoch changes only with ``stepped``. The slew step stays within the limit of the addend it is added
+to, ``utc_sec`` matches the bus seconds less the offset in force, and only one step or set is in the
+pipeline at a time. The split seconds sums of a step and of its check against zero are compared with plain
+sums.
 
 Unit testbench
 --------------
@@ -277,5 +281,6 @@ initial state. The tests cover the count from reset, the rollover under the mini
 random addends, a negative slew across the rollover with the rate both below and above the limit, steps
 landing from six cycles before to six cycles after a rollover and sets from four before to four after,
 refused steps and sets (below zero, invalid ns, busy and same-cycle), addend writes during a slew, addends outside the range, a UTC change at a
-second boundary, snapshots, reset in mid-operation followed by a command in cycle 0, and 40,000 cycles of
-random commands.
+second boundary, snapshots, reset in mid-operation followed by a command in cycle 0, 40,000 cycles of
+random commands, and the seconds crossing 2^24 and wrapping at 2^48 under steps, sets and UTC offsets of
+either sign.

@@ -18,8 +18,9 @@ module lh_tod
   localparam int NS_W = 32;
   localparam int FRAC_W = 32;
   localparam int ADDEND_W = 40;
-  // Addend plus a slew step
+  // Addend plus a slew step, added as a frac half and an ns part
   localparam int EFF_W = ADDEND_W + 1;
+  localparam int EFF_NS_W = EFF_W - FRAC_W;
   localparam int RATE_W = 32;
   // The slew step is held to 1/512 of the addend, so a frame's SOF times never fall behind the byte times
   // inside the frame before (frames up to 10,000 bytes) and stamps of one port stay in order.
@@ -27,8 +28,12 @@ module lh_tod
   localparam int LIMIT_W = ADDEND_W - SLEW_LIMIT_SHIFT;
   localparam int IVAL_W = 64;
   localparam int UTC_W = 16;
-  // Slew amount in 2^-32 ns
+  // Slew amount in 2^-32 ns, counted down in a low half as wide as the rate and a high half
   localparam int MAG_W = IVAL_W + FRAC_W - SUBNS_W;
+  localparam int MAG_HI_W = MAG_W - RATE_W;
+  localparam int MAG_QUARTER_W = MAG_HI_W / 2;
+  // Seconds halves of the UTC subtract
+  localparam int HALF_W = SEC_W / 2;
   // Stepped flag: a step shows on the bus four cycles after the offset changes, a set two after the load
   localparam int STEP_SHOW_DEPTH = 4;
 
@@ -42,9 +47,13 @@ module lh_tod
   logic        [     ADDEND_W-1:0] addend_max_r;
   logic                            addend_upd_r;
   logic        [     ADDEND_W-1:0] addend_clamped;
+  logic                            req_below_min;
+  logic                            req_above_max;
   logic        [     ADDEND_W-1:0] addend_cur_r;
   logic        [     ADDEND_W-1:0] addend_d1_r;
-  logic        [      LIMIT_W-1:0] limit_nxt;
+  logic        [     EFF_NS_W-1:0] addend_ns_up_r;
+  logic        [     EFF_NS_W-1:0] addend_ns_down_r;
+  logic        [      LIMIT_W-1:0] limit_clamped;
   logic        [      LIMIT_W-1:0] limit_r;
   logic        [        CNT_W-1:0] cnt_clamp_r;
 
@@ -53,12 +62,24 @@ module lh_tod
   logic                            slew_load_r;
   logic        [       RATE_W-1:0] rate_r;
   logic        [       IVAL_W-1:0] slew_amt_abs;
-  logic                            rate_below_limit;
-  logic        [          MAG_W:0] mag_less_rate;
-  logic        [          MAG_W:0] mag_less_limit;
+  logic        [      LIMIT_W-1:0] limit_nxt;
+  logic                            rate_above_limit;
+  logic                            rate_above_limit_r;
+  logic        [       RATE_W-1:0] limit_wide;
+  logic        [       RATE_W-1:0] step_amount;
+  logic        [       RATE_W-1:0] mag_lo;
+  logic        [     MAG_HI_W-1:0] mag_hi;
+  logic                            mag_hi_zero;
+  logic                            mag_lo_borrow;
+  logic                            mag_exhausted;
+  logic        [       RATE_W-1:0] mag_lo_less_step;
+  logic        [     MAG_HI_W-1:0] mag_hi_less_one;
   logic        [        MAG_W-1:0] mag_r;
   logic                            slew_neg_r;
   logic        [      LIMIT_W-1:0] slew_step_r;
+  logic        [         FRAC_W:0] eff_frac_sum;
+  logic        [         FRAC_W:0] eff_frac_diff;
+  logic        [     EFF_NS_W-1:0] addend_ns;
   logic        [        EFF_W-1:0] eff_r;
   logic signed [       IVAL_W-1:0] slew_remain_abs;
   logic signed [       IVAL_W-1:0] slew_remain_r;
@@ -85,6 +106,9 @@ module lh_tod
   logic                            utc_pend_r;
   logic signed [        UTC_W-1:0] utc_off_r;
   logic                            utc_apply_now;
+  logic                            before_apply_sec;
+  logic        [       HALF_W-1:0] sec_hi_up;
+  logic        [       HALF_W-1:0] sec_hi_down;
   logic        [        SEC_W-1:0] utc_sec_off;
   logic        [        SEC_W-1:0] utc_sec_pend;
   logic        [        SEC_W-1:0] utc_sec_r;
@@ -122,10 +146,26 @@ module lh_tod
   end
 
   // Clamp, lower bound first
+  lh_tod_less #(
+      .WIDTH(ADDEND_W)
+  ) u_below_min (
+      .i_a   (addend_req_r),
+      .i_b   (addend_min_r),
+      .o_less(req_below_min)
+  );
+
+  lh_tod_less #(
+      .WIDTH(ADDEND_W)
+  ) u_above_max (
+      .i_a   (addend_max_r),
+      .i_b   (addend_req_r),
+      .o_less(req_above_max)
+  );
+
   always_comb begin
-    if (addend_req_r < addend_min_r) begin
+    if (req_below_min) begin
       addend_clamped = addend_min_r;
-    end else if (addend_req_r > addend_max_r) begin
+    end else if (req_above_max) begin
       addend_clamped = addend_max_r;
     end else begin
       addend_clamped = addend_req_r;
@@ -133,31 +173,72 @@ module lh_tod
   end
 
   // Largest slew step
-  assign limit_nxt = LIMIT_W'(addend_clamped >> SLEW_LIMIT_SHIFT);
+  assign limit_clamped = LIMIT_W'(addend_clamped >> SLEW_LIMIT_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      addend_cur_r <= ADDEND_NOMINAL;
-      limit_r      <= LIMIT_W'(ADDEND_NOMINAL >> SLEW_LIMIT_SHIFT);
-      addend_d1_r  <= ADDEND_NOMINAL;
-      cnt_clamp_r  <= '0;
+      addend_cur_r     <= ADDEND_NOMINAL;
+      limit_r          <= LIMIT_W'(ADDEND_NOMINAL >> SLEW_LIMIT_SHIFT);
+      addend_d1_r      <= ADDEND_NOMINAL;
+      addend_ns_up_r   <= EFF_NS_W'(ADDEND_NOMINAL[ADDEND_W-1:FRAC_W]) + 1'b1;
+      addend_ns_down_r <= EFF_NS_W'(ADDEND_NOMINAL[ADDEND_W-1:FRAC_W]) - 1'b1;
+      cnt_clamp_r      <= '0;
     end else begin
       if (addend_upd_r) begin
         addend_cur_r <= addend_clamped;
-        limit_r      <= limit_nxt;
+        limit_r      <= limit_clamped;
       end
-      addend_d1_r <= addend_cur_r;
-      cnt_clamp_r <= cnt_clamp_r + CNT_W'(addend_upd_r && (addend_clamped != addend_req_r));
+      addend_d1_r      <= addend_cur_r;
+      addend_ns_up_r   <= EFF_NS_W'(addend_cur_r[ADDEND_W-1:FRAC_W]) + 1'b1;
+      addend_ns_down_r <= EFF_NS_W'(addend_cur_r[ADDEND_W-1:FRAC_W]) - 1'b1;
+      if (addend_upd_r && (req_below_min || req_above_max)) begin
+        cnt_clamp_r <= cnt_clamp_r + 1'b1;
+      end
     end
   end
 
-  // Slew countdown: the step is the least of the remaining amount, the rate and the limit. Both differences
-  // are formed in parallel so the loop holds one subtract and a select. The step never exceeds the limit, so it
-  // fits LIMIT_W bits.
+  // Slew countdown: the step is the least of the remaining amount, the rate and the limit. Whether the
+  // limit or the rate applies is registered, from the values that rate_r and limit_r are about to take, so
+  // the subtract and the compare that ends the slew start from registers. The high half only ever loses
+  // one, formed in quarters. The step never exceeds the limit, so it fits LIMIT_W bits.
   assign slew_amt_abs = slew_amt_r[IVAL_W-1] ? IVAL_W'(-slew_amt_r) : IVAL_W'(slew_amt_r);
-  assign rate_below_limit = rate_r <= RATE_W'(limit_r);
-  assign mag_less_rate = {1'b0, mag_r} - (MAG_W + 1)'(rate_r);
-  assign mag_less_limit = {1'b0, mag_r} - (MAG_W + 1)'(limit_r);
+  assign limit_nxt = addend_upd_r ? limit_clamped : limit_r;
+
+  lh_tod_less #(
+      .WIDTH(RATE_W)
+  ) u_rate_above_limit (
+      .i_a   (RATE_W'(limit_nxt)),
+      .i_b   (i_cfg.slew_rate),
+      .o_less(rate_above_limit)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rate_above_limit_r <= 1'b0;
+    end else begin
+      rate_above_limit_r <= rate_above_limit;
+    end
+  end
+
+  assign limit_wide = RATE_W'(limit_r);
+  assign step_amount = rate_above_limit_r ? limit_wide : rate_r;
+  assign mag_lo = mag_r[RATE_W-1:0];
+  assign mag_hi = mag_r[MAG_W-1:RATE_W];
+  assign mag_hi_zero = mag_hi == '0;
+  assign mag_lo_less_step = mag_lo - step_amount;
+  assign mag_hi_less_one[MAG_QUARTER_W-1:0] = mag_hi[MAG_QUARTER_W-1:0] - 1'b1;
+  assign mag_hi_less_one[MAG_HI_W-1:MAG_QUARTER_W] = mag_hi[MAG_HI_W-1:MAG_QUARTER_W] -
+      (MAG_HI_W - MAG_QUARTER_W)'(mag_hi[MAG_QUARTER_W-1:0] == '0);
+
+  lh_tod_less #(
+      .WIDTH(RATE_W)
+  ) u_below_step (
+      .i_a   (mag_lo),
+      .i_b   (step_amount),
+      .o_less(mag_lo_borrow)
+  );
+
+  assign mag_exhausted = mag_hi_zero && mag_lo_borrow;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,35 +252,31 @@ module lh_tod
       mag_r       <= {slew_amt_abs, {(FRAC_W - SUBNS_W) {1'b0}}};
       slew_neg_r  <= slew_amt_r[IVAL_W-1];
       slew_step_r <= '0;
-    end else if (rate_below_limit) begin
-      if (!mag_less_rate[MAG_W]) begin
-        mag_r       <= mag_less_rate[MAG_W-1:0];
-        slew_step_r <= LIMIT_W'(rate_r);
-      end else begin
-        mag_r       <= '0;
-        slew_step_r <= LIMIT_W'(mag_r);
-      end
+    end else if (mag_exhausted) begin
+      mag_r       <= '0;
+      slew_step_r <= LIMIT_W'(mag_lo);
     end else begin
-      if (!mag_less_limit[MAG_W]) begin
-        mag_r       <= mag_less_limit[MAG_W-1:0];
-        slew_step_r <= limit_r;
-      end else begin
-        mag_r       <= '0;
-        slew_step_r <= LIMIT_W'(mag_r);
-      end
+      mag_r[MAG_W-1:RATE_W] <= mag_lo_borrow ? mag_hi_less_one : mag_hi;
+      mag_r[RATE_W-1:0]     <= mag_lo_less_step;
+      slew_step_r           <= LIMIT_W'(step_amount);
     end
   end
 
-  // Increment of the cycle. A set drops the slew step already computed.
+  // Increment of the cycle. The step only reaches the frac half, so the ns part takes the addend's ns, one
+  // up or one down, from registers. A set drops the slew step already computed.
+  assign addend_ns = EFF_NS_W'(addend_d1_r[ADDEND_W-1:FRAC_W]);
+  assign eff_frac_sum = {1'b0, addend_d1_r[FRAC_W-1:0]} + (FRAC_W + 1)'(slew_step_r);
+  assign eff_frac_diff = {1'b0, addend_d1_r[FRAC_W-1:0]} - (FRAC_W + 1)'(slew_step_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eff_r <= EFF_W'(ADDEND_NOMINAL);
     end else if (apply_set) begin
       eff_r <= EFF_W'(addend_d1_r);
     end else if (slew_neg_r) begin
-      eff_r <= EFF_W'(addend_d1_r) - EFF_W'(slew_step_r);
+      eff_r <= {eff_frac_diff[FRAC_W] ? addend_ns_down_r : addend_ns, eff_frac_diff[FRAC_W-1:0]};
     end else begin
-      eff_r <= EFF_W'(addend_d1_r) + EFF_W'(slew_step_r);
+      eff_r <= {eff_frac_sum[FRAC_W] ? addend_ns_up_r : addend_ns, eff_frac_sum[FRAC_W-1:0]};
     end
   end
 
@@ -241,15 +318,17 @@ module lh_tod
   lh_tod_counter #(
       .ADDEND_W(EFF_W)
   ) u_counter (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_addend   (eff_r),
-      .i_off_sec  (off_sec),
-      .i_off_ns   (off_ns),
-      .i_off_subns(off_subns),
-      .i_load     (apply_set),
-      .i_load_time(set_time),
-      .o_time     (cnt_time)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_addend     (eff_r),
+      .i_off_sec    (off_sec),
+      .i_off_ns     (off_ns),
+      .i_off_subns  (off_subns),
+      .i_load       (apply_set),
+      .i_load_time  (set_time),
+      .o_time       (cnt_time),
+      .o_sec_hi_up  (sec_hi_up),
+      .o_sec_hi_down(sec_hi_down)
   );
 
   // Stepped flag, timed to the first bus cycle that shows the command
@@ -264,10 +343,36 @@ module lh_tod
     end
   end
 
+  // Seconds less a UTC offset. The low half is subtracted, and the high half, which can only move by one,
+  // is picked from copies that the counter keeps one up and one down.
+  function automatic logic [SEC_W-1:0] sec_less_offset(
+      input logic [SEC_W-1:0] sec, input logic [HALF_W-1:0] hi_up, input logic [HALF_W-1:0] hi_down,
+      input logic signed [UTC_W-1:0] offset);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high;
+    low = {1'b0, sec[HALF_W-1:0]} - {1'b0, HALF_W'(offset)};
+    if (offset[UTC_W-1] && !low[HALF_W]) begin
+      high = hi_up;
+    end else if (!offset[UTC_W-1] && low[HALF_W]) begin
+      high = hi_down;
+    end else begin
+      high = sec[SEC_W-1:HALF_W];
+    end
+    return {high, low[HALF_W-1:0]};
+  endfunction
+
   // UTC offset, switched in the first bus cycle at or past the apply second
-  assign utc_apply_now = utc_pend_r && !i_cfg.utc_wr && (cnt_time.sec >= utc_apply_sec_r);
-  assign utc_sec_off   = cnt_time.sec - SEC_W'(utc_off_r);
-  assign utc_sec_pend  = cnt_time.sec - SEC_W'(utc_pend_val_r);
+  lh_tod_less #(
+      .WIDTH(SEC_W)
+  ) u_before_apply (
+      .i_a   (cnt_time.sec),
+      .i_b   (utc_apply_sec_r),
+      .o_less(before_apply_sec)
+  );
+
+  assign utc_apply_now = utc_pend_r && !i_cfg.utc_wr && !before_apply_sec;
+  assign utc_sec_off   = sec_less_offset(cnt_time.sec, sec_hi_up, sec_hi_down, utc_off_r);
+  assign utc_sec_pend  = sec_less_offset(cnt_time.sec, sec_hi_up, sec_hi_down, utc_pend_val_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,11 +448,11 @@ module lh_tod
   end
 
 `ifndef SYNTHESIS
-  // Time never goes backward except on a commanded step or set
+  // Time never goes backward except on a commanded step or set, or where the seconds wrap at 2^48
   a_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && !o_tod.stepped |-> o_tod.now >= $past(
+  ) && !o_tod.stepped && !(o_tod.sec_edge && o_tod.now.sec == '0) |-> o_tod.now >= $past(
       o_tod.now
   ));
 
@@ -374,6 +479,11 @@ module lh_tod
   a_slew_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ADDEND_W'(slew_step_r) <= (addend_d1_r >> SLEW_LIMIT_SHIFT));
+
+  // The registered choice between rate and limit matches the registers it stands for
+  a_rate_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rate_above_limit_r == (rate_r > RATE_W'(limit_r)));
 
   // utc_sec follows the bus seconds less the offset in force
   a_utc_aligned :

@@ -4,13 +4,16 @@
 // Each lane takes the registered carry of the lane below, so the ns lane runs one cycle and the seconds lane two
 // cycles behind the frac lane. The phase offset is added in the same skewed form, with the offset delayed per
 // lane to match, and the result lanes are delayed again so that o_time is always a whole, normalized value.
+// The seconds are added in halves: the counter plus offset is kept one cycle ahead with its low carry in a
+// register, and the published seconds only add the ns carry to that.
 module lh_tod_counter
   import lh_pkg::*;
 #(
     parameter int ADDEND_W = 41,
     localparam int SEC_W = 48,
     localparam int NS_W = 32,
-    localparam int FRAC_W = 32
+    localparam int FRAC_W = 32,
+    localparam int HALF_W = SEC_W / 2
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
@@ -20,7 +23,9 @@ module lh_tod_counter
     input  logic [ SUBNS_W-1:0] i_off_subns,
     input  logic                i_load,
     input  ts_t                 i_load_time,
-    output ts_t                 o_time
+    output ts_t                 o_time,
+    output logic [  HALF_W-1:0] o_sec_hi_up,
+    output logic [  HALF_W-1:0] o_sec_hi_down
 );
 
   localparam int ADD_NS_W = ADDEND_W - FRAC_W;
@@ -39,11 +44,19 @@ module lh_tod_counter
   logic [     NS_W-1:0] acc_ns_r;
   logic                 acc_ns_carry_r;
   logic [    SEC_W-1:0] acc_sec_r;
+  logic                 acc_sec_lo_ones;
 
   // Offset delayed per lane
   logic [     NS_W-1:0] off_ns_d1_r;
   logic [    SEC_W-1:0] off_sec_d1_r;
-  logic [    SEC_W-1:0] off_sec_d2_r;
+
+  // Counter plus offset seconds, in halves
+  logic [     HALF_W:0] sum_sec_lo;
+  logic [   HALF_W-1:0] sum_sec_lo_r;
+  logic                 sum_sec_carry_r;
+  logic [   HALF_W-1:0] sum_sec_hi_r;
+  logic                 pub_sec_lo_carry;
+  logic [          1:0] pub_sec_hi_add;
 
   // Offset adder lanes
   logic [    SUBNS_W:0] pub_subns_sum;
@@ -55,6 +68,8 @@ module lh_tod_counter
   logic [     NS_W-1:0] pub_ns_r;
   logic                 pub_ns_carry_r;
   logic [    SEC_W-1:0] pub_sec_r;
+  logic [   HALF_W-1:0] pub_sec_hi_up_r;
+  logic [   HALF_W-1:0] pub_sec_hi_down_r;
 
   // Lane re-alignment
   logic [  SUBNS_W-1:0] pub_subns_d1_r;
@@ -79,6 +94,14 @@ module lh_tod_counter
       NS_DIFF_W'(pub_subns_carry_r) - NS_PER_SEC_WIDE;
   assign pub_ns_wrap = !pub_ns_wrapped[NS_DIFF_W-1];
 
+  // Seconds lane. sum_sec holds acc_sec_r plus the offset as delayed for that lane, with the carry out of
+  // the low half kept apart, so no add here spans more than half the seconds.
+  assign acc_sec_lo_ones = acc_sec_r[HALF_W-1:0] == '1;
+  assign sum_sec_lo = {1'b0, acc_sec_r[HALF_W-1:0]} + {1'b0, off_sec_d1_r[HALF_W-1:0]} +
+      (HALF_W + 1)'(acc_ns_carry_r);
+  assign pub_sec_lo_carry = pub_ns_carry_r && (sum_sec_lo_r == '1);
+  assign pub_sec_hi_add = {sum_sec_carry_r && pub_sec_lo_carry, sum_sec_carry_r ^ pub_sec_lo_carry};
+
   // A set loads every lane as if the time had stood at the set value for the last three cycles, and clears
   // the offset with its delayed copies. No half-carried value can then reach o_time.
   always_ff @(posedge i_clk) begin
@@ -91,17 +114,24 @@ module lh_tod_counter
       acc_sec_r         <= '0;
       off_ns_d1_r       <= '0;
       off_sec_d1_r      <= '0;
-      off_sec_d2_r      <= '0;
+      sum_sec_lo_r      <= '0;
+      sum_sec_carry_r   <= 1'b0;
+      sum_sec_hi_r      <= '0;
       pub_subns_r       <= '0;
       pub_subns_carry_r <= 1'b0;
       pub_ns_r          <= '0;
       pub_ns_carry_r    <= 1'b0;
       pub_sec_r         <= '0;
+      pub_sec_hi_up_r   <= HALF_W'(1);
+      pub_sec_hi_down_r <= '1;
       pub_subns_d1_r    <= '0;
       pub_subns_d2_r    <= '0;
       pub_ns_d1_r       <= '0;
     end else begin
-      pub_sec_r      <= acc_sec_r + off_sec_d2_r + SEC_W'(pub_ns_carry_r);
+      pub_sec_r[HALF_W-1:0] <= sum_sec_lo_r + HALF_W'(pub_ns_carry_r);
+      pub_sec_r[SEC_W-1:HALF_W] <= sum_sec_hi_r + HALF_W'(pub_sec_hi_add);
+      pub_sec_hi_up_r <= sum_sec_hi_r + HALF_W'(pub_sec_hi_add) + HALF_W'(1);
+      pub_sec_hi_down_r <= sum_sec_hi_r + HALF_W'(pub_sec_hi_add) - HALF_W'(1);
       pub_subns_d2_r <= pub_subns_d1_r;
       pub_ns_d1_r    <= pub_ns_r;
       if (i_load) begin
@@ -113,32 +143,40 @@ module lh_tod_counter
         acc_sec_r         <= i_load_time.sec;
         off_ns_d1_r       <= '0;
         off_sec_d1_r      <= '0;
-        off_sec_d2_r      <= '0;
+        sum_sec_lo_r      <= i_load_time.sec[HALF_W-1:0];
+        sum_sec_carry_r   <= 1'b0;
+        sum_sec_hi_r      <= i_load_time.sec[SEC_W-1:HALF_W];
         pub_subns_r       <= i_load_time.subns;
         pub_subns_carry_r <= 1'b0;
         pub_ns_r          <= i_load_time.ns;
         pub_ns_carry_r    <= 1'b0;
         pub_subns_d1_r    <= i_load_time.subns;
       end else begin
-        frac_r            <= frac_sum[FRAC_W-1:0];
-        frac_carry_r      <= frac_sum[FRAC_W];
-        add_ns_r          <= i_addend[ADDEND_W-1:FRAC_W];
-        acc_ns_r          <= acc_ns_wrap ? acc_ns_wrapped[NS_W-1:0] : acc_ns_sum;
-        acc_ns_carry_r    <= acc_ns_wrap;
-        acc_sec_r         <= acc_sec_r + SEC_W'(acc_ns_carry_r);
-        off_ns_d1_r       <= i_off_ns;
-        off_sec_d1_r      <= i_off_sec;
-        off_sec_d2_r      <= off_sec_d1_r;
-        pub_subns_r       <= pub_subns_sum[SUBNS_W-1:0];
+        frac_r <= frac_sum[FRAC_W-1:0];
+        frac_carry_r <= frac_sum[FRAC_W];
+        add_ns_r <= i_addend[ADDEND_W-1:FRAC_W];
+        acc_ns_r <= acc_ns_wrap ? acc_ns_wrapped[NS_W-1:0] : acc_ns_sum;
+        acc_ns_carry_r <= acc_ns_wrap;
+        acc_sec_r[HALF_W-1:0] <= acc_sec_r[HALF_W-1:0] + HALF_W'(acc_ns_carry_r);
+        acc_sec_r[SEC_W-1:HALF_W] <= acc_sec_r[SEC_W-1:HALF_W] +
+            HALF_W'(acc_ns_carry_r && acc_sec_lo_ones);
+        off_ns_d1_r <= i_off_ns;
+        off_sec_d1_r <= i_off_sec;
+        sum_sec_lo_r <= sum_sec_lo[HALF_W-1:0];
+        sum_sec_carry_r <= sum_sec_lo[HALF_W];
+        sum_sec_hi_r <= acc_sec_r[SEC_W-1:HALF_W] + off_sec_d1_r[SEC_W-1:HALF_W];
+        pub_subns_r <= pub_subns_sum[SUBNS_W-1:0];
         pub_subns_carry_r <= pub_subns_sum[SUBNS_W];
-        pub_ns_r          <= pub_ns_wrap ? pub_ns_wrapped[NS_W-1:0] : pub_ns_sum;
-        pub_ns_carry_r    <= pub_ns_wrap;
-        pub_subns_d1_r    <= pub_subns_r;
+        pub_ns_r <= pub_ns_wrap ? pub_ns_wrapped[NS_W-1:0] : pub_ns_sum;
+        pub_ns_carry_r <= pub_ns_wrap;
+        pub_subns_d1_r <= pub_subns_r;
       end
     end
   end
 
   assign o_time = {pub_sec_r, pub_ns_d1_r, pub_subns_d2_r};
+  assign o_sec_hi_up = pub_sec_hi_up_r;
+  assign o_sec_hi_down = pub_sec_hi_down_r;
 
 `ifndef SYNTHESIS
   // Lanes stay normalized

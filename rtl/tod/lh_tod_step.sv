@@ -1,9 +1,10 @@
 // Phase offset register, step and set commands
 //
-// A step or set is taken one at a time through a three-stage pipeline: capture, check, apply. The check stage
-// works out the new offset and whether the stepped time would fall below zero, against the bus time of the
-// command's cycle. Because a command arriving before the previous one shows on the bus would be checked against
-// a stale time, commands are refused for BUSY_CYCLES cycles after one is captured.
+// A step or set is taken one at a time through capture, check and apply. The check stage forms the new
+// offset and the test of the stepped time against zero as half sums, each with its carries and wrap
+// conditions registered, and the apply cycle finishes both with muxes and short increments. Because a
+// command arriving before the previous one shows on the bus would be checked against a stale time,
+// commands are refused for BUSY_CYCLES cycles after one is captured.
 module lh_tod_step
   import lh_pkg::*;
 #(
@@ -34,8 +35,13 @@ module lh_tod_step
   // Cycles from a taken command to the first bus cycle that shows it, less one
   localparam int BUSY_CYCLES = 6;
   localparam int BUSY_W = $clog2(BUSY_CYCLES + 1);
-  // Seconds sums of the check carry a sign and one bit of headroom
-  localparam int CHK_SEC_W = SEC_W + 2;
+  // Seconds are added in two halves
+  localparam int HALF_W = SEC_W / 2;
+  // ns sums less 10^9, with a sign bit
+  localparam int NS_OVER_W = NS_W + 2;
+  localparam logic [NS_OVER_W-1:0] NS_PER_SEC_WIDE = NS_OVER_W'(NS_PER_SEC);
+  // Upper seconds of the check: bus seconds are unsigned, the step is signed
+  localparam int REF_HI_W = HALF_W + 2;
 
   // Capture stage
   logic                        busy;
@@ -44,35 +50,54 @@ module lh_tod_step
   logic        [   BUSY_W-1:0] busy_cnt_r;
   logic                        cap_valid_r;
   logic                        cap_set_r;
-  logic signed [    SEC_W-1:0] cap_sec_r;
+  logic        [    SEC_W-1:0] cap_sec_r;
   logic        [     NS_W-1:0] cap_ns_r;
   logic        [  SUBNS_W-1:0] cap_subns_r;
   ts_t                         ref_r;
 
-  // Check stage
-  logic        [    SUBNS_W:0] ref_subns_sum;
-  logic        [       NS_W:0] ref_ns_sum;
-  logic                        ref_wrap;
-  logic signed [CHK_SEC_W-1:0] ref_sec_sum;
-  logic signed [CHK_SEC_W-1:0] ref_sec_sum_inc;
-  logic                        ref_negative;
-  logic                        ns_bad;
+  // Check stage, new offset
   logic        [    SUBNS_W:0] off_subns_sum;
   logic        [     NS_W-1:0] off_ns_sum;
-  logic        [     NS_W+1:0] off_ns_wrapped;
-  logic                        off_wrap;
-  logic        [    SEC_W-1:0] off_sec_sum;
-  logic        [    SEC_W-1:0] off_sec_sum_inc;
-  logic                        chk_refuse_nxt;
+  logic        [NS_OVER_W-1:0] off_ns_over;
+  logic        [     HALF_W:0] off_sec_lo_sum;
+  logic        [   HALF_W-1:0] off_sec_hi_sum;
+
+  // Check stage, stepped bus time against zero
+  logic        [    SUBNS_W:0] ref_subns_sum;
+  logic        [NS_OVER_W-1:0] ref_ns_over;
+  logic        [     HALF_W:0] ref_sec_lo_sum;
+  logic signed [ REF_HI_W-1:0] ref_sec_hi_sum;
+
+  // Check registers
   logic                        chk_valid_r;
   logic                        chk_set_r;
-  logic                        chk_refuse_r;
-  logic        [    SEC_W-1:0] chk_sec_r;
-  logic        [     NS_W-1:0] chk_ns_r;
+  logic                        chk_ns_bad_r;
   logic        [  SUBNS_W-1:0] chk_subns_r;
+  logic                        chk_subns_carry_r;
+  logic        [     NS_W-1:0] chk_ns_sum_r;
+  logic        [     NS_W-1:0] chk_ns_over_r;
+  logic        [          1:0] chk_ns_wrap_r;
+  logic        [   HALF_W-1:0] chk_sec_lo_r;
+  logic                        chk_sec_lo_carry_r;
+  logic                        chk_sec_lo_ones_r;
+  logic        [   HALF_W-1:0] chk_sec_hi_r;
+  logic                        chk_ref_subns_carry_r;
+  logic        [          1:0] chk_ref_wrap_r;
+  logic                        chk_ref_lo_carry_r;
+  logic                        chk_ref_lo_ones_r;
+  logic        [          1:0] chk_ref_negative_r;
 
   // Apply stage
+  logic                        ref_wrap;
+  logic                        ref_sec_carry;
+  logic                        ref_negative;
+  logic                        chk_refuse;
   logic                        refused_chk;
+  logic                        off_wrap;
+  logic                        off_sec_hi_carry;
+  logic        [     NS_W-1:0] new_ns;
+  logic        [    SEC_W-1:0] new_sec;
+  logic        [          1:0] refused_total;
   logic        [    SEC_W-1:0] off_sec_r;
   logic        [     NS_W-1:0] off_ns_r;
   logic        [  SUBNS_W-1:0] off_subns_r;
@@ -126,56 +151,77 @@ module lh_tod_step
     end
   end
 
-  // Check against the bus time of the command cycle
-  assign ns_bad = cap_ns_r >= NS_PER_SEC;
-  assign ref_subns_sum = {1'b0, ref_r.subns} + {1'b0, cap_subns_r};
-  assign ref_ns_sum = {1'b0, ref_r.ns} + {1'b0, cap_ns_r} + {{NS_W{1'b0}}, ref_subns_sum[SUBNS_W]};
-  assign ref_wrap = ref_ns_sum >= {1'b0, NS_PER_SEC};
-  assign ref_sec_sum = $signed({2'b00, ref_r.sec}) + CHK_SEC_W'(cap_sec_r);
-  assign ref_sec_sum_inc = ref_sec_sum + CHK_SEC_W'(1);
-  assign ref_negative = ref_wrap ? ref_sec_sum_inc[CHK_SEC_W-1] : ref_sec_sum[CHK_SEC_W-1];
-
-  // New offset, normalized
+  // New offset, in parts: the ns sum with and without 10^9 taken off, and the seconds in halves
   assign off_subns_sum = {1'b0, off_subns_r} + {1'b0, cap_subns_r};
-  assign off_ns_sum = off_ns_r + cap_ns_r + NS_W'(off_subns_sum[SUBNS_W]);
-  assign off_ns_wrapped = {2'b00, off_ns_r} + {2'b00, cap_ns_r} +
-      {{(NS_W + 1) {1'b0}}, off_subns_sum[SUBNS_W]} - {2'b00, NS_PER_SEC};
-  assign off_wrap = !off_ns_wrapped[NS_W+1];
-  assign off_sec_sum = off_sec_r + cap_sec_r;
-  assign off_sec_sum_inc = off_sec_r + cap_sec_r + 1'b1;
+  assign off_ns_sum = off_ns_r + cap_ns_r;
+  assign off_ns_over = NS_OVER_W'(off_ns_r) + NS_OVER_W'(cap_ns_r) - NS_PER_SEC_WIDE;
+  assign off_sec_lo_sum = {1'b0, off_sec_r[HALF_W-1:0]} + {1'b0, cap_sec_r[HALF_W-1:0]};
+  assign off_sec_hi_sum = off_sec_r[SEC_W-1:HALF_W] + cap_sec_r[SEC_W-1:HALF_W];
 
-  assign chk_refuse_nxt = cap_set_r ? ns_bad : (ns_bad || ref_negative);
+  // Bus time of the command cycle plus the step, in the same parts
+  assign ref_subns_sum = {1'b0, ref_r.subns} + {1'b0, cap_subns_r};
+  assign ref_ns_over = NS_OVER_W'(ref_r.ns) + NS_OVER_W'(cap_ns_r) - NS_PER_SEC_WIDE;
+  assign ref_sec_lo_sum = {1'b0, ref_r.sec[HALF_W-1:0]} + {1'b0, cap_sec_r[HALF_W-1:0]};
+  assign ref_sec_hi_sum = {2'b00, ref_r.sec[SEC_W-1:HALF_W]} +
+      {{2{cap_sec_r[SEC_W-1]}}, cap_sec_r[SEC_W-1:HALF_W]};
 
+  // The wrap flags hold for a carry in of 0 (bit 0) and of 1 (bit 1), and the negative flags for an upper
+  // sum as it is (bit 0) and plus one (bit 1).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chk_valid_r  <= 1'b0;
-      chk_set_r    <= 1'b0;
-      chk_refuse_r <= 1'b0;
-      chk_sec_r    <= '0;
-      chk_ns_r     <= '0;
-      chk_subns_r  <= '0;
+      chk_valid_r <= 1'b0;
+      chk_set_r   <= 1'b0;
     end else begin
       chk_valid_r <= cap_valid_r;
       if (cap_valid_r) begin
-        chk_set_r    <= cap_set_r;
-        chk_refuse_r <= chk_refuse_nxt;
-        if (cap_set_r) begin
-          chk_sec_r   <= cap_sec_r;
-          chk_ns_r    <= cap_ns_r;
-          chk_subns_r <= cap_subns_r;
-        end else begin
-          chk_sec_r   <= off_wrap ? off_sec_sum_inc : off_sec_sum;
-          chk_ns_r    <= off_wrap ? off_ns_wrapped[NS_W-1:0] : off_ns_sum;
-          chk_subns_r <= off_subns_sum[SUBNS_W-1:0];
-        end
+        chk_set_r <= cap_set_r;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (cap_valid_r) begin
+      chk_ns_bad_r          <= cap_ns_r >= NS_PER_SEC;
+      chk_subns_r           <= off_subns_sum[SUBNS_W-1:0];
+      chk_subns_carry_r     <= off_subns_sum[SUBNS_W];
+      chk_ns_sum_r          <= off_ns_sum;
+      chk_ns_over_r         <= off_ns_over[NS_W-1:0];
+      chk_ns_wrap_r[0]      <= !off_ns_over[NS_OVER_W-1];
+      chk_ns_wrap_r[1]      <= !off_ns_over[NS_OVER_W-1] || (off_ns_over == '1);
+      chk_sec_lo_r          <= off_sec_lo_sum[HALF_W-1:0];
+      chk_sec_lo_carry_r    <= off_sec_lo_sum[HALF_W];
+      chk_sec_lo_ones_r     <= off_sec_lo_sum[HALF_W-1:0] == '1;
+      chk_sec_hi_r          <= off_sec_hi_sum;
+      chk_ref_subns_carry_r <= ref_subns_sum[SUBNS_W];
+      chk_ref_wrap_r[0]     <= !ref_ns_over[NS_OVER_W-1];
+      chk_ref_wrap_r[1]     <= !ref_ns_over[NS_OVER_W-1] || (ref_ns_over == '1);
+      chk_ref_lo_carry_r    <= ref_sec_lo_sum[HALF_W];
+      chk_ref_lo_ones_r     <= ref_sec_lo_sum[HALF_W-1:0] == '1;
+      chk_ref_negative_r[0] <= ref_sec_hi_sum[REF_HI_W-1];
+      chk_ref_negative_r[1] <= ref_sec_hi_sum[REF_HI_W-1] && (ref_sec_hi_sum != '1);
+    end
+  end
+
+  // Refusal: invalid ns, or a step that takes the bus time of its cycle below zero
+  assign ref_wrap = chk_ref_wrap_r[chk_ref_subns_carry_r];
+  assign ref_sec_carry = chk_ref_lo_carry_r || (ref_wrap && chk_ref_lo_ones_r);
+  assign ref_negative = chk_ref_negative_r[ref_sec_carry];
+  assign chk_refuse = chk_ns_bad_r || (!chk_set_r && ref_negative);
+
+  // New offset, normalized
+  assign off_wrap = chk_ns_wrap_r[chk_subns_carry_r];
+  assign new_ns = (off_wrap ? chk_ns_over_r : chk_ns_sum_r) + NS_W'(chk_subns_carry_r);
+  assign off_sec_hi_carry = off_wrap && chk_sec_lo_ones_r;
+  assign new_sec[HALF_W-1:0] = chk_sec_lo_r + HALF_W'(off_wrap);
+  assign new_sec[SEC_W-1:HALF_W] = chk_sec_hi_r + HALF_W'({
+    chk_sec_lo_carry_r && off_sec_hi_carry, chk_sec_lo_carry_r ^ off_sec_hi_carry
+  });
+
   // Apply
-  assign o_apply_step = chk_valid_r && !chk_set_r && !chk_refuse_r;
-  assign o_apply_set  = chk_valid_r && chk_set_r && !chk_refuse_r;
-  assign refused_chk  = chk_valid_r && chk_refuse_r;
+  assign o_apply_step = chk_valid_r && !chk_set_r && !chk_refuse;
+  assign o_apply_set = chk_valid_r && chk_set_r && !chk_ns_bad_r;
+  assign refused_chk = chk_valid_r && chk_refuse;
+  assign refused_total = refused_busy + 2'(refused_chk);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,25 +234,32 @@ module lh_tod_step
       evt_refused_r <= 1'b0;
     end else begin
       if (o_apply_step) begin
-        off_sec_r   <= chk_sec_r;
-        off_ns_r    <= chk_ns_r;
+        off_sec_r   <= new_sec;
+        off_ns_r    <= new_ns;
         off_subns_r <= chk_subns_r;
       end else if (o_apply_set) begin
         off_sec_r   <= '0;
         off_ns_r    <= '0;
         off_subns_r <= '0;
       end
-      cnt_step_r    <= cnt_step_r + CNT_W'(o_apply_step);
-      cnt_set_r     <= cnt_set_r + CNT_W'(o_apply_set);
-      cnt_refused_r <= cnt_refused_r + CNT_W'(refused_busy) + CNT_W'(refused_chk);
-      evt_refused_r <= (refused_busy != 2'd0) || refused_chk;
+      if (o_apply_step) begin
+        cnt_step_r <= cnt_step_r + 1'b1;
+      end
+      if (o_apply_set) begin
+        cnt_set_r <= cnt_set_r + 1'b1;
+      end
+      if (refused_total != '0) begin
+        cnt_refused_r <= cnt_refused_r + CNT_W'(refused_total);
+      end
+      evt_refused_r <= refused_total != '0;
     end
   end
 
+  // The captured command stays in place until the next is taken, which busy holds off past the load
   assign o_off_sec = off_sec_r;
   assign o_off_ns = off_ns_r;
   assign o_off_subns = off_subns_r;
-  assign o_set_time = {chk_sec_r, chk_ns_r, chk_subns_r};
+  assign o_set_time = {cap_sec_r, cap_ns_r, cap_subns_r};
   assign o_cnt_step = cnt_step_r;
   assign o_cnt_set = cnt_set_r;
   assign o_cnt_refused = cnt_refused_r;
@@ -223,7 +276,51 @@ module lh_tod_step
 
   // A set applies only with a valid ns field
   a_set_ns_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_set |-> chk_ns_r < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_set |-> cap_ns_r < NS_PER_SEC);
+
+  // Plain sums for the checks below
+  function automatic logic [SEC_W+NS_W+SUBNS_W-1:0] plain_offset(
+      input logic [SEC_W-1:0] base_sec, input logic [NS_W-1:0] base_ns,
+      input logic [SUBNS_W-1:0] base_subns, input logic [SEC_W-1:0] add_sec,
+      input logic [NS_W-1:0] add_ns, input logic [SUBNS_W-1:0] add_subns);
+    logic [SUBNS_W:0] subns_total;
+    logic [NS_OVER_W-1:0] ns_total;
+    logic wrap;
+    subns_total = {1'b0, base_subns} + {1'b0, add_subns};
+    ns_total = NS_OVER_W'(base_ns) + NS_OVER_W'(add_ns) + NS_OVER_W'(subns_total[SUBNS_W]);
+    wrap = ns_total >= NS_PER_SEC_WIDE;
+    return {
+      base_sec + add_sec + SEC_W'(wrap),
+      wrap ? NS_W'(ns_total - NS_PER_SEC_WIDE) : NS_W'(ns_total),
+      subns_total[SUBNS_W-1:0]
+    };
+  endfunction
+
+  function automatic logic plain_negative(input ts_t base, input logic [SEC_W-1:0] add_sec,
+                                          input logic [NS_W-1:0] add_ns,
+                                          input logic [SUBNS_W-1:0] add_subns);
+    logic [SUBNS_W:0] subns_total;
+    logic [NS_OVER_W-1:0] ns_total;
+    logic signed [SEC_W+1:0] sec_total;
+    subns_total = {1'b0, base.subns} + {1'b0, add_subns};
+    ns_total = NS_OVER_W'(base.ns) + NS_OVER_W'(add_ns) + NS_OVER_W'(subns_total[SUBNS_W]);
+    sec_total = $signed({2'b00, base.sec}) + (SEC_W + 2)'($signed(add_sec)) +
+        (SEC_W + 2)'(ns_total >= NS_PER_SEC_WIDE);
+    return sec_total < 0;
+  endfunction
+
+  // The split sums agree with plain ones
+  a_new_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_step |-> {
+    new_sec, new_ns, chk_subns_r
+  } == plain_offset(
+      off_sec_r, off_ns_r, off_subns_r, cap_sec_r, cap_ns_r, cap_subns_r
+  ));
+  a_refuse_sign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_valid_r && !chk_set_r && !chk_ns_bad_r
+      |-> ref_negative == plain_negative(
+      ref_r, cap_sec_r, cap_ns_r, cap_subns_r
+  ));
 `endif
 
 endmodule

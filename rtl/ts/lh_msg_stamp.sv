@@ -76,7 +76,7 @@ module lh_msg_stamp
   logic                              read_valid_r;
   side_t                             read_side_r;
   logic         [DIGITS*DIGIT_W-1:0] offset_digits;
-  logic         [    MULTIPLE_W-1:0] read_part_r    [DIGITS];
+  logic         [    MULTIPLE_W-1:0] read_part_r          [DIGITS];
   // The low bits of the product are rounded away
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [        PROD_W-1:0] offset_product;
@@ -93,6 +93,14 @@ module lh_msg_stamp
   // Stages 4 and 5: beside the adder
   flagged_t                          add_info_1_r;
   flagged_t                          add_info_2_r;
+  logic         [       SUBNS_W-1:0] sum_stamp_subns;
+  logic         [       SUBNS_W-1:0] add_stamp_subns_r;
+  logic                              add_subns_borrow_1_r;
+  logic                              add_subns_borrow_2_r;
+  logic         [       SUBNS_W-1:0] add_subns_diff_1_r;
+  logic         [       SUBNS_W-1:0] add_subns_diff_2_r;
+  ts_t                               sub_decision;
+  ts_t                               sub_stamp;
   logic                              stamp_valid;
   ts_t                               stamp_time;
   logic                              stamp_err;
@@ -103,6 +111,12 @@ module lh_msg_stamp
   ts_t                               lat_stamp_1_r;
   ts_t                               lat_stamp_2_r;
   logic                              lat_done;
+  // The subns part of the subtract is replaced by the one formed beside the adder
+  /* verilator lint_off UNUSEDSIGNAL */
+  ival_t                             lat_sub_interval;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [       SUBNS_W-1:0] lat_subns_1_r;
+  logic         [       SUBNS_W-1:0] lat_subns_2_r;
   ival_t                             lat_interval;
   logic                              lat_err;
   logic                              lat_valid;
@@ -216,35 +230,56 @@ module lh_msg_stamp
       .o_err  (stamp_err)
   );
 
+  // The stamp's subns is the SOF subns plus the low offset bits, whatever the carry into ns. We form it and
+  // its borrow against the decision time beside the adder, a cycle ahead of the stamp.
+  assign sum_stamp_subns = sum_sof_time_r.subns + sum_offset_r[SUBNS_W-1:0];
+
   always_ff @(posedge i_clk) begin
-    add_info_1_r <= sum_info_r;
-    add_info_2_r <= add_info_1_r;
+    add_info_1_r         <= sum_info_r;
+    add_info_2_r         <= add_info_1_r;
+    add_stamp_subns_r    <= sum_stamp_subns;
+    add_subns_borrow_1_r <= sum_info_r.side.decision.subns < sum_stamp_subns;
+    add_subns_borrow_2_r <= add_subns_borrow_1_r;
+    add_subns_diff_1_r   <= sum_info_r.side.decision.subns - sum_stamp_subns;
+    add_subns_diff_2_r   <= add_subns_diff_1_r;
   end
 
   assign o_stamp_valid = stamp_valid;
-  assign o_stamp.tag   = add_info_2_r.side.tag;
-  assign o_stamp.seq   = add_info_2_r.side.seq;
+  assign o_stamp.tag = add_info_2_r.side.tag;
+  assign o_stamp.seq = add_info_2_r.side.seq;
   assign o_stamp.stamp = stamp_time;
   assign o_stamp.epoch = add_info_2_r.sof_epoch;
   assign o_stamp.flags = add_info_2_r.flags;
 
-  // Stages 6 and 7: decision time minus stamp
+  // Stages 6 and 7: decision time minus stamp. The stamp comes straight from the adder's register, so the
+  // subtract would chain the subns borrow into the ns difference. Instead its subns inputs are set so that
+  // the borrow is the one registered above (0 - 1 borrows, 1 - 1 does not), and its subns result is
+  // replaced by the difference formed beside the adder. Seconds and ns go in unchanged.
+  assign sub_decision = {
+    add_info_2_r.side.decision.sec, add_info_2_r.side.decision.ns, SUBNS_W'(!add_subns_borrow_2_r)
+  };
+  assign sub_stamp = {stamp_time.sec, stamp_time.ns, SUBNS_W'(1)};
+
   lh_ts_sub u_latency_sub (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(stamp_valid),
-      .i_a    (add_info_2_r.side.decision),
-      .i_b    (stamp_time),
+      .i_a    (sub_decision),
+      .i_b    (sub_stamp),
       .o_valid(lat_done),
-      .o_ival (lat_interval),
+      .o_ival (lat_sub_interval),
       .o_err  (lat_err)
   );
+
+  assign lat_interval = {lat_sub_interval[IVAL_W-1:SUBNS_W], lat_subns_2_r};
 
   always_ff @(posedge i_clk) begin
     lat_info_1_r  <= add_info_2_r;
     lat_info_2_r  <= lat_info_1_r;
     lat_stamp_1_r <= stamp_time;
     lat_stamp_2_r <= lat_stamp_1_r;
+    lat_subns_1_r <= add_subns_diff_2_r;
+    lat_subns_2_r <= lat_subns_1_r;
   end
 
   // Pipeline valids
@@ -368,6 +403,27 @@ module lh_msg_stamp
   ) && o_stamp.seq == $past(
       i_evt.seq, STAMP_LATENCY
   ));
+
+  // A time in 2^-16 ns, wide enough for any seconds value
+  function automatic logic signed [127:0] ts_units(input ts_t time_value);
+    return ((128'(time_value.sec) * 128'(NS_PER_SEC) + 128'(time_value.ns)) << SUBNS_W) +
+        128'(time_value.subns);
+  endfunction
+
+  // The subns formed beside the adder is the stamp's
+  a_stamp_subns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stamp_valid |-> $past(
+      add_stamp_subns_r
+  ) == stamp_time.subns);
+
+  // The latency with the split subns equals the plain difference
+  a_latency_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lat_done && !lat_err |->
+      lat_interval == ival_t'($past(
+      ts_units(add_info_2_r.side.decision), 2
+  ) - $past(
+      ts_units(stamp_time), 2
+  )));
 
   // A good entry gives an in-range sum
   a_good_sum :

@@ -440,3 +440,63 @@ async def test_random_mix(dut):
     assert env.checked >= 40000
     dut._log.info("steps %d sets %d refused %d clamps %d", env.model.cnt_step, env.model.cnt_set,
                   env.model.cnt_refused, env.model.cnt_clamp)
+
+
+@cocotb.test()
+async def test_seconds_halves(dut):
+    """Carries, borrows and sign checks where the seconds cross 2^24 and wrap at 2^48."""
+    half = 1 << 24
+    env = await start(dut)
+
+    # Rollover into the upper half, with a UTC offset that carries up and one that borrows down
+    await env.set_time(half - 1, NS_PER_SEC - 300)
+    await env.idle(8)
+    await env.tick(utc_wr=1, utc_pending=-20, utc_apply_sec=0)
+    await env.idle(4)
+    await env.tick(utc_wr=1, utc_pending=20, utc_apply_sec=half)
+    outs = await env.idle(120)
+    crossed = [o for o in outs if o["sec"] == half]
+    assert crossed and crossed[0]["sec_edge"] == 1
+    assert crossed[0]["utc_sec"] == half - 20
+    assert [o for o in outs if o["sec"] == half - 1][0]["utc_sec"] == half + 19
+
+    # Offset sums that carry through subns, ns and the low seconds half
+    await env.tick(step_wr=1, step_sec=half - 1, step_ns=NS_PER_SEC - 1, step_subns=0xFFFF)
+    await env.idle(8)
+    await env.step(1)
+    outs = await env.idle(8)
+    assert env.model.cnt_step == 2 and outs[-1]["sec"] >= 2 * half
+
+    # Steps to exactly zero and one subns below it, against a bus above 2^24 seconds
+    bus = env.model.bus_units()
+    await env.step(-bus - 1)
+    await env.idle(8)
+    bus = env.model.bus_units()
+    await env.step(-bus)
+    await env.idle(8)
+    assert env.model.cnt_refused == 1 and env.model.cnt_step == 3
+    await env.tick(step_wr=1, step_sec=-(half + 1), step_ns=0, step_subns=0)
+    await env.idle(8)
+    assert env.model.cnt_refused == 2
+
+    # The seconds wrap at 2^48
+    await env.set_time((1 << 48) - 1, NS_PER_SEC - 100)
+    outs = await env.idle(60)
+    assert outs[-1]["sec"] == 0
+
+    # Random steps and sets around both boundaries
+    rng = random.Random(SEED * 131 + 7)
+    for _ in range(6000):
+        pulses = {}
+        if rng.random() < 0.03:
+            units = rng.randint(-(4 * half) * NS_PER_SEC * SUBNS_ONE, (4 * half) * NS_PER_SEC * SUBNS_ONE)
+            sec, ns, subns = split_step(units)
+            pulses.update(step_wr=1, step_sec=sec, step_ns=ns, step_subns=subns)
+        if rng.random() < 0.01:
+            sec = rng.choice([half - 1, half, 2 * half - 1, (1 << 48) - 1, rng.randint(0, (1 << 48) - 1)])
+            pulses.update(set_wr=1, set_sec=sec, set_ns=rng.randint(NS_PER_SEC - 400, NS_PER_SEC - 1),
+                          set_subns=rng.randint(0, 0xFFFF))
+        if rng.random() < 0.01:
+            pulses.update(utc_wr=1, utc_pending=rng.randint(-(1 << 15), (1 << 15) - 1),
+                          utc_apply_sec=rng.randint(0, (1 << 48) - 1))
+        await env.tick(**pulses)
