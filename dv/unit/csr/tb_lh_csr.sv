@@ -1,0 +1,91 @@
+// Register block harness: clock, lh_csr, and flat vectors for the unit structures
+`timescale 1ns / 1ps
+
+module tb_lh_csr;
+
+  import lh_pkg::*;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // AXI4-Lite
+  logic                                       csr_awvalid;
+  logic                                       csr_awready;
+  logic [                     CSR_ADDR_W-1:0] csr_awaddr;
+  logic [                                2:0] csr_awprot;
+  logic                                       csr_wvalid;
+  logic                                       csr_wready;
+  logic [                     CSR_DATA_W-1:0] csr_wdata;
+  logic [                   CSR_DATA_W/8-1:0] csr_wstrb;
+  logic                                       csr_bvalid;
+  logic                                       csr_bready;
+  logic [                                1:0] csr_bresp;
+  logic                                       csr_arvalid;
+  logic                                       csr_arready;
+  logic [                     CSR_ADDR_W-1:0] csr_araddr;
+  logic [                                2:0] csr_arprot;
+  logic                                       csr_rvalid;
+  logic                                       csr_rready;
+  logic [                     CSR_DATA_W-1:0] csr_rdata;
+  logic [                                1:0] csr_rresp;
+
+  // Unit side, driven and read by the test as flat vectors
+  logic [               $bits(tod_bus_t)-1:0] tod;
+  logic [               $bits(tod_cfg_t)-1:0] tod_cfg;
+  logic [               $bits(tod_sts_t)-1:0] tod_sts;
+  logic [                               31:0] byte_time;
+  logic [      N_PORTS*$bits(tsrx_cfg_t)-1:0] tsrx_cfg;
+  logic [      N_PORTS*$bits(tsrx_sts_t)-1:0] tsrx_sts;
+  logic [N_FEED_PORTS*$bits(stamp_cfg_t)-1:0] stamp_cfg;
+  logic [N_FEED_PORTS*$bits(stamp_sts_t)-1:0] stamp_sts;
+  logic [     N_FEEDS*$bits(match_cfg_t)-1:0] match_cfg;
+  logic [     N_FEEDS*$bits(match_sts_t)-1:0] match_sts;
+  logic [      N_FEEDS*$bits(hist_cfg_t)-1:0] hist_cfg;
+  logic [      N_FEEDS*$bits(hist_sts_t)-1:0] hist_sts;
+  logic [               $bits(dma_cfg_t)-1:0] dma_cfg;
+  logic [               $bits(dma_sts_t)-1:0] dma_sts;
+  logic                                       irq;
+
+  lh_csr dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_csr_awvalid(csr_awvalid),
+      .o_csr_awready(csr_awready),
+      .i_csr_awaddr (csr_awaddr),
+      .i_csr_awprot (csr_awprot),
+      .i_csr_wvalid (csr_wvalid),
+      .o_csr_wready (csr_wready),
+      .i_csr_wdata  (csr_wdata),
+      .i_csr_wstrb  (csr_wstrb),
+      .o_csr_bvalid (csr_bvalid),
+      .i_csr_bready (csr_bready),
+      .o_csr_bresp  (csr_bresp),
+      .i_csr_arvalid(csr_arvalid),
+      .o_csr_arready(csr_arready),
+      .i_csr_araddr (csr_araddr),
+      .i_csr_arprot (csr_arprot),
+      .o_csr_rvalid (csr_rvalid),
+      .i_csr_rready (csr_rready),
+      .o_csr_rdata  (csr_rdata),
+      .o_csr_rresp  (csr_rresp),
+      .i_tod        (tod),
+      .o_tod_cfg    (tod_cfg),
+      .i_tod_sts    (tod_sts),
+      .o_byte_time  (byte_time),
+      .o_tsrx_cfg   (tsrx_cfg),
+      .i_tsrx_sts   (tsrx_sts),
+      .o_stamp_cfg  (stamp_cfg),
+      .i_stamp_sts  (stamp_sts),
+      .o_match_cfg  (match_cfg),
+      .i_match_sts  (match_sts),
+      .o_hist_cfg   (hist_cfg),
+      .i_hist_sts   (hist_sts),
+      .o_dma_cfg    (dma_cfg),
+      .i_dma_sts    (dma_sts),
+      .o_irq        (irq)
+  );
+
+endmodule

@@ -1,0 +1,302 @@
+/* Loggerhead-TSU register offsets, fields and reset values */
+#ifndef LH_TSU_REGS_H
+#define LH_TSU_REGS_H
+
+/*
+ * Byte offsets on the AXI4-Lite port. Registers of single blocks are given as
+ * absolute offsets. Registers of repeated blocks (receive ports, stamp lanes,
+ * matchers, histograms) are given relative to their instance, whose offset is
+ * LH_<BLOCK>_BASE + n * LH_<BLOCK>_STRIDE (see the LH_<BLOCK>_REG macros).
+ * Fields are given as a shift and a mask in register position.
+ */
+
+/* Global */
+#define LH_GLOBAL_ID                     0x0000u
+#define LH_GLOBAL_VERSION                0x0004u
+#define LH_GLOBAL_SCRATCH                0x0008u
+#define LH_GLOBAL_IRQ_STATUS             0x0010u
+#define LH_GLOBAL_IRQ_ENABLE             0x0014u
+#define LH_GLOBAL_BYTE_TIME              0x0020u
+#define LH_GLOBAL_LINE_SEL               0x0024u
+
+#define LH_GLOBAL_ID_RESET               0x4C485453u
+#define LH_GLOBAL_VERSION_RESET          0x00010000u
+#define LH_GLOBAL_SCRATCH_RESET          0x00000000u
+#define LH_GLOBAL_IRQ_STATUS_RESET       0x00000000u
+#define LH_GLOBAL_IRQ_ENABLE_RESET       0x00000000u
+#define LH_GLOBAL_BYTE_TIME_RESET        0x0051EB85u
+#define LH_GLOBAL_LINE_SEL_RESET         0x0000000Au
+#define LH_GLOBAL_LINE_SEL_MASK          0x0000000Fu
+
+/* Interrupt sources, bits of IRQ_STATUS and IRQ_ENABLE */
+#define LH_IRQ_DMA_DONE_SHIFT            0
+#define LH_IRQ_DMA_DONE_MASK             0x00000001u
+#define LH_IRQ_DMA_ERR_SHIFT             1
+#define LH_IRQ_DMA_ERR_MASK              0x00000002u
+#define LH_IRQ_DMA_DROP_SHIFT            2
+#define LH_IRQ_DMA_DROP_MASK             0x00000004u
+#define LH_IRQ_HIST_DONE_SHIFT           3
+#define LH_IRQ_HIST_DONE_MASK            0x00000008u
+#define LH_IRQ_TOD_REFUSED_SHIFT         4
+#define LH_IRQ_TOD_REFUSED_MASK          0x00000010u
+#define LH_IRQ_SOF_ERR_SHIFT             5
+#define LH_IRQ_SOF_ERR_MASK              0x00000020u
+#define LH_IRQ_STAMP_FLAG_SHIFT          6
+#define LH_IRQ_STAMP_FLAG_MASK           0x00000040u
+#define LH_IRQ_TOD_SNAP_SHIFT            7
+#define LH_IRQ_TOD_SNAP_MASK             0x00000080u
+#define LH_IRQ_ALL_MASK                  0x000000FFu
+
+/* Time of day: full-time read, latched by reading TIME_NS */
+#define LH_TOD_TIME_NS                   0x0100u
+#define LH_TOD_TIME_SEC_LO               0x0104u
+#define LH_TOD_TIME_SEC_HI               0x0108u
+#define LH_TOD_TIME_SUBNS                0x010Cu
+#define LH_TOD_TIME_UTC_SEC_LO           0x0110u
+#define LH_TOD_TIME_UTC_SEC_HI           0x0114u
+
+#define LH_TOD_SEC_HI_MASK               0x0000FFFFu
+#define LH_TOD_SUBNS_SHIFT               0
+#define LH_TOD_SUBNS_MASK                0x0000FFFFu
+#define LH_TOD_EPOCH_SHIFT               16
+#define LH_TOD_EPOCH_MASK                0x000F0000u
+
+/* Time of day: rate addend, committed by ADDEND_NS */
+#define LH_TOD_ADDEND_FRAC               0x0120u
+#define LH_TOD_ADDEND_NS                 0x0124u
+#define LH_TOD_ADDEND_NS_MASK            0x000000FFu
+#define LH_TOD_ADDEND_FRAC_RESET         0x00000000u
+#define LH_TOD_ADDEND_NS_RESET           0x00000003u
+
+/* Time of day: addend clamp, both bounds committed by ADDEND_MAX_NS */
+#define LH_TOD_ADDEND_MIN_FRAC           0x0128u
+#define LH_TOD_ADDEND_MIN_NS             0x012Cu
+#define LH_TOD_ADDEND_MAX_FRAC           0x0130u
+#define LH_TOD_ADDEND_MAX_NS             0x0134u
+#define LH_TOD_ADDEND_MIN_FRAC_RESET     0xE6666666u
+#define LH_TOD_ADDEND_MIN_NS_RESET       0x00000002u
+#define LH_TOD_ADDEND_MAX_FRAC_RESET     0x1999999Au
+#define LH_TOD_ADDEND_MAX_NS_RESET       0x00000003u
+
+/* Time of day: phase step, committed by STEP_SEC_HI */
+#define LH_TOD_STEP_SUBNS                0x0140u
+#define LH_TOD_STEP_NS                   0x0144u
+#define LH_TOD_STEP_SEC_LO               0x0148u
+#define LH_TOD_STEP_SEC_HI               0x014Cu
+
+/* Time of day: absolute set, committed by SET_SEC_HI */
+#define LH_TOD_SET_SUBNS                 0x0150u
+#define LH_TOD_SET_NS                    0x0154u
+#define LH_TOD_SET_SEC_LO                0x0158u
+#define LH_TOD_SET_SEC_HI                0x015Cu
+
+/* Time of day: slew, amount committed by SLEW_AMT_HI */
+#define LH_TOD_SLEW_AMT_LO               0x0160u
+#define LH_TOD_SLEW_AMT_HI               0x0164u
+#define LH_TOD_SLEW_RATE                 0x0168u
+#define LH_TOD_SLEW_REMAIN_LO            0x016Cu
+#define LH_TOD_SLEW_REMAIN_HI            0x0170u
+#define LH_TOD_SLEW_RATE_RESET           0x00640000u
+
+/* Time of day: UTC offset, change committed by UTC_APPLY_SEC_HI */
+#define LH_TOD_UTC_OFFSET                0x0178u
+#define LH_TOD_UTC_PENDING               0x017Cu
+#define LH_TOD_UTC_APPLY_SEC_LO          0x0180u
+#define LH_TOD_UTC_APPLY_SEC_HI          0x0184u
+#define LH_TOD_UTC_PENDING_MASK          0x0000FFFFu
+
+/* Time of day: control and status */
+#define LH_TOD_CTRL                      0x0188u
+#define LH_TOD_CTRL_SNAP_REQ_SHIFT       0
+#define LH_TOD_CTRL_SNAP_REQ_MASK        0x00000001u
+#define LH_TOD_STATUS                    0x018Cu
+#define LH_TOD_STATUS_SLEW_ACTIVE_SHIFT  0
+#define LH_TOD_STATUS_SLEW_ACTIVE_MASK   0x00000001u
+#define LH_TOD_STATUS_UTC_PENDING_SHIFT  1
+#define LH_TOD_STATUS_UTC_PENDING_MASK   0x00000002u
+#define LH_TOD_STATUS_EPOCH_SHIFT        4
+#define LH_TOD_STATUS_EPOCH_MASK         0x000000F0u
+#define LH_TOD_STATUS_SNAP_VALID_SHIFT   8
+#define LH_TOD_STATUS_SNAP_VALID_MASK    0x00000100u
+
+/* Time of day: snapshot */
+#define LH_TOD_SNAP_NS                   0x0190u
+#define LH_TOD_SNAP_SEC_LO               0x0194u
+#define LH_TOD_SNAP_SEC_HI               0x0198u
+#define LH_TOD_SNAP_SUBNS                0x019Cu
+#define LH_TOD_SNAP_UTC_SEC_LO           0x01A0u
+#define LH_TOD_SNAP_UTC_SEC_HI           0x01A4u
+
+/* Time of day: counters and the addend in use */
+#define LH_TOD_CNT_STEP                  0x01B0u
+#define LH_TOD_CNT_SET                   0x01B4u
+#define LH_TOD_CNT_STEP_REFUSED          0x01B8u
+#define LH_TOD_CNT_ADDEND_CLAMP          0x01BCu
+#define LH_TOD_ADDEND_CUR_FRAC           0x01C0u
+#define LH_TOD_ADDEND_CUR_NS             0x01C4u
+
+/* Receive ports 0 to 4 (4 is the timing port) */
+#define LH_RX_BASE                       0x0200u
+#define LH_RX_STRIDE                     0x0020u
+#define LH_RX_COUNT                      5
+#define LH_RX_REG(port, reg)             (LH_RX_BASE + (port) * LH_RX_STRIDE + (reg))
+#define LH_RX_RX_LATENCY                 0x0000u
+#define LH_RX_CNT_FRAMES                 0x0004u
+#define LH_RX_CNT_NO_SIDEBAND            0x0008u
+#define LH_RX_CNT_STRAY_SIDEBAND         0x000Cu
+#define LH_RX_CNT_MAC_ERR                0x0010u
+#define LH_RX_LAST_TAG                   0x0014u
+#define LH_RX_LAST_TAG_MASK              0x0000FFFFu
+
+/* Stamp lanes 0 to 3 */
+#define LH_STAMP_BASE                    0x0300u
+#define LH_STAMP_STRIDE                  0x0020u
+#define LH_STAMP_COUNT                   4
+#define LH_STAMP_REG(lane, reg)          (LH_STAMP_BASE + (lane) * LH_STAMP_STRIDE + (reg))
+#define LH_STAMP_CNT_EVENTS              0x0000u
+#define LH_STAMP_CNT_STALE               0x0004u
+#define LH_STAMP_CNT_SOF_BAD             0x0008u
+#define LH_STAMP_CNT_EPOCH               0x000Cu
+#define LH_STAMP_FIFO_LEVEL              0x0010u
+#define LH_STAMP_FIFO_LEVEL_MASK         0x0000001Fu
+
+/* Matchers, one per feed */
+#define LH_MATCH_BASE                    0x0400u
+#define LH_MATCH_STRIDE                  0x0080u
+#define LH_MATCH_COUNT                   2
+#define LH_MATCH_REG(feed, reg)          (LH_MATCH_BASE + (feed) * LH_MATCH_STRIDE + (reg))
+#define LH_MATCH_CTRL                    0x0000u
+#define LH_MATCH_AGE_OUT_NS              0x0004u
+#define LH_MATCH_STATUS                  0x0008u
+#define LH_MATCH_HIGH_SEQ                0x000Cu
+#define LH_MATCH_PENDING                 0x0010u
+#define LH_MATCH_CNT_LOOKUPS             0x0014u
+#define LH_MATCH_CNT_PAIRS               0x0018u
+#define LH_MATCH_CNT_LATE                0x001Cu
+#define LH_MATCH_CNT_DUP                 0x0020u
+#define LH_MATCH_CNT_AGED_SEQ            0x0024u
+#define LH_MATCH_CNT_AGED                0x0028u
+#define LH_MATCH_CNT_FLUSHED             0x002Cu
+#define LH_MATCH_CNT_INSTALLS            0x0030u
+#define LH_MATCH_CNT_STAMP_INVALID       0x0034u
+#define LH_MATCH_CNT_SCRUB_PAUSE         0x0038u
+
+#define LH_MATCH_CTRL_FLUSH_SHIFT        0
+#define LH_MATCH_CTRL_FLUSH_MASK         0x00000001u
+#define LH_MATCH_CTRL_RESYNC_SHIFT       1
+#define LH_MATCH_CTRL_RESYNC_MASK        0x00000002u
+#define LH_MATCH_CTRL_SCRUB_EN_SHIFT     8
+#define LH_MATCH_CTRL_SCRUB_EN_MASK      0x00000100u
+#define LH_MATCH_CTRL_RESET              0x00000100u
+#define LH_MATCH_AGE_OUT_NS_RESET        0x000186A0u
+#define LH_MATCH_STATUS_HIGH_VALID_SHIFT 0
+#define LH_MATCH_STATUS_HIGH_VALID_MASK  0x00000001u
+#define LH_MATCH_PENDING_MASK            0x00001FFFu
+
+/* Histogram units, one per feed */
+#define LH_HIST_BASE                     0x0500u
+#define LH_HIST_STRIDE                   0x0080u
+#define LH_HIST_COUNT                    2
+#define LH_HIST_REG(feed, reg)           (LH_HIST_BASE + (feed) * LH_HIST_STRIDE + (reg))
+#define LH_HIST_CTRL                     0x0000u
+#define LH_HIST_SNAP_PERIOD              0x0004u
+#define LH_HIST_LAT_BASE                 0x0008u
+#define LH_HIST_LAT_SHIFT                0x000Cu
+#define LH_HIST_SKEW_BASE                0x0010u
+#define LH_HIST_SKEW_SHIFT               0x0014u
+#define LH_HIST_STATUS                   0x0018u
+#define LH_HIST_CNT_SNAPSHOTS            0x001Cu
+#define LH_HIST_CNT_MERGED               0x0020u
+#define LH_HIST_CNT_LAT_SAMPLES          0x0024u
+#define LH_HIST_CNT_SKEW_SAMPLES         0x0028u
+
+#define LH_HIST_CTRL_SNAP_SHIFT          0
+#define LH_HIST_CTRL_SNAP_MASK           0x00000001u
+#define LH_HIST_CTRL_ENABLE_SHIFT        8
+#define LH_HIST_CTRL_ENABLE_MASK         0x00000100u
+#define LH_HIST_CTRL_RESET               0x00000100u
+#define LH_HIST_SNAP_PERIOD_MASK         0x000000FFu
+#define LH_HIST_SNAP_PERIOD_RESET        0x00000000u
+#define LH_HIST_LAT_BASE_RESET           0x00000000u
+#define LH_HIST_LAT_SHIFT_MASK           0x0000001Fu
+#define LH_HIST_LAT_SHIFT_RESET          0x00000008u
+#define LH_HIST_SKEW_BASE_RESET          0xFFFFE000u
+#define LH_HIST_SKEW_SHIFT_MASK          0x0000001Fu
+#define LH_HIST_SKEW_SHIFT_RESET         0x0000000Au
+#define LH_HIST_STATUS_DUMP_BUSY_MASK    0x00000001u
+#define LH_HIST_STATUS_SNAP_PENDING_MASK 0x00000002u
+#define LH_HIST_STATUS_ACTIVE_BANK_MASK  0x00000004u
+#define LH_HIST_STATUS_LAT_SAT_MASK      0x00000008u
+#define LH_HIST_STATUS_SKEW_SAT_MASK     0x00000010u
+
+/* Record writer */
+#define LH_DMA_CTRL                      0x0600u
+#define LH_DMA_STATUS                    0x0604u
+#define LH_DMA_RING_BASE_LO              0x0608u
+#define LH_DMA_RING_BASE_HI              0x060Cu
+#define LH_DMA_RING_LOG2                 0x0610u
+#define LH_DMA_RING_TAIL                 0x0614u
+#define LH_DMA_RING_HEAD                 0x0618u
+#define LH_DMA_FLUSH_TIME                0x061Cu
+#define LH_DMA_BUF_TIMEOUT               0x0620u
+#define LH_DMA_IRQ_COUNT                 0x0624u
+#define LH_DMA_IRQ_TIME                  0x0628u
+#define LH_DMA_ERR_ADDR_LO               0x062Cu
+#define LH_DMA_ERR_ADDR_HI               0x0630u
+#define LH_DMA_CNT_RECORDS               0x0634u
+#define LH_DMA_CNT_LOSS_RECORDS          0x0638u
+#define LH_DMA_CNT_DROP0                 0x063Cu
+#define LH_DMA_CNT_DROP1                 0x0640u
+#define LH_DMA_CNT_LOST_SRC0             0x0644u
+#define LH_DMA_CNT_LOST_SRC1             0x0648u
+#define LH_DMA_CNT_LOST_SRC2             0x064Cu
+#define LH_DMA_CNT_LOST_SRC3             0x0650u
+#define LH_DMA_CNT_BURSTS                0x0654u
+#define LH_DMA_CNT_BAD_DESC              0x0658u
+#define LH_DMA_CNT_COMPLETIONS           0x065Cu
+#define LH_DMA_CNT_BRESP_ERR             0x0660u
+#define LH_DMA_CNT_RRESP_ERR             0x0664u
+#define LH_DMA_CNT_LOST_SRC(src)         (LH_DMA_CNT_LOST_SRC0 + (src) * 4u)
+
+#define LH_DMA_CTRL_ENABLE_SHIFT         0
+#define LH_DMA_CTRL_ENABLE_MASK          0x00000001u
+#define LH_DMA_CTRL_RING_RESET_SHIFT     1
+#define LH_DMA_CTRL_RING_RESET_MASK      0x00000002u
+#define LH_DMA_CTRL_RESET                0x00000000u
+#define LH_DMA_STATUS_STATE_SHIFT        0
+#define LH_DMA_STATUS_STATE_MASK         0x00000003u
+#define LH_DMA_STATUS_ERR_CODE_SHIFT     8
+#define LH_DMA_STATUS_ERR_CODE_MASK      0x0000FF00u
+#define LH_DMA_STATE_STOPPED             0
+#define LH_DMA_STATE_RUNNING             1
+#define LH_DMA_STATE_RESETTING           2
+#define LH_DMA_STATE_ERROR               3
+#define LH_DMA_RING_LOG2_MASK            0x0000001Fu
+#define LH_DMA_RING_LOG2_RESET           0x00000001u
+#define LH_DMA_RING_PTR_MASK             0x0000FFFFu
+#define LH_DMA_FLUSH_TIME_MASK           0x0000FFFFu
+#define LH_DMA_FLUSH_TIME_RESET          0x00000100u
+#define LH_DMA_BUF_TIMEOUT_RESET         0x00008235u
+#define LH_DMA_IRQ_COUNT_MASK            0x000000FFu
+#define LH_DMA_IRQ_COUNT_RESET           0x00000001u
+#define LH_DMA_IRQ_TIME_RESET            0x00000D05u
+
+/* Descriptor words (byte offsets in a 32-byte descriptor) and status bits */
+#define LH_DESC_BYTES                    32
+#define LH_DESC_ADDR_LO                  0x00u
+#define LH_DESC_ADDR_HI                  0x04u
+#define LH_DESC_LENGTH                   0x08u
+#define LH_DESC_CONTROL                  0x0Cu
+#define LH_DESC_BYTE_COUNT               0x10u
+#define LH_DESC_STATUS                   0x14u
+#define LH_DESC_CONTROL_IRQ_MASK         0x00000001u
+#define LH_DESC_STATUS_DONE_MASK         0x00000001u
+#define LH_DESC_STATUS_ERROR_MASK        0x00000002u
+#define LH_DESC_STATUS_LOSS_MASK         0x00000004u
+#define LH_DESC_STATUS_BAD_MASK          0x00000008u
+#define LH_DESC_STATUS_TIMEOUT_MASK      0x00000010u
+#define LH_DESC_STATUS_RESET_MASK        0x00000020u
+#define LH_BUF_ALIGN                     256
+#define LH_BUF_MIN_BYTES                 4096
+
+#endif /* LH_TSU_REGS_H */
