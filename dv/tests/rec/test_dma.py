@@ -1,0 +1,225 @@
+"""Record writer at the top level: quiet feeds, a full ring, ring resets, AXI errors and bad descriptors. Every test
+reads the records back through the descriptor ring, compares them with the matcher model and checks that records
+delivered plus records reported lost equal records produced."""
+
+import cocotb
+from rec_env import RecBench, conclude, ring_reset
+
+from lh_model.hist import HistModel
+from lh_model.matcher import LINE_A, LINE_B
+from lh_model.recwriter import ST_BAD, ST_DONE, ST_ERROR, ST_LOSS, ST_RESET, ST_TIMEOUT, RingModel
+
+SEED = 21
+LANES = range(16)
+
+
+async def traffic(bench, frames, bases=(0x10_0000, 0x20_0000), skew=150):
+    """Both feeds at line rate, B trailing A by `skew` cycles."""
+    bench.line_rate()
+    for feed in range(2):
+        seqs = [(bases[feed] + k) % (1 << 32) for k in range(32 * frames)]
+        for k in range(frames):
+            bench.send(feed, LINE_A, seqs[32 * k : 32 * k + 32], lanes=LANES)
+    await bench.wait_cycles(skew)
+    for feed in range(2):
+        seqs = [(bases[feed] + k) % (1 << 32) for k in range(32 * frames)]
+        for k in range(frames):
+            bench.send(feed, LINE_B, seqs[32 * k : 32 * k + 32], lanes=LANES)
+
+
+@cocotb.test()
+async def test_quiet_feed(dut):
+    """Four pairs on one feed: they reach memory in a buffer completed by the buffer timeout within the stated
+    bound of being offered (DR-03)."""
+    latency = 40
+    bench = RecBench(dut, SEED, write_latency=latency, read_latency=latency)
+    await bench.start(100_000)
+    flush_time, buf_timeout = 64, 1500
+    await bench.setup_ring(log2=3, flush_time=flush_time, buf_timeout=buf_timeout, poll=8)
+    bench.line_rate()
+    bench.send(0, LINE_A, range(500, 504))
+    await bench.wait_cycles(30)
+    bench.send(0, LINE_B, range(500, 504))
+    await bench.wait_traffic()
+    sent = bench.cycle()
+    bound = 2 * flush_time + buf_timeout + 2 * latency + 20
+    while not bench.completions and bench.cycle() < sent + 3 * bound:
+        await bench.wait_cycles(8)
+    seen = bench.cycle()
+    # the last record is offered 7 cycles after its lookup; the harvest polls every 8 cycles and a read takes 4
+    if not bench.completions or seen - sent > bound + 8 + 12:
+        bench.problem(f"records visible {seen - sent} cycles after the last event, bound {bound}")
+    elif bench.completions[0].status != ST_DONE | ST_TIMEOUT or bench.completions[0].byte_count != 4 * 32:
+        comp = bench.completions[0]
+        bench.problem(f"quiet buffer status {comp.status:#x} byte count {comp.byte_count}")
+    dut._log.info(f"quiet feed: records visible {seen - sent} cycles after the last event (bound {bound})")
+    await conclude(bench, drain=False)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_full_ring_with_snapshot(dut):
+    """Two buffers for a long burst of traffic: the ring runs dry, matcher records are dropped and reported by
+    loss records, and histogram snapshots requested while the ring is full wait and lose nothing (DR-03, DR-10)."""
+    bench = RecBench(dut, SEED + 1, write_latency=100, read_latency=100)
+    await bench.start(400_000)
+    await bench.setup_ring(log2=5, post=2, buf_timeout=1500)
+    bench.harvesting = False
+    await traffic(bench, 20)
+    # wait until records are being dropped, then snapshot both histograms
+    for _ in range(400):
+        if await bench.read("LH_DMA_CNT_DROP0") > 0:
+            break
+        await bench.wait_cycles(10)
+    else:
+        bench.problem("no drop while the ring was full")
+    await bench.hist_snapshot()
+    await bench.wait_cycles(600)
+    await bench.hist_snapshot()
+    await bench.wait_traffic()
+    await bench.wait_cycles(300)
+    bench.harvesting = True
+    await bench.harvest_once()
+    out, counts = await conclude(bench, allow_lost=True, snapshot=True)
+    if not any(counts["drop"]) or not counts["CNT_LOSS_RECORDS"]:
+        bench.problem(f"test set-up: no drops ({counts['drop']}) or loss records")
+    for feed in range(2):
+        if counts["drop"][feed] != bench.acc.reported[feed]:
+            bench.problem(f"feed {feed}: cnt_drop {counts['drop'][feed]} != reported {bench.acc.reported[feed]}")
+        # every sample lands in one of the dumps, whatever happened to the records
+        model = HistModel(feed)
+        for exp in out[feed][0]:
+            model.sample(*exp.sample)
+        dumps = bench.hist_dumps(feed)
+        lat = [sum(d["lat"][b] for d in dumps) for b in range(64)]
+        skew = [sum(d["skew"][b] for d in dumps) for b in range(64)]
+        if lat != model.lat.counts or skew != model.skew.counts:
+            bench.problem(f"feed {feed}: histogram dumps differ from the model's samples")
+        if len(dumps) != 3:
+            bench.problem(f"feed {feed}: {len(dumps)} dumps, expected 3")
+    with_loss = [c for c in bench.completions if c.status & ST_LOSS]
+    if not with_loss:
+        bench.problem("no buffer has LOSS set")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ring_reset_mid_traffic(dut):
+    """A ring reset with bursts in flight and, first, with the ring full and a loss record waiting: the records
+    discarded are counted lost by source, and the ring works again afterwards (DR-03, DR-10)."""
+    bench = RecBench(dut, SEED + 2, write_latency=200, read_latency=200)
+    await bench.start(600_000)
+    await bench.setup_ring(log2=4, post=1, buf_timeout=1500)
+    bench.harvesting = False
+    await traffic(bench, 30)
+    for _ in range(400):
+        if await bench.read("LH_DMA_CNT_DROP1") > 0:
+            break
+        await bench.wait_cycles(10)
+    await bench.hist_snapshot()
+    await ring_reset(bench, log2=4, buf_timeout=1500)
+    await bench.wait_cycles(1500)
+    await ring_reset(bench, log2=4, buf_timeout=1500)
+    await bench.wait_traffic()
+    out, counts = await conclude(bench, allow_lost=True, snapshot=True)
+    resets = [c for c in bench.completions if c.status & ST_RESET]
+    if not resets or not any(counts["lost"]):
+        bench.problem(f"test set-up: {len(resets)} buffers completed by a reset, lost {counts['lost']}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_bresp_error(dut):
+    """A data burst answered with SLVERR while its buffer is full and the next one is open, at line rate with
+    1 us latency: the ring stops, the buffers complete in order with ERROR, and the accounting holds. The ring is
+    then reset and used again."""
+    bench = RecBench(dut, SEED + 3, write_latency=334, read_latency=334)
+    await bench.start(600_000)
+    # the data burst at the middle of the ninth buffer fails
+    fail_at = 0x10_0000 + 8 * 4096 + 2048
+    bench.mem.b_error_ranges = [(fail_at, fail_at + 256)]
+    await bench.setup_ring(log2=5, buf_timeout=2000)
+    await bench.wait_cycles(1000)
+    await traffic(bench, 40)
+    for _ in range(1000):
+        if (await bench.read("LH_DMA_STATUS")) & 3 == 3:
+            break
+        await bench.wait_cycles(20)
+    status = await bench.read("LH_DMA_STATUS")
+    err = (await bench.read("LH_DMA_ERR_ADDR_LO")) | (await bench.read("LH_DMA_ERR_ADDR_HI")) << 32
+    if status & 3 != 3 or (status >> 8) & 0xF0 != 0x10:
+        bench.problem(f"status {status:#x} after a data B error, expected the error state and code 0x1r")
+    await bench.wait_cycles(1200)
+    await bench.harvest_once()
+    errored = [c for c in bench.completions if c.status & ST_ERROR]
+    if not errored:
+        bench.problem("no buffer completed with ERROR")
+    else:
+        first = errored[0]
+        if not first.addr <= err < first.addr + first.length:
+            bench.problem(f"error address {err:#x} outside the first ERROR buffer at {first.addr:#x}")
+        if first.byte_count != err - first.addr:
+            bench.problem(f"first ERROR buffer holds {first.byte_count} bytes, the failed burst starts at "
+                          f"{err - first.addr}")
+        for comp in errored[1:]:
+            if comp.byte_count:
+                bench.problem(f"later ERROR buffer {comp.index} has {comp.byte_count} bytes")
+    bench.mem.b_error_ranges = []
+    await ring_reset(bench, log2=5, buf_timeout=2000)
+    await bench.wait_traffic()
+    await conclude(bench, allow_lost=True)
+    dut._log.info(f"errored buffers {[(c.index, hex(c.status), c.byte_count) for c in errored]}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_rresp_error(dut):
+    """The fourth descriptor read is answered with SLVERR: that descriptor and later ones are not used, the ring
+    stops with code 0x3r, and the records are delivered or counted lost."""
+    bench = RecBench(dut, SEED + 4, write_latency=60, read_latency=60)
+    await bench.start(400_000)
+    bench.mem.r_error_indices = {3}
+    await bench.setup_ring(log2=4, buf_timeout=1500)
+    await bench.wait_cycles(300)
+    await traffic(bench, 16)
+    await bench.wait_traffic()
+    status = await bench.read("LH_DMA_STATUS")
+    if status & 3 != 3 or (status >> 8) & 0xF0 != 0x30:
+        bench.problem(f"status {status:#x} after a descriptor read error, expected the error state and 0x3r")
+    used = {c.addr for c in bench.completions}
+    bench.mem.r_error_indices = set()
+    await ring_reset(bench, log2=4, buf_timeout=1500)
+    await bench.wait_cycles(200)
+    await traffic(bench, 4, bases=(0x50_0000, 0x60_0000))
+    await bench.wait_traffic()
+    await conclude(bench, allow_lost=True)
+    dut._log.info(f"buffers used before the reset: {len(used)}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_bad_descriptors(dut):
+    """Misaligned, short and ragged buffers between good ones complete at once with BAD and no bytes, and every
+    record lands in the good buffers (DR-08)."""
+    bench = RecBench(dut, SEED + 5, write_latency=100, read_latency=100)
+    await bench.start(300_000)
+    ring_base, buf_base = 0x1_0000, 0x10_0000
+    probe = RingModel(bench.mem, ring_base, 4, buf_base, 4096)
+    # misaligned, short and ragged buffers at ring indices 1, 3 and 4
+    bad = {
+        1: (probe.buffer_addr(1) + 0x10, 4096),
+        3: (probe.buffer_addr(3), 2048),
+        4: (probe.buffer_addr(4), 4096 + 32),
+    }
+    await bench.setup_ring(log2=4, buf_timeout=1500, post=0)
+    bench.ring.override.update(bad)
+    tail = bench.ring.post()
+    await bench.write("LH_DMA_RING_TAIL", tail)
+    await bench.wait_cycles(400)
+    await traffic(bench, 16)
+    await bench.wait_traffic()
+    out, counts = await conclude(bench)
+    marked = sorted(c.index for c in bench.completions if c.status & ST_BAD)
+    if marked[:3] != [1, 3, 4] or counts["CNT_BAD_DESC"] < 3:
+        bench.problem(f"BAD on descriptors {marked}, CNT_BAD_DESC {counts['CNT_BAD_DESC']}")
+    bench.finish()

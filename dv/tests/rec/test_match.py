@@ -1,0 +1,218 @@
+"""Pairing at the top level: every record read back through the descriptor ring is compared with the matcher model."""
+
+import cocotb
+from rec_env import RecBench, conclude
+
+from lh_model.matcher import LINE_A, LINE_B
+
+SEED = 1
+LANES = range(16)
+
+
+def frames_of(start, count, per_frame=32):
+    return [list(range(start + k * per_frame, start + (k + 1) * per_frame)) for k in range(count)]
+
+
+@cocotb.test()
+async def test_pairing_skew_gaps_duplicates(dut):
+    """Both lines with skew inside the window, either line first, gaps on each line, duplicates, a third copy
+    after a pair, and late copies once line A has moved on by more than the window."""
+    bench = RecBench(dut, SEED)
+    await bench.start(400_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    base = [0x1000, 0x7FFF_F000]
+    frames = [frames_of(base[0], 24), frames_of(base[1], 24)]
+    # feed 0: A leads by 6 frames; frames 5 and 6 missing on B, frame 12 missing on A; frame 3 twice on A
+    a0 = [f for k, f in enumerate(frames[0]) if k != 12]
+    a0.insert(4, frames[0][3])
+    b0 = [f for k, f in enumerate(frames[0]) if k not in (5, 6)]
+    # feed 1: B leads by 3 frames; frame 20 missing on B; frame 2 twice on B
+    a1 = list(frames[1])
+    b1 = [f for k, f in enumerate(frames[1]) if k != 20]
+    b1.insert(3, frames[1][2])
+    for chunk in a0:
+        bench.send(0, LINE_A, chunk, lanes=LANES)
+    for chunk in b1:
+        bench.send(1, LINE_B, chunk, lanes=LANES)
+    await bench.wait_cycles(3 * 116)
+    for chunk in a1:
+        bench.send(1, LINE_A, chunk, lanes=LANES)
+    await bench.wait_cycles(3 * 116)
+    for chunk in b0:
+        bench.send(0, LINE_B, chunk, lanes=LANES)
+    await bench.wait_traffic()
+    # third copies of paired sequences, then line A jumps ahead by more than the window and B sends old copies
+    bench.send(0, LINE_A, frames[0][1], lanes=LANES)
+    bench.send(1, LINE_B, frames[1][4], lanes=LANES)
+    await bench.wait_traffic()
+    for feed in range(2):
+        bench.send(feed, LINE_A, range(base[feed] + 0x2000, base[feed] + 0x2000 + 64), lanes=LANES)
+    await bench.wait_traffic()
+    bench.send(0, LINE_B, frames[0][2], lanes=LANES)
+    bench.send(1, LINE_B, list(range(base[1] + 0x2000 - 4096 - 8, base[1] + 0x2000 - 4096 + 8)), lanes=LANES)
+    await bench.wait_traffic()
+    await conclude(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_wrap_with_b_after_age_out(dut):
+    """Feed 0 wraps its sequence while line B arrives after the age-out time, so every copy is retired alone.
+    Feed 1 wraps with B inside the age-out time and pairs."""
+    bench = RecBench(dut, SEED + 1)
+    await bench.start(400_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    bench.age_out_ns = [3_000, 3_000]
+    for feed in range(2):
+        await bench.write(bench.match_reg(feed, "AGE_OUT_NS"), 3_000)
+    seqs = [(0xFFFF_FF00 + k) % (1 << 32) for k in range(512)]
+    for start in range(0, len(seqs), 32):
+        bench.send(0, LINE_A, seqs[start : start + 32], lanes=LANES)
+        bench.send(1, LINE_A, seqs[start : start + 32], lanes=LANES)
+    await bench.wait_cycles(200)
+    for start in range(0, len(seqs), 32):
+        bench.send(1, LINE_B, seqs[start : start + 32], lanes=LANES)
+    await bench.wait_traffic()
+    # past the age-out and two full scrubber sweeps
+    await bench.wait_cycles(3_000 // 3 + 2 * 4096 + 500)
+    for start in range(0, len(seqs), 32):
+        bench.send(0, LINE_B, seqs[start : start + 32], lanes=LANES)
+    await bench.wait_traffic()
+    out, _ = await conclude(bench)
+    expected0 = out[0][0]
+    pairs = sum(1 for e in expected0 if e.rtype == 1)
+    if pairs:
+        bench.problem(f"test set-up: feed 0 expected no pairs, model gives {pairs}")
+    bench.finish()
+
+
+async def start_high(bench, starts, count=256):
+    for feed in range(2):
+        seqs = [(starts[feed] + k) % (1 << 32) for k in range(count)]
+        for start in range(0, count, 32):
+            bench.send(feed, LINE_A, seqs[start : start + 32], lanes=LANES)
+    await bench.wait_cycles(150)
+    for feed in range(2):
+        seqs = [(starts[feed] + k) % (1 << 32) for k in range(count)]
+        for start in range(0, count, 32):
+            bench.send(feed, LINE_B, seqs[start : start + 32], lanes=LANES)
+    await bench.wait_traffic()
+
+
+@cocotb.test()
+async def test_high_start_after_reset_and_resync(dut):
+    """Feeds that start at 0x9000_0000 and 0xFFFF_F000 right after reset, and again after a resync, pair every
+    message (DR-01)."""
+    bench = RecBench(dut, SEED + 2)
+    await bench.start(400_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    await start_high(bench, [0x9000_0000, 0xFFFF_F000])
+    for feed in range(2):
+        await bench.matcher_command(feed, "resync")
+    await bench.wait_cycles(20)
+    await start_high(bench, [0xFFFF_F000, 0x9000_0000])
+    out, _ = await conclude(bench)
+    for feed in range(2):
+        solos = [e for e in out[feed][0] if e.rtype != 1]
+        if solos:
+            bench.problem(f"feed {feed}: the model expects {len(solos)} one-sided records (test set-up)")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_flush_and_resync_mid_traffic(dut):
+    """Flush feed 0 and resync feed 1 while all four ports run at line rate with A/B skew. The events never stall,
+    stamps stay correct, and the records match the model with the command between two lookups (DR-05)."""
+    bench = RecBench(dut, SEED + 3)
+    await bench.start(600_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    base = [0x100, 0x5000_0000]
+    for feed in range(2):
+        for chunk in frames_of(base[feed], 30):
+            bench.send(feed, LINE_A, chunk, lanes=LANES)
+    await bench.wait_cycles(2 * 116 + 17)
+    for feed in range(2):
+        for chunk in frames_of(base[feed], 30):
+            bench.send(feed, LINE_B, chunk, lanes=LANES)
+    await bench.wait_cycles(1200)
+    await bench.matcher_command(0, "flush")
+    await bench.wait_cycles(700)
+    await bench.matcher_command(1, "resync")
+    await bench.wait_cycles(500)
+    await bench.matcher_command(0, "resync")
+    await bench.wait_traffic()
+    await conclude(bench)
+    flushed = [await bench.read(bench.match_reg(f, "CNT_FLUSHED")) for f in range(2)]
+    dut._log.info(f"flushed counters {flushed}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A hard reset while all ports run: no record of a message accepted before it appears, and the traffic after
+    it pairs as the model says (DR-06)."""
+    bench = RecBench(dut, SEED + 4)
+    await bench.start(600_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    base = [0x2000, 0x3000]
+    for feed in range(2):
+        for chunk in frames_of(base[feed], 24):
+            bench.send(feed, LINE_A, chunk, lanes=LANES)
+    await bench.wait_cycles(116 + 40)
+    for feed in range(2):
+        for chunk in frames_of(base[feed], 24):
+            bench.send(feed, LINE_B, chunk, lanes=LANES)
+    await bench.wait_cycles(1100)
+    bench.harvesting = False
+    first = await bench.env.reset(5)
+    bench.era_first_cycle = first
+    # time restarts at zero, so stamps after the reset are earlier than those before it
+    bench.env.checker.last_good = [None] * 4
+    bench.acc = type(bench.acc)()
+    bench.completions = []
+    bench.bus_log.clear()
+    # the ring is set up again at once; records made before it runs are counted lost
+    await bench.setup_ring(log2=6)
+    await bench.wait_traffic()
+    await conclude(bench, allow_lost=True, since_cycle=first)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_set_while_pending(dut):
+    """A time set while line A's copies are pending: the pairs keep their records, with the stamp and the skew
+    marked invalid, and entries retired after the set are marked too (DR-12). The scrubber is held off while B
+    arrives, so that every pending copy of A meets its partner."""
+    bench = RecBench(dut, SEED + 5)
+    await bench.start(400_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    for feed in range(2):
+        await bench.write(bench.match_reg(feed, "CTRL"), 0)
+    for feed in range(2):
+        for chunk in frames_of(0x4000 + feed, 4):
+            bench.send(feed, LINE_A, chunk, lanes=LANES)
+    await bench.wait_traffic()
+    await bench.wait_cycles(40)
+    await bench.set_time(7, 999_000_000)
+    await bench.wait_cycles(40)
+    for feed in range(2):
+        for chunk in frames_of(0x4000 + feed, 3):
+            bench.send(feed, LINE_B, chunk, lanes=LANES)
+    await bench.wait_traffic()
+    for feed in range(2):
+        await bench.write(bench.match_reg(feed, "CTRL"), 0x100)
+    out, _ = await conclude(bench, age_check=False)
+    for feed in range(2):
+        expected = out[feed][0]
+        pairs = [e for e in expected if e.rtype == 1]
+        invalid = [e for e in expected if not e.fields["flags"] & 1]
+        if len(pairs) != 96 or len(invalid) != len(expected):
+            bench.problem(f"test set-up: feed {feed} model gives {len(pairs)} pairs, {len(invalid)} of "
+                          f"{len(expected)} records with the stamp invalid")
+    bench.finish()
