@@ -120,6 +120,37 @@ coverage: $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_OUT)/$(suite)/exit_code)
 	@$(PYTHON) dv/scripts/coverage_report.py --out $(COVERAGE_OUT) --known $(KNOWN_ISSUES) \
 	  --unsupported $(COVERAGE_UNSUPPORTED) --exclusions $(COVERAGE_EXCLUSIONS) --suites "$(SUITES)"
 
+# Formal proofs with SymbiYosys, and the same properties as concurrent assertions in the simulator
+
+FORMAL_OUT := $(BUILD)/formal
+FORMAL_PROOFS := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_srcq lh_rec_dma_intake lh_lane_route lh_ab_match
+FORMAL_JOBS ?= 2
+FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f \
+  $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) dv/formal/tb_lh_formal_sva.sv
+FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route lh_ab_match
+FORMAL_SIM_SEEDS := 1 2
+
+.PHONY: formal formal-proofs formal-sim
+
+formal:
+	@status=0; \
+	$(MAKE) --no-print-directory formal-proofs || status=1; \
+	$(MAKE) --no-print-directory formal-sim || status=1; \
+	exit $$status
+
+formal-proofs:
+	dv/formal/run.sh --out $(FORMAL_OUT) --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+
+formal-sim:
+	@for seed in $(FORMAL_SIM_SEEDS); do \
+	  echo "run formal_sva seed $$seed"; \
+	  $(SIM_COCOTB) --suite formal_sva --top tb_lh_formal_sva --dut "$(FORMAL_SIM_DUT)" --seed $$seed \
+	    --modules test_lh_formal_sva --dir dv/formal --out $(FORMAL_OUT)/sim/seed$$seed \
+	    --timeout $(TEST_TIMEOUT) -- $(FORMAL_SIM_FILES); \
+	done
+	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) \
+	  $(foreach seed,$(FORMAL_SIM_SEEDS),$(FORMAL_OUT)/sim/seed$(seed))
+
 # Synthesis at the slow corner
 
 SYNTH_TOP ?= $(TOP)

@@ -1,0 +1,283 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that simulation is least likely to break on its own: that
+queues lose, duplicate and reorder nothing, that every record is either delivered or counted, that an
+arbiter serves a waiting requester within a bound, and that the matcher's table reads see the newest
+write at any distance. ``make formal`` runs every proof and then runs the same properties as concurrent
+assertions in the simulator. It fails if any proof task ends in anything but a pass, including a
+counterexample, an undecided induction, a time-out or a missing tool, and if the simulation fails.
+
+How a proof is built
+--------------------
+
+Each proof has a ``.sby`` file and a checker module in ``dv/formal``. The checker is bound into the unit
+with ``bind``, so the RTL is read unchanged, and it sees the unit's ports and, by name, the internal state
+that the induction needs. Yosys reads the design with its slang front end, which defines ``SYNTHESIS``,
+so the units' own assertions are left out and only the checker's count. The checker holds its
+properties as immediate assertions over the current cycle. History is kept in auxiliary registers (for
+example a count of pushes minus pops), never in sequences.
+
+Every checker forces reset in the first cycle and lets the prover drive every input freely after that,
+reset included, except where the table of assumptions below says otherwise. Ordering is proved by
+following one item. An undriven ``pick`` signal lets the prover choose any push (or any record, or any
+slot) as the followed one, and the checker records its data and how many items are ahead of it. When
+that many items have left, the next one out must be the followed item with its data. Because the choice
+is free, the proof holds for every item. Similarly a register with no reset and no load gives a free but
+fixed address or slot.
+
+Every proof task runs in prove mode, so a pass is a k-induction proof for all traces of any length from
+reset, not a bounded check. The depth in the tables is the induction length. The checkers also assert
+the invariants that the induction step needs (pointer and count agreement, where the followed item sits
+in storage), and these are proved like the rest. Each proof has a cover task as well, which must reach
+every cover statement of its checker within the stated depth. It shows that the interesting cases (a
+full queue, a loss record going out, forwarding from each pipeline distance) are reachable, so that
+the assertions about them are not vacuous.
+
+Results
+-------
+
+The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with
+the proofs running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the
+same table after a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 34 10 10 16
+
+   * - proof
+     - task
+     - unit and size
+     - mode and depth
+     - result
+     - time (s)
+   * - ``lh_fifo``
+     - ``d4``, ``d5``, ``d16``
+     - ``lh_fifo`` at depths 4 and 5 (width 4) and 16 (width 8)
+     - prove, 8
+     - pass
+     - 1, 1, 2
+   * - ``lh_fifo``
+     - ``cover``
+     - depth 5
+     - cover, 12
+     - pass
+     - 1
+   * - ``lh_rr_arb``
+     - ``n2`` to ``n5``
+     - ``lh_rr_arb`` with 2, 3, 4 and 5 requesters
+     - prove, 4
+     - pass
+     - 1, 1, 2, 2
+   * - ``lh_rr_arb``
+     - ``cover``
+     - 4 requesters
+     - cover, 8
+     - pass
+     - 2
+   * - ``lh_ram_1r1w``
+     - ``flops``
+     - 64 x 40, flops
+     - prove, 3
+     - pass
+     - 1
+   * - ``lh_ram_1r1w``
+     - ``tile32x46``
+     - 64 x 259, 2 x 6 tiles of the 32x46 macro (main record FIFO shape)
+     - prove, 3
+     - pass
+     - 5
+   * - ``lh_ram_1r1w``
+     - ``tile64x64``
+     - 64 x 111, 1 x 2 tiles of the 64x64 macro (SOF table shape)
+     - prove, 3
+     - pass
+     - 2
+   * - ``lh_ram_1r1w``
+     - ``tile128x64``
+     - 4,096 x 118, 32 x 2 tiles of the 128x64 macro (pairing table shape)
+     - prove, 3
+     - pass
+     - 57
+   * - ``lh_rec_dma_srcq``
+     - ``d4``, ``d16``
+     - matcher record queue at depth 4 and at the built depth 16, 256-bit records
+     - prove, 12 and 6
+     - pass
+     - 90, 33
+   * - ``lh_rec_dma_srcq``
+     - ``cover``
+     - depth 4
+     - cover, 14
+     - pass
+     - 7
+   * - ``lh_rec_dma_intake``
+     - ``prove``
+     - as built (two 16-entry matcher queues, 64-entry main FIFO)
+     - prove, 4
+     - pass
+     - 2
+   * - ``lh_rec_dma_intake``
+     - ``cover``
+     - as built
+     - cover, 10
+     - pass
+     - 3
+   * - ``lh_lane_route``
+     - ``prove``
+     - as built (4 lanes, 2 feeds)
+     - prove, 4
+     - pass
+     - 2
+   * - ``lh_lane_route``
+     - ``cover``
+     - as built
+     - cover, 10
+     - pass
+     - 3
+   * - ``lh_ab_match``
+     - ``prove``
+     - as built (4,096-slot window), payload SRAM cut open
+     - prove, 2
+     - pass
+     - 181
+   * - ``lh_ab_match``
+     - ``cover``
+     - as built
+     - cover, 8
+     - pass
+     - 27
+
+The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
+12 seconds.
+
+Properties
+----------
+
+FIFO
+~~~~
+
+``lh_fifo`` is checked against a count of pushes minus pops. ``o_count`` equals that count, which never
+exceeds ``DEPTH``, ``o_ready`` is high exactly when it is below ``DEPTH`` and ``o_valid`` exactly when it is
+not zero. The write pointer is the read pointer plus the count, modulo ``DEPTH``. A followed entry sits in
+its slot with its data while it is held, and leaves on the pop that comes after exactly the entries that
+were ahead of it, with its data on ``o_data``. So nothing is lost, duplicated or reordered. A head that is
+not popped holds its value. Depth 5 covers the pointer wrap of a depth that is not a power of two.
+
+Round-robin arbiter
+~~~~~~~~~~~~~~~~~~~
+
+``lh_rr_arb`` grants at most one requester, only one that asks, and always one when any asks, and
+``o_gnt_idx`` names the grant. The mask is always the set of requesters above the last accepted grant.
+For each requester the checker counts the accepted grants that went to others while it kept asking. That
+count never exceeds N - 1, so a requester that keeps asking is granted within N accepted grants, which is
+within N cycles when every grant is accepted. The cover task reaches the bound, so it is exact.
+
+RAM wrapper
+~~~~~~~~~~~
+
+For a followed address of ``lh_ram_1r1w``, a read returns the word last written there, as it was before a
+write to the same address in the same cycle, and ``o_rd_data`` holds between reads. The four tasks cover
+the flop build and every macro tiling the design instantiates. The macro simulation models are read with
+their checks for unknown enables and addresses taken as false, because the prover is two-valued. The
+make target writes that copy under ``build/formal/models`` and fails if a check is left.
+
+Matcher record queue
+~~~~~~~~~~~~~~~~~~~~
+
+``lh_rec_dma_srcq`` handles every offered record in exactly one way: queued, dropped, or lost while the
+ring is not running. A record is dropped only when the queue is full or a frozen loss record is still
+waiting, and a record is never queued while drops are open unless their loss record is frozen ahead of
+it in the same cycle. The open interval freezes in the first cycle that allows it. The open drop count
+equals the number of drops since the last freeze, and the drops not yet carried out by a loss record
+equal the open count plus the frozen count, so every drop is reported by exactly one loss record. A
+loss record never carries a zero count. For a followed item, which may be a record or a loss record,
+the item leaves after exactly the items that entered before it, and is of the right kind with the right
+record or count. The head is valid exactly when an item is held, and ``o_empty`` is exact.
+
+Record intake
+~~~~~~~~~~~~~
+
+``lh_rec_dma_intake`` grants a histogram input only when no matcher queue has a record and only while the
+ring is running. At most one record is taken per cycle, only from a source that presents one. Nothing is
+taken without room for it and the staged record in the main FIFO, a matcher record is taken whenever
+there is room, and a histogram record is taken whenever there is room, the ring runs and no matcher
+record waits. The main FIFO never overflows. The record pushed into the main FIFO is the one taken in the
+cycle before, with its source and loss flag. A waiting matcher queue is passed by at most one grant to
+the other.
+
+Lane router
+~~~~~~~~~~~
+
+``lh_lane_route`` pops no lane during reset and only lanes that present a head, at most one lane per feed
+and cycle. Each feed's output holds exactly the messages popped for it and not yet delivered, at most
+one, and only messages of its own feed. A followed popped message waits at its own feed's output, with
+its data, until it is delivered, so every message is delivered exactly once and in the order popped. A
+waiting lane head sees at most three cycles in which its feed's output could load without taking it.
+
+Matcher
+~~~~~~~
+
+For a followed slot of ``lh_ab_match``, the checker keeps the slot state and payload as the write stage
+leaves them, cleared by a flush or resync. Whenever an operation on that slot reaches the resolve stage,
+the state it resolves against is the checker's copy updated with the write still in the write stage, and
+so is the payload whenever the slot is not empty. This holds for any distance between two operations on
+the slot, scrubber visits included, which is the case in design review row DR-07.
+
+For messages and entries, every operation has at most one outcome, and a lookup either installs its
+message or reports it in a record, never both and never neither. An operation that finds a pending entry
+reports it in a record exactly when it replaces it (pair, eviction or retirement), and only then writes
+the slot, with the state that outcome calls for. A record about an entry is asked for only when the
+entry is pending. Every record request leaves the record stage exactly four cycles later as one record,
+a pair record for a pair and a one-sided record otherwise. Together with forwarding, so that no operation
+sees an entry that was already replaced, each message ends up in at most one record.
+
+The checker also proves the invariants that tie the state flops, the SRAM copy of the write and the
+record pipeline to its own copies.
+
+Assumptions
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - proof
+     - assumption and reason
+   * - all
+     - reset is asserted in the first cycle
+   * - ``lh_rec_dma_srcq``
+     - ``i_head_pop`` only while ``o_head_valid`` is high, as the intake guarantees (the intake proof
+       shows it pops only a presented head)
+   * - ``lh_rec_dma_intake``
+     - ``i_q_count`` moves like a FIFO count, up by the pushes of the intake and down by pops that the
+       prover chooses, and never below zero
+   * - ``lh_ab_match``
+     - the payload SRAM is a cut point, so its read data is free, except that a read of the followed slot
+       returns the word last written to that slot before the read. The ``lh_ram_1r1w`` task
+       ``tile128x64`` proves that guarantee for the wrapper at the pairing table's shape
+   * - ``lh_ram_1r1w``
+     - addresses stay inside the array, as the wrapper's own assertions require of its users
+
+Simulation
+----------
+
+Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva.sv``, bound into the same
+unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
+again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
+against the real RAM. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
+arbiter, a flop RAM and a macro RAM, the record intake, the lane router and a matcher, and the cocotb test
+``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
+It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
+checker followed at least ten items through, so that no assertion passed only for want of traffic.
+``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
+
+Not covered
+-----------
+
+These proofs do not cover the time-of-day counter, the stamper, the histogram unit, or the record
+writer's bursts, completions and loss accounting past the intake. In the matcher they do not check the
+late and window decisions or the record contents against a reference, which the matcher's unit tests
+do.
+The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
+yet include them.

@@ -1,0 +1,186 @@
+// Concurrent assertions of the lh_ab_match proof, for simulation
+module lh_ab_match_sva (
+    input logic                                                  i_clk,
+    input logic                                                  i_rst_n,
+    input logic                                                  o_rec_valid,
+    input lh_pkg::rec_t                                          o_rec,
+    input logic                                                  clear_table,
+    input logic                                                  issue_valid,
+    input logic                      [     lh_pkg::WINDOW_W-1:0] issue_idx,
+    input logic                                                  s2_valid_r,
+    input logic                      [     lh_pkg::WINDOW_W-1:0] s2_idx_r,
+    input lh_match_pkg::slot_state_e                             cur_state,
+    input lh_match_pkg::entry_t                                  cur_entry,
+    input logic                                                  is_lookup,
+    input logic                                                  do_install,
+    input logic                                                  do_evict,
+    input logic                                                  do_pair,
+    input logic                                                  do_dup,
+    input logic                                                  do_late,
+    input logic                                                  do_retire,
+    input lh_match_pkg::slot_wr_t                                wr_nxt,
+    input lh_match_pkg::rec_req_t                                req_nxt,
+    input lh_match_pkg::slot_wr_t                                wr_r,
+    input lh_match_pkg::slot_wr_t                                wr_ram_r,
+    input lh_match_pkg::rec_req_t                                req_r,
+    input logic                      [lh_match_pkg::ENTRY_W-1:0] ram_rd_data
+);
+
+  import lh_pkg::*;
+  import lh_match_pkg::*;
+
+  localparam int REC_LATENCY = 4;
+
+  logic [15:0] lfsr_r;
+  logic chosen_r;
+  logic [WINDOW_W-1:0] slot_r;
+  slot_state_e shadow_state_r;
+  logic written_r;
+  entry_t shadow_entry_r;
+  entry_t ram_word_r;
+  logic ram_read_r;
+  entry_t ram_read_word_r;
+  logic [REC_LATENCY-1:0] req_valid_r;
+  logic [REC_LATENCY-1:0] req_pair_r;
+  logic wr_here;
+  logic s2_here;
+  slot_state_e expect_state;
+  entry_t expect_entry;
+  logic consumes;
+  logic reports_entry;
+  int unsigned fwd_checks;
+
+  initial fwd_checks = 0;
+
+  // Followed slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfsr_r   <= 16'h3C5A;
+      chosen_r <= 1'b0;
+    end else begin
+      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
+      // A clear leaves every slot empty, so the view can start again on another slot there
+      if (clear_table) begin
+        chosen_r <= 1'b0;
+      end else if (!chosen_r && issue_valid && lfsr_r[0]) begin
+        chosen_r <= 1'b1;
+        slot_r   <= issue_idx;
+      end
+    end
+  end
+
+  // Reference view of the followed slot and its SRAM word. It is trusted only after a write that
+  // follows the pick, because the slot may hold an entry from before it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_table) begin
+      shadow_state_r <= SLOT_EMPTY;
+    end else if (wr_r.en && wr_r.idx == slot_r && chosen_r) begin
+      shadow_state_r <= wr_r.state;
+    end
+    if (!i_rst_n || !chosen_r) begin
+      written_r <= 1'b0;
+    end else if (wr_r.en && wr_r.idx == slot_r) begin
+      written_r <= 1'b1;
+    end
+    if (wr_r.en && wr_r.idx == slot_r) begin
+      shadow_entry_r <= wr_r.entry;
+    end
+    if (wr_ram_r.en && wr_ram_r.idx == slot_r) begin
+      ram_word_r <= wr_ram_r.entry;
+    end
+    ram_read_r      <= i_rst_n && chosen_r && written_r && issue_valid && issue_idx == slot_r;
+    ram_read_word_r <= ram_word_r;
+    if (!i_rst_n) begin
+      req_valid_r <= '0;
+      req_pair_r  <= '0;
+    end else begin
+      req_valid_r <= {req_valid_r[REC_LATENCY-2:0], req_r.kind != RK_NONE};
+      req_pair_r  <= {req_pair_r[REC_LATENCY-2:0], req_r.kind == RK_PAIR};
+    end
+  end
+
+  // Checked reads of the followed slot, for the testbench
+  always @(posedge i_clk) begin
+    if (i_rst_n && s2_here) begin
+      fwd_checks <= fwd_checks + 1;
+    end
+  end
+
+  assign wr_here = wr_r.en && wr_r.idx == slot_r;
+  assign s2_here = chosen_r && written_r && s2_valid_r && s2_idx_r == slot_r;
+  assign expect_state = wr_here ? wr_r.state : shadow_state_r;
+  assign expect_entry = wr_here ? wr_r.entry : shadow_entry_r;
+  assign consumes = do_pair || do_evict || do_retire;
+  assign reports_entry = req_nxt.kind == RK_PAIR || req_nxt.kind == RK_SOLO_ENTRY;
+
+  // Newest write at every distance, once the followed slot has been written since reset
+  a_fwd_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_here |-> cur_state == expect_state);
+  a_fwd_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_here && expect_state != SLOT_EMPTY |-> cur_entry == expect_entry);
+
+  // The SRAM returns the followed word as it was before a write in the same cycle
+  a_ram_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_read_r |-> entry_t'(ram_rd_data) == ram_read_word_r);
+
+  // One outcome per operation, each message either installed or reported
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {do_install, do_evict, do_pair, do_dup, do_late, do_retire}
+  ));
+  a_msg_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_lookup |-> (do_install || do_evict) != (do_pair || do_late || do_dup));
+
+  // A pending entry is reported exactly when the same operation replaces it
+  a_entry_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && cur_state == SLOT_PENDING |-> consumes == reports_entry && consumes == wr_nxt.en);
+  a_write_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_nxt.en |-> wr_nxt.idx == s2_idx_r &&
+      (do_pair ? wr_nxt.state == SLOT_PAIRED :
+       do_retire ? wr_nxt.state == SLOT_EMPTY : wr_nxt.state == SLOT_PENDING));
+  a_report_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reports_entry |-> s2_valid_r && cur_state == SLOT_PENDING);
+
+  // One record out per request, four cycles later, of the kind asked for
+  a_rec_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid == req_valid_r[REC_LATENCY-1]);
+  a_rec_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid |-> (o_rec[3:0] == 4'(REC_PAIR)) == req_pair_r[REC_LATENCY-1] &&
+      (o_rec[3:0] == 4'(REC_PAIR) || o_rec[3:0] == 4'(REC_SOLO)));
+
+endmodule
+
+bind lh_ab_match lh_ab_match_sva u_sva (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .o_rec_valid(o_rec_valid),
+    .o_rec      (o_rec),
+    .clear_table(clear_table),
+    .issue_valid(issue_valid),
+    .issue_idx  (issue_idx),
+    .s2_valid_r (s2_valid_r),
+    .s2_idx_r   (s2_idx_r),
+    .cur_state  (cur_state),
+    .cur_entry  (cur_entry),
+    .is_lookup  (is_lookup),
+    .do_install (do_install),
+    .do_evict   (do_evict),
+    .do_pair    (do_pair),
+    .do_dup     (do_dup),
+    .do_late    (do_late),
+    .do_retire  (do_retire),
+    .wr_nxt     (wr_nxt),
+    .req_nxt    (req_nxt),
+    .wr_r       (wr_r),
+    .wr_ram_r   (wr_ram_r),
+    .req_r      (req_r),
+    .ram_rd_data(u_table.ram_rd_data)
+);

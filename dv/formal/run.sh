@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Runs the named SymbiYosys proofs side by side and lists each task's result and time
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 --out DIR [--jobs N] [--timeout S] proof.." >&2
+  exit 2
+}
+
+out="" jobs=2 wall=1800
+while [[ $# -gt 0 ]]; do
+  case "$1" in
+    --out) out=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --timeout) wall=$2; shift 2 ;;
+    -*) usage ;;
+    *) break ;;
+  esac
+done
+[[ -n $out && $# -gt 0 ]] || usage
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+mkdir -p "$root/$out"
+out=$(cd "$root/$out" && pwd)
+
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
+  command -v "$tool" > /dev/null || { echo "formal: $tool not found" >&2; exit 1; }
+done
+
+# The prover is two-valued, so the macro models are read with their unknown-value checks taken as false
+mkdir -p "$out/models"
+for model in "$root"/dv/models/fakeregfile_*.sv; do
+  sed 's/\$isunknown([A-Za-z_]*)/1'"'"'b0/g' "$model" > "$out/models/$(basename "$model")"
+done
+if grep -q '\$isunknown' "$out"/models/*.sv; then
+  echo "formal: a macro model kept an unknown-value check the prover cannot read" >&2
+  exit 1
+fi
+
+# One sby run per proof, all tasks of a proof in it, proofs side by side
+pids=()
+for proof in "$@"; do
+  rm -rf "$out/$proof"_*
+  (
+    cd "$here"
+    timeout --kill-after=30 "$wall" sby -f -j "$jobs" --prefix "$out/$proof" "$proof.sby" \
+      > "$out/$proof.log" 2>&1 || true
+  ) &
+  pids+=($!)
+done
+for pid in "${pids[@]}"; do
+  wait "$pid"
+done
+
+# One line per task
+passed=0
+failed=0
+summary="$out/summary.txt"
+printf '%-20s %-12s %-8s %s\n' proof task result seconds > "$summary"
+for proof in "$@"; do
+  for task in $(cd "$here" && sby --dumptasks "$proof.sby"); do
+    dir="$out/${proof}_$task"
+    result=MISSING
+    seconds=-
+    if [[ -f $dir/status ]]; then
+      result=$(awk '{print $1; exit}' "$dir/status")
+    fi
+    if [[ -f $dir/logfile.txt ]]; then
+      seconds=$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" | tail -n 1)
+    fi
+    if [[ $result == PASS ]]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+    printf '%-20s %-12s %-8s %s\n' "$proof" "$task" "$result" "${seconds:--}" >> "$summary"
+  done
+done
+cat "$summary"
+echo "formal: $passed passed, $failed failed"
+[[ $failed -eq 0 ]]

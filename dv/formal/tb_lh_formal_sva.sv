@@ -1,0 +1,242 @@
+// Testbench harness that runs the proof properties as concurrent assertions on the proved units
+`timescale 1ns / 1ps
+module tb_lh_formal_sva;
+
+  import lh_pkg::*;
+  import lh_rec_dma_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int FIFO_WIDTH = 8;
+  localparam int FIFO_SMALL_DEPTH = 5;
+  localparam int FIFO_LARGE_DEPTH = 16;
+  localparam int ARB_N = 4;
+  localparam int RAM_FLOP_WIDTH = 40;
+  localparam int RAM_FLOP_DEPTH = 64;
+  localparam int RAM_TILE_WIDTH = 111;
+  localparam int RAM_TILE_DEPTH = 64;
+  localparam int RAM_ADDR_W = 6;
+  localparam int MSG_W = $bits(smsg_t);
+
+  logic i_clk;
+  logic i_rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    i_clk = 1'b0;
+    cycle = 0;
+  end
+  always #1.5 i_clk = ~i_clk;
+
+  // Cycle watchdog
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WATCHDOG_CYCLES) begin
+      $fatal(1, "WATCHDOG: %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // FIFOs
+  logic [1:0] fifo_in_valid;
+  logic [1:0] fifo_in_ready;
+  logic [1:0][FIFO_WIDTH-1:0] fifo_in_data;
+  logic [1:0] fifo_out_valid;
+  logic [1:0] fifo_out_ready;
+  logic [1:0][FIFO_WIDTH-1:0] fifo_out_data;
+  logic [$clog2(FIFO_SMALL_DEPTH+1)-1:0] fifo_small_count;
+  logic [$clog2(FIFO_LARGE_DEPTH+1)-1:0] fifo_large_count;
+
+  lh_fifo #(
+      .WIDTH(FIFO_WIDTH),
+      .DEPTH(FIFO_SMALL_DEPTH)
+  ) u_fifo_small (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_in_valid[0]),
+      .o_ready(fifo_in_ready[0]),
+      .i_data (fifo_in_data[0]),
+      .o_valid(fifo_out_valid[0]),
+      .i_ready(fifo_out_ready[0]),
+      .o_data (fifo_out_data[0]),
+      .o_count(fifo_small_count)
+  );
+
+  lh_fifo #(
+      .WIDTH(FIFO_WIDTH),
+      .DEPTH(FIFO_LARGE_DEPTH)
+  ) u_fifo_large (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_in_valid[1]),
+      .o_ready(fifo_in_ready[1]),
+      .i_data (fifo_in_data[1]),
+      .o_valid(fifo_out_valid[1]),
+      .i_ready(fifo_out_ready[1]),
+      .o_data (fifo_out_data[1]),
+      .o_count(fifo_large_count)
+  );
+
+  // Arbiter
+  logic [ARB_N-1:0] arb_req;
+  logic [ARB_N-1:0] arb_gnt;
+  logic [$clog2(ARB_N)-1:0] arb_gnt_idx;
+  logic arb_accept;
+
+  lh_rr_arb #(
+      .N(ARB_N)
+  ) u_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (arb_req),
+      .o_gnt    (arb_gnt),
+      .o_gnt_idx(arb_gnt_idx),
+      .i_accept (arb_accept)
+  );
+
+  // RAMs, one of flops and one of macros
+  logic [1:0] ram_wr_en;
+  logic [1:0][RAM_ADDR_W-1:0] ram_wr_addr;
+  logic [RAM_TILE_WIDTH-1:0] ram_wr_data;
+  logic [1:0] ram_rd_en;
+  logic [1:0][RAM_ADDR_W-1:0] ram_rd_addr;
+  logic [RAM_FLOP_WIDTH-1:0] ram_flop_rd_data;
+  logic [RAM_TILE_WIDTH-1:0] ram_tile_rd_data;
+
+  lh_ram_1r1w #(
+      .WIDTH(RAM_FLOP_WIDTH),
+      .DEPTH(RAM_FLOP_DEPTH)
+  ) u_ram_flops (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_wr_en[0]),
+      .i_wr_addr(ram_wr_addr[0]),
+      .i_wr_data(ram_wr_data[RAM_FLOP_WIDTH-1:0]),
+      .i_rd_en  (ram_rd_en[0]),
+      .i_rd_addr(ram_rd_addr[0]),
+      .o_rd_data(ram_flop_rd_data)
+  );
+
+  lh_ram_1r1w #(
+      .WIDTH(RAM_TILE_WIDTH),
+      .DEPTH(RAM_TILE_DEPTH)
+  ) u_ram_tiles (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_wr_en[1]),
+      .i_wr_addr(ram_wr_addr[1]),
+      .i_wr_data(ram_wr_data),
+      .i_rd_en  (ram_rd_en[1]),
+      .i_rd_addr(ram_rd_addr[1]),
+      .o_rd_data(ram_tile_rd_data)
+  );
+
+  // Record intake
+  logic running;
+  logic [N_FEEDS-1:0] mrec_valid;
+  logic [N_FEEDS-1:0][REC_W-1:0] mrec;
+  logic [N_FEEDS-1:0][4:0] mrec_level;
+  logic [N_FEEDS-1:0] hrec_valid;
+  logic [N_FEEDS-1:0] hrec_ready;
+  logic [N_FEEDS-1:0][REC_W-1:0] hrec;
+  logic [MAIN_COUNT_W-1:0] q_count;
+  logic q_push;
+  logic [QENT_W-1:0] q_data;
+  logic [N_FEEDS-1:0] rec_lost;
+  logic [N_FEEDS-1:0] rec_drop;
+  logic [N_FEEDS-1:0] loss_made;
+  logic intake_empty;
+  qent_t q_data_s;
+
+  lh_rec_dma_intake u_intake (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_time      ('0),
+      .i_epoch     ('0),
+      .i_running   (running),
+      .i_mrec_valid(mrec_valid),
+      .i_mrec      (mrec),
+      .o_mrec_level(mrec_level),
+      .i_hrec_valid(hrec_valid),
+      .o_hrec_ready(hrec_ready),
+      .i_hrec      (hrec),
+      .i_q_count   (q_count),
+      .o_q_push    (q_push),
+      .o_q_data    (q_data_s),
+      .o_lost      (rec_lost),
+      .o_drop      (rec_drop),
+      .o_loss_made (loss_made),
+      .o_empty     (intake_empty)
+  );
+
+  assign q_data = q_data_s;
+
+  // Lane router
+  logic [N_FEED_PORTS-1:0] lane_valid;
+  logic [N_FEED_PORTS-1:0] lane_ready;
+  logic [N_FEED_PORTS-1:0][MSG_W-1:0] lane_msg;
+  logic [N_FEEDS-1:0] route_valid;
+  logic [N_FEEDS-1:0] route_ready;
+  logic [N_FEEDS-1:0][MSG_W-1:0] route_msg;
+  smsg_t [N_FEED_PORTS-1:0] lane_msg_s;
+  smsg_t [N_FEEDS-1:0] route_msg_s;
+
+  always_comb begin
+    for (int lane = 0; lane < N_FEED_PORTS; lane++) begin
+      lane_msg_s[lane] = smsg_t'(lane_msg[lane]);
+    end
+    for (int feed = 0; feed < N_FEEDS; feed++) begin
+      route_msg[feed] = route_msg_s[feed];
+    end
+  end
+
+  lh_lane_route u_route (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_msg_valid(lane_valid),
+      .o_msg_ready(lane_ready),
+      .i_msg      (lane_msg_s),
+      .o_msg_valid(route_valid),
+      .i_msg_ready(route_ready),
+      .o_msg      (route_msg_s)
+  );
+
+  // Matcher
+  logic [$bits(tod_bus_t)-1:0] tod;
+  logic flush;
+  logic resync;
+  logic scrub_en;
+  logic [31:0] age_out_ns;
+  logic match_valid;
+  logic match_ready;
+  logic [MSG_W-1:0] match_msg;
+  logic match_rec_valid;
+  logic [REC_W-1:0] match_rec;
+  logic [4:0] match_rec_level;
+  logic match_smp_valid;
+  match_cfg_t match_cfg;
+  hist_smp_t match_smp;
+  match_sts_t match_sts;
+
+  always_comb begin
+    match_cfg.flush      = flush;
+    match_cfg.resync     = resync;
+    match_cfg.scrub_en   = scrub_en;
+    match_cfg.age_out_ns = age_out_ns;
+  end
+
+  lh_ab_match #(
+      .FEED(0)
+  ) u_match (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_tod      (tod_bus_t'(tod)),
+      .i_cfg      (match_cfg),
+      .i_msg_valid(match_valid),
+      .o_msg_ready(match_ready),
+      .i_msg      (smsg_t'(match_msg)),
+      .o_rec_valid(match_rec_valid),
+      .o_rec      (match_rec),
+      .i_rec_level(match_rec_level),
+      .o_smp_valid(match_smp_valid),
+      .o_smp      (match_smp),
+      .o_sts      (match_sts)
+  );
+
+endmodule

@@ -1,0 +1,269 @@
+"""Random traffic on the proved units with the proof properties bound in as concurrent assertions.
+
+The assertions fail the run in the simulator. The test also keeps its own scoreboards of the FIFOs and
+the lane router, and checks that the followed items of the assertion checkers were seen often enough
+for the assertions to have meant something.
+"""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+CYCLES = 12000
+RESET_AT = (4000, 8500)
+CYCLE_NS = 3
+N_LANES = 4
+N_FEEDS = 2
+MAIN_DEPTH = 64
+
+# Stamped message fields, most significant first
+SMSG_FIELDS = (("feed", 1), ("line", 1), ("seq", 32), ("stamp", 96), ("epoch", 4), ("latency", 32),
+               ("lat_valid", 1), ("winner", 1), ("flags", 3))
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def field(fields, word, wanted):
+    shift = sum(width for _, width in fields)
+    for name, width in fields:
+        shift -= width
+        if name == wanted:
+            return (word >> shift) & ((1 << width) - 1)
+    raise KeyError(wanted)
+
+
+def stamp_of(sec, ns):
+    return (sec << 48) | (ns << 16)
+
+
+def tod_of(sec, ns):
+    # now, epoch, sec_edge, stepped
+    return stamp_of(sec, ns) << 6
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.rng = random.Random(f"formal-sva-{cocotb.RANDOM_SEED}")
+        self.sec = 7
+        self.ns = 999_990_000
+        self.fifo_models = [deque(), deque()]
+        self.lane_heads = [None] * N_LANES
+        self.route_expect = [deque() for _ in range(N_FEEDS)]
+        self.route_seen = 0
+        self.fifo_seen = 0
+        self.hrec = [None] * N_FEEDS
+        self.q_count = 0
+        self.seq_base = 0x9000_0000
+        self.arb_req = 0
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("fifo_in_valid", "fifo_out_ready", "arb_req", "arb_accept", "ram_wr_en", "ram_rd_en",
+                     "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
+                     "resync", "match_valid"):
+            getattr(dut, name).value = 0
+        dut.fifo_in_data.value = 0
+        dut.ram_wr_addr.value = 0
+        dut.ram_rd_addr.value = 0
+        dut.ram_wr_data.value = 0
+        dut.mrec.value = 0
+        dut.hrec.value = 0
+        dut.q_count.value = 0
+        dut.lane_msg.value = 0
+        dut.scrub_en.value = 1
+        dut.age_out_ns.value = 3000
+        dut.tod.value = tod_of(self.sec, self.ns)
+        dut.match_msg.value = 0
+        dut.match_rec_level.value = 0
+
+    def reset_models(self):
+        self.fifo_models = [deque(), deque()]
+        self.lane_heads = [None] * N_LANES
+        self.route_expect = [deque() for _ in range(N_FEEDS)]
+        self.hrec = [None] * N_FEEDS
+        self.q_count = 0
+        self.arb_req = 0
+
+    # Outputs of the cycle that has just ended, sampled before its rising edge
+    def sample(self, in_reset):
+        dut = self.dut
+        if in_reset:
+            return
+        in_valid = int(dut.fifo_in_valid.value)
+        in_ready = int(dut.fifo_in_ready.value)
+        out_valid = int(dut.fifo_out_valid.value)
+        out_ready = int(dut.fifo_out_ready.value)
+        in_data = int(dut.fifo_in_data.value)
+        out_data = int(dut.fifo_out_data.value)
+        for index in range(2):
+            if (out_valid >> index) & 1 and (out_ready >> index) & 1:
+                got = (out_data >> (8 * index)) & 0xFF
+                assert self.fifo_models[index], f"FIFO {index} popped while the model is empty"
+                want = self.fifo_models[index].popleft()
+                assert got == want, f"FIFO {index} gave {got:#x}, expected {want:#x}"
+                self.fifo_seen += 1
+            if (in_valid >> index) & 1 and (in_ready >> index) & 1:
+                self.fifo_models[index].append((in_data >> (8 * index)) & 0xFF)
+
+        # Lane router: every popped head appears once at its own feed, in pop order
+        lane_ready = int(dut.lane_ready.value)
+        route_valid = int(dut.route_valid.value)
+        route_ready = int(dut.route_ready.value)
+        route_msg = int(dut.route_msg.value)
+        msg_width = sum(width for _, width in SMSG_FIELDS)
+        for feed in range(N_FEEDS):
+            if (route_valid >> feed) & 1 and (route_ready >> feed) & 1:
+                got = (route_msg >> (msg_width * feed)) & ((1 << msg_width) - 1)
+                assert self.route_expect[feed], f"feed {feed} delivered a message never popped"
+                want = self.route_expect[feed].popleft()
+                assert got == want, f"feed {feed} delivered {got:#x}, expected {want:#x}"
+                self.route_seen += 1
+        for lane in range(N_LANES):
+            if (lane_ready >> lane) & 1:
+                head = self.lane_heads[lane]
+                assert head is not None, f"lane {lane} popped with no head"
+                self.route_expect[field(SMSG_FIELDS, head, "feed")].append(head)
+                self.lane_heads[lane] = None
+
+        # Arbiter requests stay up until granted
+        if int(dut.arb_accept.value):
+            self.arb_req &= ~int(dut.arb_gnt.value)
+
+        # Histogram inputs leave only when granted; the main FIFO count follows pushes and pops
+        hrec_ready = int(dut.hrec_ready.value)
+        for feed in range(N_FEEDS):
+            if (hrec_ready >> feed) & 1:
+                self.hrec[feed] = None
+        self.q_count += int(dut.q_push.value)
+
+    def drive(self, rng):
+        dut = self.dut
+
+        # FIFOs
+        dut.fifo_in_valid.value = rng.getrandbits(2)
+        dut.fifo_in_data.value = rng.getrandbits(16)
+        dut.fifo_out_ready.value = rng.getrandbits(2) | (rng.getrandbits(2) & rng.getrandbits(2))
+
+        # Arbiter: requests held until granted
+        self.arb_req |= rng.getrandbits(4) & rng.getrandbits(4)
+        dut.arb_req.value = self.arb_req
+        dut.arb_accept.value = int(rng.random() < 0.7)
+
+        # RAMs on a few addresses so that reads meet writes
+        dut.ram_wr_en.value = rng.getrandbits(2)
+        dut.ram_rd_en.value = rng.getrandbits(2)
+        dut.ram_wr_addr.value = rng.randrange(4) | (rng.randrange(4) << 6)
+        dut.ram_rd_addr.value = rng.randrange(4) | (rng.randrange(4) << 6)
+        dut.ram_wr_data.value = rng.getrandbits(111)
+
+        # Record intake: bursts that overflow the matcher queues, ring stopped at times
+        dut.running.value = int(rng.random() < 0.9)
+        dut.mrec_valid.value = rng.getrandbits(2) | rng.getrandbits(2)
+        dut.mrec.value = rng.getrandbits(512)
+        for feed in range(N_FEEDS):
+            if self.hrec[feed] is None and rng.random() < 0.3:
+                self.hrec[feed] = rng.getrandbits(256)
+        dut.hrec_valid.value = sum((self.hrec[f] is not None) << f for f in range(N_FEEDS))
+        dut.hrec.value = sum((self.hrec[f] or 0) << (256 * f) for f in range(N_FEEDS))
+        if self.q_count and rng.random() < 0.45:
+            self.q_count -= 1
+        dut.q_count.value = min(self.q_count, MAIN_DEPTH)
+
+        # Lane router: heads held until popped
+        msg_width = sum(width for _, width in SMSG_FIELDS)
+        lanes = 0
+        for lane in range(N_LANES):
+            if self.lane_heads[lane] is None and rng.random() < 0.6:
+                self.lane_heads[lane] = pack(SMSG_FIELDS, {
+                    "feed": rng.getrandbits(1), "line": lane & 1, "seq": rng.getrandbits(32),
+                    "stamp": rng.getrandbits(96), "latency": rng.getrandbits(32)})
+            lanes |= (self.lane_heads[lane] or 0) << (msg_width * lane)
+        dut.lane_valid.value = sum((self.lane_heads[l] is not None) << l for l in range(N_LANES))
+        dut.lane_msg.value = lanes
+        dut.route_ready.value = rng.getrandbits(2) | rng.getrandbits(2)
+
+        # Matcher: a sliding window of sequences on both lines, both ends of a pair close together
+        self.ns += CYCLE_NS
+        if self.ns >= 1_000_000_000:
+            self.ns -= 1_000_000_000
+            self.sec += 1
+        dut.tod.value = tod_of(self.sec, self.ns)
+        if rng.random() < 0.004:
+            self.seq_base = (self.seq_base + rng.randrange(1, 24)) & 0xFFFF_FFFF
+        offered = rng.random() < 0.6
+        dut.match_valid.value = int(offered)
+        seq = (self.seq_base + rng.randrange(0, 12)) & 0xFFFF_FFFF
+        if rng.random() < 0.03:
+            seq = (seq + 0x1000 * rng.randrange(1, 3)) & 0xFFFF_FFFF
+        back = rng.randrange(0, 4000)
+        if self.ns >= back:
+            sec, ns = self.sec, self.ns - back
+        else:
+            sec, ns = self.sec - 1, self.ns + 1_000_000_000 - back
+        dut.match_msg.value = pack(SMSG_FIELDS, {
+            "feed": 0, "line": rng.getrandbits(1), "seq": seq, "stamp": stamp_of(sec, ns),
+            "latency": rng.getrandbits(12), "lat_valid": 1, "winner": rng.getrandbits(1)})
+        dut.match_rec_level.value = rng.randrange(0, 12)
+        dut.flush.value = int(rng.random() < 0.003)
+        dut.resync.value = int(rng.random() < 0.001)
+        dut.scrub_en.value = int(rng.random() < 0.95)
+
+
+def counter(handle):
+    return int(handle.value)
+
+
+@cocotb.test()
+async def proof_properties_under_random_traffic(dut):
+    """The units run random traffic with two mid-traffic resets, the bound assertions watching."""
+    bench = Bench(dut)
+    rng = bench.rng
+    bench.drive_idle()
+    dut.i_rst_n.value = 0
+    for _ in range(6):
+        await RisingEdge(dut.i_clk)
+
+    reset_left = 0
+    for cycle in range(CYCLES):
+        await FallingEdge(dut.i_clk)
+        if cycle in RESET_AT:
+            reset_left = 3
+        in_reset = reset_left > 0
+        if in_reset:
+            reset_left -= 1
+            dut.i_rst_n.value = 0
+            bench.reset_models()
+            bench.drive_idle()
+        else:
+            dut.i_rst_n.value = 1
+            bench.drive(rng)
+        await ReadOnly()
+        bench.sample(in_reset)
+
+    # Our own scoreboards saw traffic
+    assert bench.fifo_seen > 2000, f"only {bench.fifo_seen} FIFO pops"
+    assert bench.route_seen > 2000, f"only {bench.route_seen} routed messages"
+
+    # The followed items of the assertion checkers came out often enough to mean something
+    seen = {
+        "small FIFO entries": counter(dut.u_fifo_small.u_sva.tracked_count),
+        "arbiter grants after the full bound": counter(dut.u_arb.u_sva.bound_hits),
+        "large FIFO entries": counter(dut.u_fifo_large.u_sva.tracked_count),
+        "matcher queue records": counter(dut.u_intake.g_srcq[0].u_srcq.u_sva.tracked_records),
+        "matcher queue loss records": counter(dut.u_intake.g_srcq[0].u_srcq.u_sva.tracked_losses),
+        "routed messages": counter(dut.u_route.u_sva.tracked_count),
+        "flop RAM reads": counter(dut.u_ram_flops.u_sva.checked_count),
+        "macro RAM reads": counter(dut.u_ram_tiles.u_sva.checked_count),
+        "matcher slot reads": counter(dut.u_match.u_sva.fwd_checks),
+    }
+    dut._log.info("followed items: %s", seen)
+    for name, count in seen.items():
+        assert count >= 10, f"only {count} {name} followed"
