@@ -1,0 +1,117 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked
+concrete cases through it and reported the faults they could show. A second reading of the plan added DR-15 to DR-18.
+Each row gives the failing case, its severity, the fix, and the test that covers it. Test names are
+``suite:module.test`` as ``make test`` reports them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - After reset or resync the high-water sequence was 0, so a feed running at 0x9000_0000 looked late for up to
+       2^31 messages and nothing paired.
+     - serious
+     - The high-water sequence has a valid bit, and the first lookup after reset, flush or resync loads it.
+     - ``rec:test_match.test_high_start_after_reset_and_resync``, ``match:test_lh_ab_match.test_start_after_reset_and_resync``
+   * - DR-02
+     - Round robin over four record inputs let two histogram dumps cut each matcher below its record rate.
+     - serious
+     - Matcher inputs have strict priority over histogram inputs.
+     - ``rec:test_target1.test_target1_line_rate`` (periodic snapshots on, zero loss)
+   * - DR-03
+     - A partly filled buffer was never completed, and a ring reset or an AXI error erased written records uncounted.
+     - serious
+     - The buffer timeout and the ring reset complete the open buffer, and an error counts the failed and later
+       bursts as lost.
+     - ``rec:test_dma.test_quiet_feed``, ``rec:test_dma.test_ring_reset_mid_traffic``, ``rec:test_dma.test_bresp_error``, ``rec:test_dma.test_rresp_error``, ``dma:test_lh_rec_dma.test_quiet_feed``
+   * - DR-04
+     - One lost Delay_Resp left its Delay_Req outstanding for good, and the servo stayed in holdover.
+     - serious
+     - The outstanding Delay_Req expires at the next due time or a timeout. The PTP units are not built yet.
+     - not built yet, in the test plan
+   * - DR-05
+     - A flush swept the table for 4,096 cycles with events held, so held events found their SOF entries overwritten.
+     - serious
+     - Slot state is in reset flops and clears in one cycle with no backpressure, and the frame tag is 16 bits.
+     - ``rec:test_match.test_flush_and_resync_mid_traffic``, ``match:test_lh_ab_match.test_flush_and_resync_in_traffic``, ``top:test_stamp.test_stamp_stale_tags``, ``ts:test_lh_ts.test_stale_tags``
+   * - DR-06
+     - Pairing and SOF tables in RAM hold garbage after reset, which became bogus records.
+     - serious
+     - Slot states and SOF valid bits are reset flops.
+     - ``top:test_reset.test_reset_mid_traffic``, ``rec:test_match.test_reset_mid_traffic``, ``match:test_lh_ab_match.test_reset_in_traffic``, ``ts:test_lh_ts.test_reset_mid_traffic``; every suite starts from a random initial state
+   * - DR-07
+     - Forwarding covered only back-to-back accesses, so A(s), another lookup, then B(s) lost A.
+     - serious
+     - Every write in the pipeline is forwarded at every distance, scrubber writes included.
+     - ``match:test_lh_ab_match.test_gap_sweep``
+   * - DR-08
+     - Write-backs shared the 32 outstanding slots and unaligned buffers split bursts, so the bus fell short.
+     - serious
+     - Buffers are 256-byte aligned and at least 4 KB, and write-backs have 4 slots of their own.
+     - ``rec:test_target1.test_target1_line_rate``, ``rec:test_dma.test_bad_descriptors``, ``dma:test_lh_rec_dma.test_line_rate_latency``
+   * - DR-09
+     - A third copy of a paired sequence installed and later aged out as a second record.
+     - minor
+     - The paired state is kept until the slot is reused.
+     - ``match:test_lh_ab_match.test_late_and_duplicates``, ``rec:test_match.test_pairing_skew_gaps_duplicates``
+   * - DR-10
+     - A ring error or reset during a dump dropped dump records whose bins were already cleared.
+     - minor
+     - Histogram inputs are not granted while the ring is stopped, and discarded records are counted by source.
+     - ``rec:test_dma.test_full_ring_with_snapshot``, ``dma:test_lh_rec_dma.test_hist_while_stopped``, ``dma:test_lh_rec_dma.test_ring_reset_mid_traffic``
+   * - DR-11
+     - The frequency estimate assumed one Sync interval even when a Sync was lost.
+     - minor
+     - The estimate scales by the spacing taken from the sequenceIds. The servo is not built yet.
+     - not built yet, in the test plan
+   * - DR-12
+     - A pending entry's 8-bit seconds could not be rebuilt across a large step.
+     - minor
+     - Across epochs the stamp is marked invalid.
+     - ``rec:test_match.test_set_while_pending``, ``match:test_lh_ab_match.test_step_while_pending``
+   * - DR-13
+     - A step in whole ns rounds by up to 0.5 ns, above the servo tracking target.
+     - minor
+     - Steps carry 16 bits of subns.
+     - the counter side by ``tod:test_lh_tod.test_random_mix`` (steps with subns); the servo tracking test is not built yet
+   * - DR-14
+     - 40-bit bins updated every cycle wrap after 55 minutes.
+     - minor
+     - Counts saturate with a sticky flag.
+     - ``hist:test_lh_hist.test_saturation``
+   * - DR-15
+     - After a write error on a burst of a full buffer, with the next buffer open, the full buffer later completed as
+       done with 4,096 bytes it never received.
+     - serious
+     - After an error, unfinished buffers complete in ring order with the error flag, the failed one with the bytes
+       before the failed burst and later ones with zero bytes.
+     - ``dma:test_lh_rec_dma.test_bresp_error_ring_order``, ``rec:test_dma.test_bresp_error``
+   * - DR-16
+     - A queued loss record discarded by a ring reset or a failed write counted as one lost record, so the drops it
+       reported vanished.
+     - serious
+     - A discarded loss record adds the count it carries to its source's loss count.
+     - ``dma:test_lh_rec_dma.test_ring_reset_mid_traffic``, ``rec:test_dma.test_ring_reset_mid_traffic``
+   * - DR-17
+     - With a 1 s Sync interval and 50 ppm error, a Delay_Req half an interval after its Sync makes the first path
+       delay 12.5 us wrong, and the delay average still holds 260 ns of it after 60 samples. A shortened Sync interval
+       hides this.
+     - serious
+     - The servo takes its first frequency estimate from differences of the master-to-slave offset alone and starts
+       the delay average with the first measurement made entirely after that correction. The servo is not built yet.
+     - not built yet, in the test plan
+   * - DR-18
+     - A feed that lost line B made its scrubber retire aged entries at 0.94 per cycle while the other feed ran at
+       line rate, overflowing the 16-entry record FIFO although the entries could have waited.
+     - serious
+     - The scrubber retires a pending entry only while the record FIFO plus the matcher's own records in flight is
+       below half full, and pauses otherwise.
+     - ``match:test_lh_ab_match.test_scrub_pause``
