@@ -37,6 +37,7 @@ help:
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
 	@echo "make coverage    line and branch coverage of every suite in Verilator at one seed (outside CI)"
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
+	@echo "make formal      SymbiYosys proofs and the same properties in simulation (outside CI)"
 
 # Lint
 

@@ -43,11 +43,16 @@ Targets
      - the whole design at 333 MHz on the ASAP7 slow corner with the macros' Liberty views, then the
        worst setup slack of each unit in ``build/synth/lh_tsu/units.txt``. ``SYNTH_TOP`` and
        ``SYNTH_FILES`` take one unit and its file list instead.
+   * - ``make coverage``
+     - every suite in Verilator with line coverage at one seed, merged and summarized by unit, see the coverage page
+   * - ``make formal``
+     - the SymbiYosys proofs and a simulation of the same properties, see the formal page
    * - ``make tool-versions``
      - prints the versions of the four tools in ``tools/``
 
 CI runs ``.ci/run``, which installs its packages, then runs ``make lint``, ``make test``, ``make elab`` and
-``make mutants-ci`` and fails if any of them fails. ``make synth`` runs outside CI.
+``make mutants-ci`` and fails if any of them fails. ``make synth``, ``make coverage`` and ``make formal`` run
+outside CI.
 
 A missing file in a file list fails lint, elab and synth. A suite that produces no results, a simulator
 that stops with an error, a failed assertion and a wall-clock time-out are all failures of ``make test``.
