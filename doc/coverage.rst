@@ -103,8 +103,9 @@ package, the same-second arm of ``stamp_older`` in ``lh_ab_match.sv`` and the ei
 Results
 -------
 
-Measured by ``make -j4 coverage`` at seed 1 on the current tree. The whole run took 2 min 18 s of wall time on
-8 cores, of which the Verilator builds are 421 s and the runs 74 s summed over the ten suites.
+Measured by ``make -j4 coverage`` at seed 1 over the unit suites and the ``top`` and ``rec`` suites, before the
+stress suites were added. All 113 tests passed in Verilator. The Verilator builds took 567 s and the runs 229 s,
+summed over the suites.
 
 .. list-table::
    :header-rows: 1
@@ -127,50 +128,40 @@ Measured by ``make -j4 coverage`` at seed 1 on the current tree. The whole run t
    * - dma
      - 502 / 510
      - 98.4%
-     - 205 / 214
-     - 95.8%
+     - 206 / 214
+     - 96.3%
    * - hist
      - 240 / 240
      - 100.0%
      - 84 / 86
      - 97.7%
    * - match
-     - 416 / 422
-     - 98.6%
-     - 120 / 124
-     - 96.8%
+     - 422 / 422
+     - 100.0%
+     - 124 / 124
+     - 100.0%
    * - pkg
      - 19 / 19
      - 100.0%
      - 4 / 4
      - 100.0%
    * - tod
-     - 275 / 275
+     - 316 / 316
      - 100.0%
-     - 87 / 87
+     - 94 / 94
      - 100.0%
    * - ts
-     - 155 / 155
+     - 162 / 162
      - 100.0%
      - 52 / 52
      - 100.0%
    * - total
-     - 2194 / 2208
-     - 99.4%
-     - 866 / 881
-     - 98.3%
+     - 2248 / 2256
+     - 99.6%
+     - 878 / 888
+     - 98.9%
 
-The total meets the 90% target, but the run fails, because these do not yet run cleanly in Verilator:
-
-- The ``top`` and ``rec`` suites stop at the first CSR write. The AXI4-Lite driver sees each handshake a cycle
-  late under the harness clock, and ``a_awvalid_master_hold`` in ``lh_csr_axil.sv`` fires. The top-level harness
-  already leaves the clock to the test under ``LH_EXTERNAL_CLOCK``, but the top-level environment does not start
-  one yet. Their share of the figures above comes from the first few microseconds only.
-- ``match:test_lh_ab_match.test_gap_sweep`` reads the harness's handshake counter at time zero, before Verilator
-  has run the ``initial`` block that clears it, so the count it compares is off by a random number. The other nine
-  matcher tests pass.
-
-All other suites pass in Verilator.
+The total meets the 90% target.
 
 Not yet hit
 -----------
@@ -178,11 +169,9 @@ Not yet hit
 These arms were not taken by any suite in the run above, and each one needs a test:
 
 - record writer: a ring size of one entry (``ring_log2`` of 0) and the clamp at 16 bits, a ring reset while
-  stopped, loss records of two feeds in one cycle, the saturation of the open-buffer and flush timers, an interrupt
-  count of 0, and ``arready`` low while a descriptor read waits;
-- histograms: the saturation of a merged bin and of the 40-bit total;
-- matcher: most of the whole-second age-out arms in ``lh_match_cutoff.sv`` (age-out times of a second and
-  more).
+  stopped, loss records of two feeds in one cycle, the saturation of the open-buffer and flush timers, and an
+  interrupt count of 0;
+- histograms: the saturation of a merged bin and of the 40-bit total.
 
 The ``default`` arm of the record writer's state machine has no way in from reset, because its four states fill
 the two state bits.

@@ -59,12 +59,19 @@ if [[ ! -s $selected ]]; then
   exit 0
 fi
 
-# The unchanged tree must pass each suite first, or a kill means nothing
+# The unchanged tree must pass each suite first, or a kill means nothing. The baselines run side by side.
+baseline_one() {
+  local suite=$1
+  local tree=$out/baseline-$suite
+  copy_tree "$tree"
+  run_suite "$tree" "$suite"
+}
+export -f baseline_one copy_tree run_suite
+export out root venv
+cut -f7 "$selected" | sort -u | xargs -n 1 -P "$jobs" bash -c 'baseline_one "$1"' _
 baseline_failed=""
 for suite in $(cut -f7 "$selected" | sort -u); do
   tree=$out/baseline-$suite
-  copy_tree "$tree"
-  run_suite "$tree" "$suite"
   verdict=$(python3 "$here/classify.py" "$tree"/build/test/"$suite"/seed*)
   if [[ ${verdict%%$'\t'*} != survived ]]; then
     echo "baseline $suite: ${verdict//$'\t'/: } (see $tree/make.log)"
