@@ -218,7 +218,7 @@ command pulse and ``o_irq`` are low. A write or read that was accepted before th
 dropped without a response, because the master is reset with the block. In the first cycle with ``i_rst_n`` high
 the readies are still low, and they are high from the next cycle, so an access presented in the first cycle after
 reset is accepted one cycle later. The configuration outputs return to the reset
-values listed in the register reference.
+values listed in the register reference. A reset of one cycle has the same effect as a longer one.
 
 Assertions
 ----------
@@ -229,4 +229,6 @@ that every performed write gets ``BVALID`` in the next cycle and every read ``RV
 handshake, that the master holds its valid signals until ready, and that nothing is offered or accepted in any cycle
 of reset. The
 register groups check that status bits stay set until cleared and that a set wins over a clear, that command pulses
-last one cycle, and that a group's value in force changes only with its commit.
+last one cycle, and that a group's value in force changes only with its commit. A check that compares a value with the
+cycle before, or looks one cycle ahead, asks for ``i_rst_n`` high in the cycle whose edge makes the change, so the
+change that reset itself makes is left out and resets of any length are checked alike.

@@ -94,15 +94,15 @@ The stamp
 ---------
 
 As in the receive unit, the stamper registers ``i_tod`` on entry, so the bus time of cycle *a* is the time on
-``i_tod`` in cycle *a* - 1. The stamp's time is
+``i_tod`` in cycle *a* - 1, or time 0 in epoch 0 when ``i_rst_n`` was low in cycle *a* - 1. The stamp's time is
 
    stamp = entry SOF time + ((end offset x byte time + 128) >> 8)
 
 in 2\ :sup:`-16` ns, exact and normalized. The end offset arrives late in cycle *a*, so there it only selects five
 radix-8 partial products from multiples of the byte time that the stamper keeps in registers, and the products are
 summed in cycle *a* + 1. The multiples follow ``i_byte_time`` two cycles behind, so an event accepted in cycle *a*
-uses the byte time on ``i_byte_time`` in cycle *a* - 2. The stamp's epoch is the entry's epoch. The decision time is
-the bus time of cycle *a*, and the decision epoch is the bus epoch of cycle *a*.
+uses the byte time on ``i_byte_time`` in cycle *a* - 2, whether or not reset came between. The stamp's epoch is the
+entry's epoch. The decision time is the bus time of cycle *a*, and the decision epoch is the bus epoch of cycle *a*.
 
 The entry is checked as follows, and the flags ride on the stamp and the message.
 
@@ -191,10 +191,10 @@ Reset
 -----
 
 ``o_evt_ready`` is low in every cycle in which ``i_rst_n`` is low. Reset empties the pipeline and the FIFO, clears the
-reservation count and the counters, and events in the pipeline get no stamp. In the first cycle after reset
-``o_evt_ready`` is high and an event is accepted there as in any other cycle. The receive unit is reset with the
-stamper, so such an event finds the entry valid bits cleared and is stamped ``sof_bad``, unless its frame started
-after the reset.
+reservation count and the counters, and events in the pipeline get no stamp. A reset of one cycle has the full
+effect. In the first cycle after reset ``o_evt_ready`` is high and an event is accepted there as in any other cycle.
+The receive unit is reset with the stamper, so such an event finds the entry valid bits cleared and is stamped
+``sof_bad``, unless its frame started after the reset.
 
 Lane router
 -----------

@@ -237,8 +237,9 @@ Status
 
 Counters are 32 bits and wrap. The clamp range resets to 2.9 ns (0x2_E666_6666) and 3.1 ns
 (0x3_1999_999A), rounded to 2^-32 ns. After reset the time, offset and epoch are 0 and no slew, step, set or
-UTC change is in progress. A reset in mid-operation drops every command in flight, and a command in the first
-cycle after reset is taken.
+UTC change is in progress, whatever the length of the reset, one cycle included. The bus register itself is
+reset, so ``o_tod`` reads time 0 in epoch 0 from the cycle after the first reset cycle. A reset in mid-operation
+drops every command in flight, and a command in the first cycle after reset is taken.
 
 Latency summary
 ---------------

@@ -76,8 +76,9 @@ its value until the next frame's tag replaces it, and ``o_sts.last_tag`` shows t
 SOF time
 --------
 
-The unit registers ``i_tod`` on entry, so the *bus time of cycle c* is the time on ``i_tod`` in cycle *c* - 1. For a
-first beat in cycle *c*, the SOF time is
+The unit registers ``i_tod`` on entry, so the *bus time of cycle c* is the time on ``i_tod`` in cycle *c* - 1. The
+one exception is a cycle that follows a reset cycle, whose bus time is 0 in epoch 0, as on the block's own bus after
+reset. For a first beat in cycle *c*, the SOF time is
 
    SOF = bus time of *c* + ((lane x byte time + 128) >> 8) - receive latency
 
@@ -86,8 +87,11 @@ sum is exact, and the result is normalized (ns below 10\ :sup:`9`). The entry's 
 
 The sideband arrives late in the cycle, so the unit keeps a table of the lane term minus the receive latency for all
 16 lanes, and the first beat only selects its entry. The table is rebuilt in every cycle from ``i_byte_time`` and
-``i_cfg`` of four cycles earlier, so a first beat in cycle *c* uses the values on those inputs in cycle *c* - 4. The
-table is not reset, so reset must be held for at least four cycles before the first frame after power-up.
+``i_cfg`` of four cycles earlier, so a first beat in cycle *c* uses the values on those inputs in cycle *c* - 4.
+Reset loads the table with the entries for the reset values of the two registers (byte time 5,368,709 and receive
+latency 0), and the table keeps them until the registers in front of it hold inputs from after the reset. So when
+``i_rst_n`` was low in any of cycles *c* - 4 to *c* - 1, the first beat uses those reset values instead of the inputs
+of cycle *c* - 4.
 
 The SOF time is ok when the sideband pulse came with the first beat and the result is not below time zero. A result
 below zero can only follow a set of the counter to a time close to zero, and its time field is then undefined.
@@ -179,5 +183,6 @@ Reset
 
 While ``i_rst_n`` is low the unit ignores its stream. Reset clears the frame framing (the next beat is a first beat),
 sets the next tag to 0, clears the table valid bits and the counters, and cancels every frame whose table write had
-not happened yet. The RAM keeps its old contents, but they are never read as valid. A frame whose first beat falls in
-the first cycle after reset is handled like any other.
+not happened yet. It also loads the lane table for the reset configuration, as described under SOF time. The RAM keeps its old contents, but they are never read as valid. A reset of one cycle has the full
+effect, so there is no minimum reset length. A frame whose first beat falls in the first cycle after reset is handled
+like any other, with bus time 0 in epoch 0 (for example, with lane 0 its SOF time is exactly 0).

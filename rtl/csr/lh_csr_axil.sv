@@ -189,7 +189,7 @@ module lh_csr_axil
 
   // Exactly one response per request, at the fixed distance
   a_write_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_write |=> (o_csr_bvalid && $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && do_write |=> (o_csr_bvalid && $rose(
       o_csr_bvalid
   )));
   a_read_response :
@@ -197,16 +197,16 @@ module lh_csr_axil
   a_no_stray_bvalid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_csr_bvalid) |-> $past(do_write));
 
-  // The master must hold valid until ready
+  // The master must hold valid until ready. One that is reset with the block may drop it in reset.
   a_awvalid_master_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_csr_awvalid && !o_csr_awready) |=> i_csr_awvalid);
+      (i_rst_n && i_csr_awvalid && !o_csr_awready) |=> i_csr_awvalid);
   a_wvalid_master_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_csr_wvalid && !o_csr_wready) |=> i_csr_wvalid);
+      (i_rst_n && i_csr_wvalid && !o_csr_wready) |=> i_csr_wvalid);
   a_arvalid_master_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_csr_arvalid && !o_csr_arready) |=> i_csr_arvalid);
+      (i_rst_n && i_csr_arvalid && !o_csr_arready) |=> i_csr_arvalid);
 
   // Nothing offered or accepted in any cycle of reset
   a_reset_quiet :

@@ -202,9 +202,11 @@ module lh_csr_dma
   };
 
 `ifndef SYNTHESIS
-  // The ring base changes only on a write of its high word
+  // The ring base changes only on a write of its high word, or by reset in the cycle before
   a_base_commit_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
       ring_base_r
   ) |-> $past(
       wr_block && wr_word == RING_BASE_HI

@@ -102,17 +102,20 @@ module lh_csr_global
   assign o_line_sel = line_sel_r;
 
 `ifndef SYNTHESIS
-  // A set status bit stays until cleared by a write of one
+  // A set status bit stays until cleared by a write of one. The antecedents ask for i_rst_n high,
+  // because a reset in that cycle clears the bits.
   for (genvar bit_index = 0; bit_index < N_IRQ; bit_index++) begin : g_sticky
     a_irq_status_sticky :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (irq_status_r[bit_index] && !write_hit(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_rst_n && irq_status_r[bit_index] && !write_hit(
         i_wr, CSR_IRQ_STATUS
     )) |=> irq_status_r[bit_index]);
   end
 
   // A source pulse always sets its bit
   a_irq_set_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_irq_events |=> ((irq_status_r & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && |i_irq_events |=> ((irq_status_r & $past(
       i_irq_events
   )) == $past(
       i_irq_events

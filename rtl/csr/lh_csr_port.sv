@@ -118,9 +118,11 @@ module lh_csr_port
   end
 
 `ifndef SYNTHESIS
-  // Only software writes change a receive latency
+  // Only software writes change a receive latency, apart from reset in the cycle before
   a_latency_write_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
       rx_latency_r
   ) |-> $past(
       i_wr.en

@@ -87,10 +87,10 @@ module lh_lane_route
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[0] & grant[N_FEEDS-1]) == '0);
 
   for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_check
-    // Output handshake
+    // Output handshake, which reset empties
     a_out_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        out_valid_r[feed] && !i_msg_ready[feed] |=> out_valid_r[feed] && $stable(
+        i_rst_n && out_valid_r[feed] && !i_msg_ready[feed] |=> out_valid_r[feed] && $stable(
         out_msg_r[feed]
     ));
     a_out_feed :

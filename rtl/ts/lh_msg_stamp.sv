@@ -58,6 +58,7 @@ module lh_msg_stamp
   /* verilator lint_off UNUSEDSIGNAL */
   tod_bus_t                          tod_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                              tod_live_r;
   logic         [   BYTE_TIME_W-1:0] byte_time_in_r;
   logic         [   BYTE_TIME_W-1:0] byte_time_r;
   logic         [    MULTIPLE_W-1:0] byte_time_3_r;
@@ -140,6 +141,16 @@ module lh_msg_stamp
     byte_time_7_r <= MULTIPLE_W'({byte_time_in_r, 3'b0}) - MULTIPLE_W'(byte_time_in_r);
   end
 
+  // The bus copy still holds the time from before a reset in the cycle after it, so that cycle
+  // takes time 0 in epoch 0 instead, as the reset bus would give.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tod_live_r <= 1'b0;
+    end else begin
+      tod_live_r <= 1'b1;
+    end
+  end
+
   // Ready while the FIFO can take every event in flight and one more
   assign o_evt_ready = i_rst_n && (used_r != FIFO_FULL);
   assign accept = i_evt_valid && o_evt_ready;
@@ -164,8 +175,8 @@ module lh_msg_stamp
   assign accept_side.seq = i_evt.seq;
   assign accept_side.winner = i_evt.winner;
   assign accept_side.line = i_cfg.line;
-  assign accept_side.decision = tod_r.now;
-  assign accept_side.decision_epoch = tod_r.epoch;
+  assign accept_side.decision = tod_live_r ? tod_r.now : '0;
+  assign accept_side.decision_epoch = tod_live_r ? tod_r.epoch : '0;
 
   // Byte time multiples for the radix-8 digits of the end offset
   function automatic logic [MULTIPLE_W-1:0] byte_time_multiple(input logic [DIGIT_W-1:0] digit);
@@ -380,10 +391,10 @@ module lh_msg_stamp
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_evt_ready);
 
-  // Event handshake: held until taken
+  // Event handshake: held until taken, unless reset comes first
   a_evt_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_evt_valid && !o_evt_ready |=> i_evt_valid && $stable(
+      i_rst_n && i_evt_valid && !o_evt_ready |=> i_evt_valid && $stable(
       i_evt
   ));
 
@@ -438,10 +449,10 @@ module lh_msg_stamp
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lat_done |-> fifo_ready);
 
-  // Message handshake
+  // Message handshake, which reset empties
   a_msg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_msg_valid && !i_msg_ready |=> o_msg_valid && $stable(
+      i_rst_n && o_msg_valid && !i_msg_ready |=> o_msg_valid && $stable(
       o_msg
   ));
 

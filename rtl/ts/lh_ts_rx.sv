@@ -43,11 +43,16 @@ module lh_ts_rx
   localparam int LANES = 1 << LANE_W;
   localparam int LANE_IVAL_W = LANE_SUM_W - ROUND_SHIFT;
   localparam logic signed [LANE_SUM_W-1:0] ROUND_HALF = LANE_SUM_W'(128);
+  // Table loads held off after reset, until the stages in front of it hold values taken after the reset
+  localparam int FILL_CYCLES = 3;
+  localparam int FILL_W = $clog2(FILL_CYCLES + 1);
 
   // Local copy of the time bus and configuration. The second edge and step marks are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   tod_bus_t                   tod_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                       tod_live_r;
+  logic     [     FILL_W-1:0] fill_r;
   logic     [BYTE_TIME_W-1:0] byte_time_in_r;
   logic     [           31:0] rx_latency_in_r;
   logic     [BYTE_TIME_W-1:0] byte_time_r;
@@ -113,6 +118,16 @@ module lh_ts_rx
     lane_bias_r <= ROUND_HALF - LANE_SUM_W'({rx_latency_in_r, 8'd0});
   end
 
+  // The bus copy still holds the time from before a reset in the cycle after it, so that cycle
+  // captures time 0 in epoch 0 instead, as the reset bus would give.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tod_live_r <= 1'b0;
+    end else begin
+      tod_live_r <= 1'b1;
+    end
+  end
+
   // The sideband arrives late in the cycle, so the lane offset minus the receive latency is held
   // in a 16-entry table, one entry per lane, and the first beat only selects its entry. The table
   // follows the configuration four cycles behind. Each lane product is split as lane[1:0] x byte
@@ -128,16 +143,33 @@ module lh_ts_rx
     high_term_r[3] <= LANE_SUM_W'({byte_time_3_r, 2'b0});
   end
 
+  // Reset loads the table for the register block's reset values, and the stages in front of it,
+  // which are not reset, refill from the inputs while the loads are held off. So a reset of any
+  // length leaves no older setting in the table.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= FILL_W'(FILL_CYCLES);
+    end else if (fill_r != '0) begin
+      fill_r <= fill_r - 1'b1;
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_table
-    // The low bits of the sum are rounded away
+    // The low bits of the sums are rounded away
     /* verilator lint_off UNUSEDSIGNAL */
+    localparam logic [LANE_SUM_W-1:0] RESET_SUM = LANE_SUM_W'(lane) * LANE_SUM_W'(BYTE_TIME_DEFAULT) +
+        ROUND_HALF;
     logic [LANE_SUM_W-1:0] lane_sum;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign lane_sum = low_term_r[lane%LANE_PARTS] + high_term_r[lane/LANE_PARTS];
 
     always_ff @(posedge i_clk) begin
-      lane_table_r[lane] <= lane_sum[LANE_SUM_W-1:ROUND_SHIFT];
+      if (!i_rst_n) begin
+        lane_table_r[lane] <= RESET_SUM[LANE_SUM_W-1:ROUND_SHIFT];
+      end else if (fill_r == '0) begin
+        lane_table_r[lane] <= lane_sum[LANE_SUM_W-1:ROUND_SHIFT];
+      end
     end
   end
 
@@ -164,8 +196,8 @@ module lh_ts_rx
   // Capture in every cycle. Only cap_valid_r says that a frame started, which keeps the stream
   // inputs off the enables of these flops.
   always_ff @(posedge i_clk) begin
-    cap_time_r <= tod_r.now;
-    cap_epoch_r <= tod_r.epoch;
+    cap_time_r <= tod_live_r ? tod_r.now : '0;
+    cap_epoch_r <= tod_live_r ? tod_r.epoch : '0;
     cap_interval_r <= lane_interval;
     cap_ok_r <= i_sof_valid;
   end

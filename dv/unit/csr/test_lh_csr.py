@@ -381,6 +381,82 @@ async def test_reset_mid_access(dut):
 
 
 @cocotb.test()
+async def test_short_resets(dut):
+    """Resets of one and two cycles with every commit group, a receive latency and the interrupt status away
+    from their reset values and a write and a read in flight. Every register and configuration output then
+    holds its reset value, no pulse follows, and an access in the first cycle after reset goes through."""
+    bench = make_bench(dut, watchdog=60000)
+    await bench.reset()
+    checker = Checker(bench)
+    h = bench.header
+    rng = bench.rng
+    groups = [
+        (["LH_TOD_ADDEND_FRAC"], "LH_TOD_ADDEND_NS"),
+        (["LH_TOD_ADDEND_MIN_FRAC", "LH_TOD_ADDEND_MIN_NS", "LH_TOD_ADDEND_MAX_FRAC"], "LH_TOD_ADDEND_MAX_NS"),
+        (["LH_TOD_STEP_SUBNS", "LH_TOD_STEP_NS", "LH_TOD_STEP_SEC_LO"], "LH_TOD_STEP_SEC_HI"),
+        (["LH_TOD_SET_SUBNS", "LH_TOD_SET_NS", "LH_TOD_SET_SEC_LO"], "LH_TOD_SET_SEC_HI"),
+        (["LH_TOD_SLEW_AMT_LO"], "LH_TOD_SLEW_AMT_HI"),
+        (["LH_TOD_UTC_PENDING", "LH_TOD_UTC_APPLY_SEC_LO"], "LH_TOD_UTC_APPLY_SEC_HI"),
+        (["LH_DMA_RING_BASE_LO"], "LH_DMA_RING_BASE_HI"),
+    ]
+    plain = ["LH_GLOBAL_SCRATCH", "LH_GLOBAL_IRQ_ENABLE", "LH_GLOBAL_BYTE_TIME", "LH_GLOBAL_LINE_SEL",
+             "LH_TOD_SLEW_RATE"]
+    for round_index in range(8):
+        reset_cycles = 1 + round_index % 2
+        for staged, commit in groups:
+            for name in staged:
+                await bench.write(h[name], rng.getrandbits(32))
+            await bench.write(h[commit], rng.getrandbits(32))
+        for name in plain:
+            await bench.write(h[name], rng.getrandbits(32) | 1)
+        latency_addr = h["LH_RX_BASE"] + rng.randrange(5) * h["LH_RX_STRIDE"] + h["LH_RX_RX_LATENCY"]
+        await bench.write(latency_addr, rng.getrandbits(32) | 1)
+        bench.irq_plan[bench.cycle + 2] = h["LH_IRQ_ALL_MASK"]
+        await bench.cycles(4)
+        bench.model.set_irq(h["LH_IRQ_ALL_MASK"])
+        await checker.check_read(h["LH_GLOBAL_IRQ_STATUS"])
+        assert bench.irq_log[bench.cycle] == 1
+
+        # The reset lands with a write and a read outstanding, or just after a commit
+        if round_index % 4 < 2:
+            bench.post_write(h["LH_GLOBAL_SCRATCH"], 0x1234_5678, b_delay=30)
+            bench.post_read(h["LH_TOD_STEP_NS"], r_delay=30)
+            await bench.cycles(rng.randint(1, 4))
+        else:
+            await bench.write(h["LH_DMA_RING_BASE_HI"], rng.getrandbits(32))
+        logged = len(bench.reset_log)
+        bench.rst_n = 0
+        await bench.cycles(reset_cycles)
+        bench.write_queue.clear()
+        bench.read_queue.clear()
+        bench.rst_n = 1
+        bench.model.reset()
+        checker.reset()
+        quiet = bench.reset_log[logged:]
+        assert len(quiet) == reset_cycles
+        for cycle, out in quiet:
+            assert not (out["csr_awready"] or out["csr_wready"] or out["csr_arready"]), f"ready in reset {cycle}"
+            assert not (out["csr_bvalid"] or out["csr_rvalid"]), f"valid in reset {cycle}"
+
+        # An access in the first cycle after reset, then every register and output at its reset value
+        release = bench.cycle + 1
+        read = bench.post_read(h["LH_TOD_SET_NS"])
+        await bench.wait(read)
+        assert read.ar_hs == release + 1, f"read after reset accepted in {read.ar_hs}, released in {release}"
+        assert read.data == 0
+        check_cfg(bench)
+        # The interrupt output is registered, so it falls after the first reset edge
+        assert bench.irq_log[quiet[0][0]] == 1 and bench.irq_log[quiet[0][0] + 1] == 0
+        assert bench.irq_log[bench.cycle] == 0
+        for addr in all_addresses(bench):
+            if addr == h["LH_TOD_TIME_NS"]:
+                continue
+            await checker.check_read(addr)
+        assert not [(c, p) for c, p in bench.pulses if c >= release], f"pulses after reset: {bench.pulses}"
+        bench.pulses.clear()
+
+
+@cocotb.test()
 async def test_counters(dut):
     """Status and counter registers show the unit status at the decode cycle."""
     bench = make_bench(dut)

@@ -408,6 +408,42 @@ async def test_reset_mid_operation(dut):
 
 
 @cocotb.test()
+async def test_short_resets(dut):
+    """Resets of exactly one and two cycles at random points after a set, an addend write, a slew, a UTC change,
+    a step and a snapshot, so that some land inside the step pipeline. Every cycle after the reset is checked
+    against a fresh model, starting with time 0 in epoch 0, and a command in the first cycle after is taken."""
+    rng = random.Random(SEED * 101 + 5)
+    env = await start(dut)
+    for round_index in range(16):
+        env.rate = rng.choice([0x0100_0000, 0x8000_0000, 0xFFFF_FFFF])
+        await env.set_time(rng.randint(1, 1 << 40), rng.randint(0, NS_PER_SEC - 1), rng.randint(0, 0xFFFF))
+        await env.idle(8)
+        await env.tick(addend_wr=1, addend=rng.randint(ADDEND_MIN_RESET, ADDEND_MAX_RESET))
+        await env.tick(slew_wr=1, slew_amt=rng.randint(-3000, 3000) * SUBNS_ONE)
+        await env.tick(utc_wr=1, utc_pending=rng.randint(-40, 40), utc_apply_sec=rng.randint(0, 1 << 40))
+        await env.idle(rng.randint(0, 12))
+        await env.step(rng.randint(-10**6, 10**6) * SUBNS_ONE)
+        await env.tick(snap_req=1)
+        await env.idle(rng.randint(0, 7))
+        await env.reset(1 + round_index % 2)
+        command = round_index % 4
+        if command == 0:
+            out = await env.step(rng.randint(1, 10**6) * SUBNS_ONE)
+        elif command == 1:
+            out = await env.set_time(rng.randint(1, 1000), rng.randint(0, NS_PER_SEC - 1))
+        elif command == 2:
+            out = await env.tick(slew_wr=1, slew_amt=-rng.randint(1, 3000) * SUBNS_ONE)
+        else:
+            out = await env.tick(addend_wr=1, addend=ns_to_addend(3.01))
+        assert (out["sec"], out["ns"], out["subns"], out["epoch"]) == (0, 0, 0, 0)
+        assert out["snap_valid"] == 0 and out["utc_pending"] == 0 and out["slew_active"] == 0
+        assert out["cnt_step"] == out["cnt_set"] == out["cnt_refused"] == out["cnt_clamp"] == 0
+        outs = await env.idle(40)
+        assert outs[-1]["cnt_step"] + outs[-1]["cnt_set"] == int(command < 2)
+        assert bus_units(outs[-1]) > 0
+
+
+@cocotb.test()
 async def test_random_mix(dut):
     """Random commands, including ones that meet in the same cycles, checked cycle by cycle."""
     rng = random.Random(SEED * 101 + 4)

@@ -270,6 +270,54 @@ async def test_reset_mid_traffic(dut):
 
 
 @cocotb.test()
+async def test_short_resets(dut):
+    """Resets of one and two cycles in mid-traffic, after a step and with a byte time and receive latencies
+    away from their reset values. Frames run back to back, so every port has a beat in the first cycle after
+    the reset, and that frame must take time 0 in epoch 0 with the reset configuration."""
+    bench = StampBench(dut, seed_for(9), max_cycles=30_000)
+    rng = bench.rng
+    random_config(bench)
+    await bench.reset()
+    bench.feed_handler_on_tag(max_events=4, delay=(3, 12), offsets=(0, 600))
+    for port in range(N_PORTS):
+        bench.queue_random_frames(port, 1000, max_beats=6, max_gap=0)
+    resets = 0
+    for round_index in range(10):
+        bench.out_ready_rate = rng.choice([1.0, 0.5])
+        await bench.run(rng.randint(100, 300))
+        bench.step_time(rng.randrange(1, 1000) * SUBNS)
+        random_config(bench)
+        await bench.run(rng.randint(0, 6))
+        for handler in bench.handlers:
+            handler.flush()
+        # Events for frames from before the reset, taken from the first cycle after it
+        for lane in range(N_LANES):
+            for tag in rng.sample(range(64), 2):
+                bench.handlers[lane].add(tag, rng.randrange(600), rng.randrange(2), bench.next_seq(), 0,
+                                         bench.cycle)
+        first_after = [handler.queue[0]["seq"] for handler in bench.handlers]
+        await bench.reset(cycles=1 + round_index % 2)
+        resets += 1
+        bench.out_ready_rate = 1.0
+        bench.out_ready = [1, 1]
+        await bench.run(12)
+        for lane in range(N_LANES):
+            assert bench.accept_cycle[first_after[lane]] == bench.cycle - 12
+            assert bench.stamps[first_after[lane]]["flags"] == FLAG_SOF_BAD
+        # The first frame after the reset, as the model has it after checking every SOF info pulse
+        for port in range(N_LANES):
+            entry = bench.rx_models[port].entries[0]
+            assert entry["tag"] == 0 and entry["epoch"] == 0, f"port {port}: first frame {entry}"
+            assert entry["sof"] is not None and entry["sof"][0] == 0, f"port {port}: first frame {entry}"
+    await bench.drain()
+    bench.check_all_delivered()
+    bench.check_counters()
+    dut._log.info("short resets: %d, %s, events lost in resets %d", resets, stamp_summary(bench),
+                  bench.reset_losses)
+    assert bench.stats["stamps"] > 500 and bench.stats["lat_valid"] > 100
+
+
+@cocotb.test()
 async def test_second_rollover(dut):
     """SOF times, stamps and latencies across a second boundary and with the bus near zero."""
     bench = StampBench(dut, seed_for(8), max_cycles=20_000)

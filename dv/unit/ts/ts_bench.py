@@ -137,6 +137,7 @@ class StampBench:
         self.prev_epoch = 0
         self.byte_time = BYTE_TIME_DEFAULT
         self.config_history = []
+        self.rst_history = []
         self.rx_latency = [0] * N_PORTS
         self.line_sel = 0b1010
         self.out_ready = [1, 1]
@@ -212,11 +213,17 @@ class StampBench:
 
         await ReadOnly()
         rst_n = self.rst_n
-        bus = self.prev_tod
-        epoch = self.prev_epoch
+        # The units' bus copy reads time 0 in epoch 0 in the cycle after a reset cycle
+        if self.rst_low(cycle - 1):
+            bus = (0, 0, 0)
+            epoch = 0
+        else:
+            bus = self.prev_tod
+            epoch = self.prev_epoch
         self.config_history.append((self.byte_time, list(self.rx_latency)))
-        stamp_byte_time = self.config_at(cycle - STAMP_CONFIG_LAG)[0]
-        rx_byte_time, rx_latency = self.config_at(cycle - RX_CONFIG_LAG)
+        self.rst_history.append(rst_n)
+        stamp_byte_time = self.config_at(cycle, STAMP_CONFIG_LAG, reset_values=False)[0]
+        rx_byte_time, rx_latency = self.config_at(cycle, RX_CONFIG_LAG, reset_values=True)
 
         evt_ready = int(dut.evt_ready.value)
         lane_ready = int(dut.lane_ready.value)
@@ -325,9 +332,17 @@ class StampBench:
         self.tod = int_to_ts(ts_to_int(self.tod) + self.tod_step)
         self.cycle += 1
 
-    def config_at(self, cycle):
-        """Byte time and receive latencies driven in a cycle (the first values before cycle 0)."""
-        return self.config_history[max(cycle, 0)]
+    def rst_low(self, cycle):
+        """True when reset was low in a cycle. Cycles before the bench started count as reset."""
+        return cycle < 0 or not self.rst_history[cycle]
+
+    def config_at(self, cycle, lag, reset_values):
+        """Byte time and receive latencies in use in a cycle: the values driven lag cycles earlier (the first
+        values before cycle 0). With reset_values, the register block's reset values stand in when reset was low
+        in any cycle since then."""
+        if reset_values and any(self.rst_low(past) for past in range(cycle - lag, cycle)):
+            return BYTE_TIME_DEFAULT, [0] * N_PORTS
+        return self.config_history[max(cycle - lag, 0)]
 
     # Scoreboard
 
