@@ -349,8 +349,8 @@ cycle after its address is first presented on AW.
 AXI use
 -------
 
-All transactions use ID 0, ``AxSIZE`` = 32 bytes, INCR, ``AxCACHE`` = ``0b0011`` and
-``AxPROT`` = 0. Descriptor reads are single beats (``ARLEN`` = 0), up to eight in flight.
+All transactions use ID 0, ``AxSIZE`` = 32 bytes, INCR, normal (not exclusive) access with
+``AxLOCK`` = 0, ``AxCACHE`` = ``0b0011`` and ``AxPROT`` = 0. Descriptor reads are single beats (``ARLEN`` = 0), up to eight in flight.
 ``RREADY`` is always high. ``BREADY`` is high while a write awaits its response, from the cycle
 after its last W beat is first presented, which is the earliest cycle a response may come.
 At most 32 data bursts and 4 write-backs are in flight, counted from AW issue to B.

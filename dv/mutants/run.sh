@@ -80,8 +80,18 @@ for suite in $(cut -f7 "$selected" | sort -u); do
 done
 
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 suite=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 suite=$6 status=$7
   local tree=$out/$id
+  # A row proved equivalent is proved again on the current tree instead of simulated
+  if [[ $status == equivalent ]]; then
+    if (cd "$root" && dv/mutants/equiv/run.sh --table "$table" --ids "$id" --out "$out/equiv-$id" --jobs 2) \
+      > "$out/$id.equiv.log" 2>&1; then
+      printf '%s\tequivalent\tproved again with eqy\n' "$id" > "$out/$id.result"
+    else
+      printf '%s\tnot-proved\tsee %s\n' "$id" "$out/$id.equiv.log" > "$out/$id.result"
+    fi
+    return
+  fi
   copy_tree "$tree"
   local current
   current=$(sed -n "${line}p" "$tree/$file")
@@ -100,7 +110,7 @@ PY
   printf '%s\t%s\n' "$id" "$(python3 "$here/classify.py" "$tree"/build/test/"$suite"/seed*)" > "$out/$id.result"
 }
 export -f run_one copy_tree run_suite
-export out root here venv
+export out root here venv table
 
 rm -f "$out"/*.result
 while IFS=$'\t' read -r id file line old new unit suite status; do
@@ -109,12 +119,12 @@ while IFS=$'\t' read -r id file line old new unit suite status; do
   elif [[ " $baseline_failed " == *" $suite "* ]]; then
     printf '%s\tnot-run\tbaseline of %s fails\n' "$id" "$suite" > "$out/$id.result"
   else
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$suite"
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$suite" "$status"
   fi
-done < "$selected" | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+done < "$selected" | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
 # Report
-killed=0 survived=0 other=0
+killed=0 survived=0 equivalent=0 waived=0 other=0
 {
   printf 'id\tunit\tsuite\toutcome\tdetail\n'
   while IFS=$'\t' read -r id file line old new unit suite status; do
@@ -128,9 +138,10 @@ while IFS=$'\t' read -r id unit suite outcome detail; do
   case $outcome in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
-    waived) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done < "$out/results.tsv"
-echo "$killed killed, $survived survived, $other not run or not built"
+echo "$killed killed, $equivalent proved equivalent, $waived waived, $survived survived, $other not run or not built"
 [[ $survived -eq 0 && $other -eq 0 && -z $baseline_failed ]]

@@ -48,7 +48,9 @@ class AxiMem:
     """AXI4 slave memory on the harness signals, with latency, random ready and error injection.
 
     It checks the rules the record writer promises: 32-byte INCR beats, at most eight per burst, no
-    256-byte or 4 KB crossing, WLAST exactly on the last beat, 32 data and 4 write-back writes in flight.
+    256-byte or 4 KB crossing, WLAST exactly on the last beat, 32 data and 4 write-back writes in flight,
+    and on both address channels ID 0, normal (not exclusive) access, AxCACHE 0b0011 and AxPROT 0.
+    While RVALID is low it drives random RDATA and RRESP, which AXI allows.
     """
 
     def __init__(self, rng, ring_lo, ring_hi):
@@ -135,8 +137,12 @@ class AxiMem:
             self.r_drive = self.r_q[0]
         dut.axi_rvalid.value = int(self.r_drive is not None)
         dut.axi_rid.value = 0
-        dut.axi_rdata.value = self.r_drive[1] if self.r_drive else 0
-        dut.axi_rresp.value = self.r_drive[2] if self.r_drive else 0
+        if self.r_drive:
+            dut.axi_rdata.value = self.r_drive[1]
+            dut.axi_rresp.value = self.r_drive[2]
+        else:
+            dut.axi_rdata.value = self.rng.getrandbits(256)
+            dut.axi_rresp.value = self.rng.getrandbits(2)
         dut.axi_rlast.value = 1
 
     # per-cycle sample, after the design settled; returns nothing, records transfers
@@ -167,7 +173,17 @@ class AxiMem:
             else:
                 self.r_q.popleft()
 
+    def check_attributes(self, dut, channel):
+        """Fixed attributes of an address handshake on channel 'aw' or 'ar'."""
+        attrs = {name: int(getattr(dut, f"axi_{channel}{name}").value)
+                 for name in ("id", "burst", "lock", "cache", "prot")}
+        want = {"id": 0, "burst": 1, "lock": 0, "cache": 0b0011, "prot": 0}
+        for name, value in want.items():
+            if attrs[name] != value:
+                self.violation(f"{channel.upper()}{name.upper()} {attrs[name]:#x}, expected {value:#x}")
+
     def accept_aw(self, dut, cycle):
+        self.check_attributes(dut, "aw")
         addr = int(dut.axi_awaddr.value)
         alen = int(dut.axi_awlen.value)
         size = int(dut.axi_awsize.value)
@@ -227,6 +243,7 @@ class AxiMem:
                 self.b_q.append((cycle + max(1, self.wlat), aw[3]))
 
     def accept_ar(self, dut, cycle):
+        self.check_attributes(dut, "ar")
         addr = int(dut.axi_araddr.value)
         if int(dut.axi_arlen.value) != 0 or int(dut.axi_arsize.value) != 5:
             self.violation("AR is not one 32-byte beat")

@@ -519,3 +519,102 @@ async def test_reset_in_traffic(dut):
                 assert key not in stamps_before, f"cycle {cycle}: {kind} record of a message from before the reset"
         base += 0x10000
     await bench.finish()
+
+
+@cocotb.test()
+async def test_age_out_boundary(dut):
+    """Scrub visits whose cutoff lands one ns before, exactly on and one ns after the entry's stamp."""
+    bench = Bench(dut, "boundary", 40_000)
+    bench.age_out = 1_000
+    bench.scrub_en = 0
+    await bench.reset()
+    await bench.idle(3)
+    cases = []
+    for round_no in range(4):
+        # Entries for slots ahead of the scrubber; the visit of slot ptr + ahead comes ahead + 1 cycles
+        # after the last send, and its cutoff is the bus two cycles before the visit less age_out_ns
+        ptr = bench.model.scrub_ptr
+        base = 0x3000_0000 + round_no * 0x1_0000
+        plan = []
+        for place, offset in enumerate((-1, 0, 1, 0)):
+            ahead = 20 + 7 * place + bench.rng.randint(0, 3)
+            idx = (ptr + ahead) % 4096
+            plan.append((idx, ahead, offset, (base & ~0xFFF) | idx))
+        for place, (idx, ahead, offset, seq) in enumerate(plan):
+            send_cycle = bench.cycle + 1
+            visit_cycle = send_cycle + (len(plan) - place) + ahead
+            delay = bench.age_out - CYCLE_NS * (visit_cycle - 2 - send_cycle) - offset
+            assert await bench.step(Spec(LINE_A, seq, delay_ns=delay)), "message not taken"
+            cases.append((visit_cycle, bench.stamps[-1], offset, seq))
+        bench.scrub_en = 1
+        before = bench.status().cnt_aged
+        await bench.idle(60)
+        bench.scrub_en = 0
+        await bench.idle(12)
+        retired = bench.status().cnt_aged - before
+        # Only the entry one ns older than the cutoff is retired on this visit
+        assert retired == 1, f"round {round_no}: {retired} entries retired at the boundary"
+        # Pair the rest so the table is clean for the next round
+        for idx, ahead, offset, seq in plan:
+            if offset != -1:
+                await bench.send(Spec(LINE_B, seq))
+        await bench.drain()
+    # The test's own timing: each visit's cutoff sits where the case wanted it
+    for visit_cycle, (_, stamp), offset, seq in cases:
+        sec = (((stamp >> 80) & 0xFFFF) << 32) | ((stamp >> 32) & 0xFFFF_FFFF)
+        stamp_ns = sec * NS_PER_SEC + (stamp & 0xFFFF_FFFF)
+        cutoff = bench.bus_hist[visit_cycle - 2] - bench.age_out
+        assert stamp_ns - cutoff == offset, f"{seq:#x}: stamp {stamp_ns} against cutoff {cutoff}"
+    await bench.finish()
+    sts = bench.status()
+    assert sts.cnt_aged == 4 and sts.cnt_pairs == 12, sts
+
+
+@cocotb.test()
+async def test_scrub_after_high_moves(dut):
+    """A scrub visit right behind the lookup that moved H judges the window against the new H."""
+    bench = Bench(dut, "highmove", 40_000)
+    bench.age_out = 1_000_000
+    bench.scrub_en = 0
+    await bench.reset()
+    await bench.idle(3)
+    kept = retired = 0
+    for round_no in range(16):
+        ptr = bench.model.scrub_ptr
+        idx = (ptr + 30) % 4096
+        new_hi = 0x100 + 2 * round_no
+        # The new H sits below or above the visited slot in its low bits
+        above = round_no % 2 == 0
+        out_idx = (idx + 1) % 4096
+        choices = [low for low in (range(idx) if above else range(idx + 1, 4096)) if low != out_idx]
+        if not choices:
+            continue
+        low = bench.rng.choice(choices)
+        # The entry is one window-hi below H when the slot lies above H's low bits, else level with it,
+        # and so in the window; a second entry at the next slot is one step further back, and out of it
+        in_seq = (((new_hi - 1) if idx > low else new_hi) << 12) | idx
+        out_seq = (((new_hi - 2) if out_idx > low else (new_hi - 1)) << 12) | out_idx
+        await bench.send(Spec(LINE_A, in_seq))
+        await bench.send(Spec(LINE_A, out_seq))
+        # Run the scrubber up to the slot, then offer the lookup that moves H just ahead of the visit
+        bench.scrub_en = 1
+        while bench.model.scrub_ptr != idx:
+            await bench.step()
+        before = bench.status()
+        assert await bench.step(Spec(LINE_B, (new_hi << 12) | low)), "lookup not taken"
+        await bench.step()
+        await bench.step()
+        bench.scrub_en = 0
+        await bench.drain()
+        after = bench.status()
+        assert after.high_seq == (new_hi << 12) | low, after
+        gone = after.cnt_aged - before.cnt_aged
+        assert gone == 1, f"round {round_no}: {gone} entries retired, expected only the one out of the window"
+        kept += 1
+        retired += gone
+        # Pair the entry still in the window and the message that moved H
+        await bench.send(Spec(LINE_B, in_seq))
+        await bench.send(Spec(LINE_A, (new_hi << 12) | low))
+        await bench.drain()
+    await bench.finish()
+    assert kept >= 12 and retired == kept, (kept, retired)

@@ -1,0 +1,202 @@
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line test bugs in the RTL. Each one is
+applied to a copy of the tree under ``build/``, never to the product files, and the copy is run against the
+unit suite that the row names. A mutant is killed when a test fails, an assertion fails or the testbench's
+cycle watchdog fires. A build error or a wall-clock time-out is not a kill. The table measures the tests, so a
+mutant that survives means a test is missing, unless the change cannot be seen at any port.
+
+How the table was drawn
+-----------------------
+
+``dv/mutants/draw.sh`` drew the 30 lines once, before any run, and the table is not edited afterwards except for
+its ``status`` column. The script lists every candidate line of ``rtl/**/*.sv`` outside the packages, the
+assertion blocks and the reset tests, splits the lines into control lines (conditions, handshakes, state,
+counters and comparisons) and datapath lines, and draws 15 from each with ``shuf`` fed by a fixed random
+stream. Each line then gets the first fault from a fixed operator list that applies to it (``==`` and ``!=``
+swapped, ``<`` to ``<=``, ``+`` and ``-`` swapped, ``&&`` and ``||`` swapped, an inverted ``if``, ``1'b0`` and
+``1'b1`` swapped, a dropped ``!`` or a dropped ``&&`` term). ``doc/build.rst`` describes the scripts.
+
+The first run of ``make mutants-ci`` killed 22 rows and left 8 alive. For each survivor we either added a
+directed test that the mutant fails, or showed with eqy (Yosys's equivalence checker) that no port of the unit
+can see the change. A proof has one ``.eqy`` file per row in ``dv/mutants/equiv``, and
+``dv/mutants/equiv/run.sh`` builds the unchanged RTL and a mutated copy side by side and runs eqy on them::
+
+   dv/mutants/equiv/run.sh --table dv/mutants/mutants.tsv --ids 'M05 M21 M24 M26' --out build/equiv
+
+Yosys reads both copies through its slang front end with ``SYNTHESIS`` defined, so the units' own assertions
+are left out, and the register file macros are black boxes compared at their pins. eqy cuts the two designs at
+every pair of signals with the same name and proves each piece on its own, first by temporal induction in
+Yosys and then with SymbiYosys. Where the mutated register itself differs in states that no port can see, the
+``.eqy`` file keeps that register and the signals that qualify it out of the matching, so the piece that
+contains it is proved over time. As a check that such a proof can fail, the M21 setup run against a mutant of
+the neighbouring ``chk_valid_r`` reset value reported two pieces not equivalent.
+
+Outcomes
+--------
+
+"Killed" names the first test that failed in the run of ``make mutants-ci``. Rows M20, M22 and M28 are killed
+by tests added after the first run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 20 44
+
+   * - Row
+     - Fault
+     - Outcome
+     - Evidence
+   * - M01
+     - ``lh_tsu``: timing transmit valid tied high
+     - killed
+     - top-level assertion on the timing transmit stream
+   * - M02
+     - ``lh_tod_step``: a step alone counted as refused
+     - killed
+     - ``test_lh_tod.test_step_and_set_at_rollover``
+   * - M03
+     - ``lh_csr_axil``: a held write address never released
+     - killed
+     - ``test_lh_csr.test_register_access``
+   * - M04
+     - ``lh_rec_dma_fetch``: descriptor reads issued only at the tail
+     - killed
+     - ``test_lh_rec_dma.test_quiet_feed``
+   * - M05
+     - ``lh_rec_dma_fetch``: error address and response loaded on every response and on a non-OKAY RRESP
+       while RVALID is low
+     - proved equivalent
+     - ``M05.eqy`` on ``lh_rec_dma``. The loaded address and response are only read in the cycle after an
+       error response, and both versions load them on that response.
+   * - M06
+     - ``lh_match_table``: write enable inverted
+     - killed
+     - table assertion in ``lh_match_table``
+   * - M07
+     - ``lh_hist_array``: forward flagged without a valid bin stage
+     - waived
+     - See the waivers below. ``M07.eqy`` on ``lh_hist`` proved 2,219 of its 2,223 pieces and left 4 undecided.
+   * - M08
+     - ``lh_ab_match``: late test inverted
+     - killed
+     - ``test_lh_ab_match.test_gap_sweep``
+   * - M09
+     - ``lh_rec_dma_cpl``: tracker FIFO pushed when idle
+     - killed
+     - tracker assertion in ``lh_rec_dma_cpl``
+   * - M10
+     - ``lh_ab_match``: aged-by-sequence count decremented
+     - killed
+     - ``test_lh_ab_match.test_gap_sweep``
+   * - M11
+     - ``lh_tod``: UTC offset write inverted
+     - killed
+     - ``test_lh_tod.test_reset_and_count``
+   * - M12
+     - ``lh_hist_array``: overflow bin test inverted
+     - killed
+     - ``test_lh_hist.test_random_traffic``
+   * - M13
+     - ``lh_lane_route``: output register loads only when empty and ready
+     - killed
+     - ``test_lh_lane_route.test_round_robin_order``
+   * - M14
+     - ``lh_rec_dma``: B and descriptor errors swapped in the error record
+     - killed
+     - ``test_lh_rec_dma.test_bresp_error_ring_order``
+   * - M15
+     - ``lh_fifo``: push inverted
+     - killed
+     - ``test_lh_common.test_fifo``
+   * - M16
+     - ``lh_rec_dma_burst``: data bursts in flight counted down on issue
+     - killed
+     - burst assertion in ``lh_rec_dma_burst``
+   * - M17
+     - ``lh_msg_stamp``: the multiple for six byte times off by one LSB
+     - killed
+     - ``test_lh_ts.test_random_traffic``
+   * - M18
+     - ``lh_tod``: slew step added instead of taken off
+     - killed
+     - ``test_lh_tod.test_negative_slew_across_rollover``
+   * - M19
+     - ``lh_tod_counter``: ``pub_ns_carry_r`` reset high
+     - killed
+     - ``test_lh_tod.test_reset_and_count``
+   * - M20
+     - ``lh_rec_dma``: ARLOCK high (exclusive reads)
+     - killed
+     - ``test_lh_rec_dma.test_quiet_feed``. The memory model now checks ID, burst, lock, cache and protection
+       on every AR and AW handshake against the record writer's specification, with normal access required.
+   * - M21
+     - ``lh_tod_step``: ``chk_set_r`` reset high
+     - proved equivalent
+     - ``M21.eqy`` on ``lh_tod_step``. Every read of ``chk_set_r`` is qualified by ``chk_valid_r``, which is
+       only set in the cycle after ``chk_set_r`` is loaded.
+   * - M22
+     - ``lh_ab_match``: an entry stamped exactly at the age-out cutoff counted as aged
+     - killed
+     - ``test_lh_ab_match.test_age_out_boundary``, which times scrub visits so that the cutoff lies 1 ns after,
+       exactly on, and 1 ns before an entry's stamp
+   * - M23
+     - ``lh_ts_sub``: second added the wrong way
+     - killed
+     - ``test_lh_common.test_ts_sub``
+   * - M24
+     - ``lh_rec_dma``: loss loop runs one pass past ``N_FEEDS``
+     - waived
+     - See the waivers below. ``M24.eqy`` on ``lh_rec_dma`` passes.
+   * - M25
+     - ``lh_ts_add``: interval ns subtracted
+     - killed
+     - ``test_lh_common.test_ts_add``
+   * - M26
+     - ``lh_rec_dma_cpl``: credit loop runs one pass past ``N_REC_SRC``
+     - proved equivalent
+     - ``M26.eqy`` on ``lh_rec_dma_cpl``. The extra pass writes an element past the end of the credit weights,
+       and such a write is ignored.
+   * - M27
+     - ``lh_rec_dma_cpl``: done event reset high
+     - killed
+     - ``test_lh_rec_dma.test_quiet_feed``
+   * - M28
+     - ``lh_ab_match``: window base one ahead of H instead of one behind, for a scrub right after H moves
+     - killed
+     - ``test_lh_ab_match.test_scrub_after_high_moves``, which runs a scrub visit in the cycle behind the lookup
+       that moves H, to an entry in the window on either side of H's low bits and one just outside it
+   * - M29
+     - ``lh_ab_match``: lookup and scrub swapped in the read stage
+     - killed
+     - ``test_lh_ab_match.test_gap_sweep``
+   * - M30
+     - ``lh_ts_rx``: missing-sideband flag reset high
+     - killed
+     - ``test_lh_ts.test_random_traffic``
+
+Waivers
+-------
+
+**M24.** The extra pass of the loop sets the lost-record input of source 2 (the first histogram source) from
+bit 2 of the two-bit matcher loss flags, a read past the end of the vector. The language gives that read the
+value 0 in two-state simulation and X in four-state simulation. Yosys took the X as 0 when it read the mutant, and eqy
+proved the unit equal under that reading (``M24.eqy``, every piece proved). In a four-state simulation, however,
+``cnt_lost`` of source 2 would turn unknown one cycle after reset, so the change is not invisible at every port
+in every semantics. No unit suite can see it, because every suite runs the unit in two-state with a random
+start. We waive the row rather than call it equivalent.
+
+**M07.** Without the ``bin_valid_r`` term, ``read_fwd_r`` can be set in a cycle after the bin stage was
+empty, when the stale bin registers happen to equal the bin being read. In the cycle where that forward is
+used, ``read_valid_r`` is low, because it follows the empty bin stage, so no count, total or saturation flag
+is written. The wrong ``last_count_r`` it leaves is overwritten in the next cycle, in which no forward can be
+flagged. So we expect no port to see the change. eqy proved every count word and total of both histograms
+equal, with the write stage kept out of the matching and SymbiYosys's PDR engine on the pieces that temporal
+induction could not close. The four pieces of the saturation flags (``sat_r`` of both banks in both
+histograms) were still undecided after 38 minutes of PDR and were stopped. Plain k-induction cannot close them,
+because a run of forwards to one bin whose writes are masked by a dump clear keeps an unreachable difference in
+``last_count_r`` alive for any length. Since the proof is incomplete, the row is waived.
+
+Rows proved equivalent have the status ``equivalent`` in the table, and waived rows the status ``waived``.
+``dv/mutants/run.sh`` skips only waived rows so far, so ``make mutants-ci`` still runs M05, M21 and M26 and
+reports them as survivors. It should run their proofs instead.

@@ -1,0 +1,43 @@
+// Register file macros as black boxes for the equivalence proofs, which compare the macros at their pins
+
+(* blackbox *)
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic        wen_in,
+    input  logic [ 4:0] raddr_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in,
+    output logic [45:0] rdata_out
+);
+endmodule
+
+(* blackbox *)
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic        wen_in,
+    input  logic [ 5:0] raddr_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    output logic [63:0] rdata_out
+);
+endmodule
+
+(* blackbox *)
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic        wen_in,
+    input  logic [ 6:0] raddr_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    output logic [63:0] rdata_out
+);
+endmodule
