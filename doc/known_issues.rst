@@ -49,6 +49,10 @@ Weaknesses
   testbench, not at the top, because the FIFO pops cannot be seen from the ports.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those 23 points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
+* The matchers, the histogram units and the record writer keep an unreset copy of the time bus, which holds the
+  pre-reset time for one cycle after a reset of one cycle. No effect of it was found, because none of them uses the
+  time in that cycle, but no test targets it.
+* Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
 * The formal proofs do not cover the counter, the stampers, the histograms, or the record writer past its intake.
 * CI uses the simulator, the synthesis tool, Verilator, slang and the formal tools preinstalled on the build machine.
   ``.ci/run`` installs the Python packages and tshark, but the EDA tools are not packages it can install.
@@ -64,15 +68,5 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``stress:test_stress.test_stress`` (seed 2)
-     - After a hard reset of two cycles in mid-traffic, the first frame of every port is stamped with the time and
-       epoch from before the reset, and register-block assertions fire.
-   * - ``stress_short:test_short_reset.test_reset_2_cycles``, ``test_reset_2_cycles_in_slew`` and
-       ``test_reset_2_cycles_full_rate``
-     - Register-block assertions on multi-word commits and sticky interrupt status fire after a hard reset of two
-       cycles. The same tests with an eight-cycle reset pass.
+None. The short-reset faults that the stress suite found are fixed, and ``test_short_resets`` in the receive,
+register and counter testbenches now covers resets of one and two cycles.

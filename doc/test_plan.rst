@@ -47,10 +47,13 @@ Cases
      - ``rec:test_dma.test_full_ring_with_snapshot`` (the snapshot is requested once drops are seen, so the cycle is
        not exact), ``dma:test_lh_rec_dma.test_hist_while_stopped``
    * - each reset alone, in mid-traffic, and an access in the first cycle after it ends
-     - ``top:test_reset`` (hard reset), ``rec:test_match.test_flush_and_resync_mid_traffic`` (matcher flush and
+     - ``top:test_reset`` (hard reset), ``stress_short:test_short_reset`` and the ``test_short_resets`` tests of the
+       receive, register and counter testbenches (hard resets of one and two cycles), ``rec:test_match.test_flush_and_resync_mid_traffic`` (matcher flush and
        resync), ``rec:test_dma.test_ring_reset_mid_traffic`` (ring reset), and the unit testbenches' reset tests
    * - line rate with 1 us memory latency (target 1)
      - ``rec:test_target1.test_target1_line_rate``
+   * - everything at once, with the three invariants checked and records compared with the models
+     - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
      - the last column of the design review table
 
