@@ -26,9 +26,9 @@ Checks not run
 * Place and route, equivalence of the routed netlist, the gate-level test and the check that the netlist leaves reset
   with every control output known (``make pnr``) are not written. They belong to a release.
 * ``make coverage`` and ``make formal`` run outside CI, because CI adds them once every unit runs at the top level.
-* Timing has been checked by synthesis only. The synthesis tool's own layout estimate leaves 29 ps on the path from
-  ``i_rst_n`` to ``o_evt_ready``, which the stamper's specification makes combinational, and several units have less
-  than 200 ps of slack. These margins may not hold after layout.
+* Timing has been checked by synthesis only. The last ``make synth`` run leaves 4 ps in the record writer, 20 ps in
+  the matchers and 19 ps by the synthesis tool's own layout estimate, and the figures move by tens of ps from one
+  run to the next. These margins may not hold after layout.
 
 Weaknesses
 ----------

@@ -198,5 +198,7 @@ because a run of forwards to one bin whose writes are masked by a dump clear kee
 ``last_count_r`` alive for any length. Since the proof is incomplete, the row is waived.
 
 Rows proved equivalent have the status ``equivalent`` in the table, and waived rows the status ``waived``.
-``dv/mutants/run.sh`` skips only waived rows so far, so ``make mutants-ci`` still runs M05, M21 and M26 and
-reports them as survivors. It should run their proofs instead.
+``dv/mutants/run.sh`` skips waived rows and proves the equivalent rows again with eqy on the current tree instead
+of simulating them, so a change to the RTL that makes one of them visible fails ``make mutants-ci``. The lines of
+M17 and M30 moved when the receive unit and the stamper were reworked for short resets. Their text is unchanged,
+and their line numbers in the table were updated to where that text now stands.
