@@ -103,9 +103,8 @@ package, the same-second arm of ``stamp_older`` in ``lh_ab_match.sv`` and the ei
 Results
 -------
 
-Measured by ``make -j4 coverage`` at seed 1 over the unit suites and the ``top`` and ``rec`` suites, before the
-stress suites were added. All 113 tests passed in Verilator. The Verilator builds took 567 s and the runs 229 s,
-summed over the suites.
+Measured by ``make -j4 coverage`` at seed 1 over every registered suite. All 124 tests passed in Verilator. The
+Verilator builds took 823 s and the runs 258 s, summed over the suites.
 
 .. list-table::
    :header-rows: 1
@@ -151,14 +150,14 @@ summed over the suites.
      - 94 / 94
      - 100.0%
    * - ts
-     - 162 / 162
+     - 182 / 182
      - 100.0%
-     - 52 / 52
+     - 70 / 70
      - 100.0%
    * - total
-     - 2248 / 2256
+     - 2268 / 2276
      - 99.6%
-     - 878 / 888
+     - 896 / 906
      - 98.9%
 
 The total meets the 90% target.
