@@ -3,8 +3,10 @@
 
   mutate.py candidates ROOT        prints 'class<TAB>file<TAB>line' for every line a fault applies to
   mutate.py table IN OUT SEED      reads drawn 'class file line' rows, picks each fault, appends rows to OUT
+  mutate.py apply FILE LINE        replaces line LINE of FILE (a copy of the tree) by the text in $NEW_TEXT
 """
 
+import os
 import random
 import re
 import sys
@@ -102,9 +104,17 @@ def table(drawn, out, seed):
     out.write_text("\n".join(notes + rows) + "\n")
 
 
+def apply(path, number):
+    lines = Path(path).read_text().split("\n")
+    lines[number - 1] = os.environ["NEW_TEXT"]
+    Path(path).write_text("\n".join(lines))
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "candidates":
         candidates(sys.argv[2])
+    elif sys.argv[1] == "apply":
+        apply(sys.argv[2], int(sys.argv[3]))
     elif sys.argv[1] == "table":
         table(sys.argv[2], sys.argv[3], int(sys.argv[4]))
     else:

@@ -2,8 +2,9 @@
 # Runs deliberate one-line test bugs from the mutant table, each on its own copy of the tree under --out,
 # against the test suite its row names, and reports killed or survived.
 #   dv/mutants/run.sh --table FILE [--joined FILE] [--ids 'M01 M02'] [--out DIR] [--jobs N]
-# Rows whose status is 'waived' are reported and not run. The script fails if a row that runs is not
-# killed, if its line no longer matches, or if the unchanged tree fails that suite.
+# Rows whose status is 'waived' are reported and not run, and rows whose status is 'equivalent' are proved
+# again with dv/mutants/equiv/run.sh instead of simulated. The script fails if a row that runs is not killed or
+# proved, if its line no longer matches, or if the unchanged tree fails that suite.
 set -euo pipefail
 
 table="" joined="" ids="" out=build/mutants jobs=${MUTANT_JOBS:-4}
@@ -99,13 +100,7 @@ run_one() {
     printf '%s\tgone\tline %s of %s no longer matches\n' "$id" "$line" "$file" > "$out/$id.result"
     return
   fi
-  NEW_TEXT=$new python3 - "$tree/$file" "$line" <<'PY'
-import os, sys
-path, number = sys.argv[1], int(sys.argv[2])
-lines = open(path).read().split("\n")
-lines[number - 1] = os.environ["NEW_TEXT"]
-open(path, "w").write("\n".join(lines))
-PY
+  NEW_TEXT=$new python3 "$here/mutate.py" apply "$tree/$file" "$line"
   run_suite "$tree" "$suite"
   printf '%s\t%s\n' "$id" "$(python3 "$here/classify.py" "$tree"/build/test/"$suite"/seed*)" > "$out/$id.result"
 }

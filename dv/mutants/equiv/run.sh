@@ -49,13 +49,7 @@ for id in $ids; do
     failed=$((failed + 1))
     continue
   fi
-  NEW_TEXT=$new python3 - "$work/gate/$file" "$line" <<'PY'
-import os, sys
-path, number = sys.argv[1], int(sys.argv[2])
-lines = open(path).read().split("\n")
-lines[number - 1] = os.environ["NEW_TEXT"]
-open(path, "w").write("\n".join(lines))
-PY
+  NEW_TEXT=$new python3 "$root/dv/mutants/mutate.py" apply "$work/gate/$file" "$line"
 
   (cd "$work" && timeout --kill-after=30 "$wall" eqy -f -j "$jobs" -d proof "$config" > eqy.log 2>&1) || true
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$work/eqy.log" | tail -1)
