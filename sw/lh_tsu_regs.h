@@ -45,7 +45,23 @@
 #define LH_IRQ_STAMP_FLAG_MASK           0x00000040u
 #define LH_IRQ_TOD_SNAP_SHIFT            7
 #define LH_IRQ_TOD_SNAP_MASK             0x00000080u
-#define LH_IRQ_ALL_MASK                  0x000000FFu
+#define LH_IRQ_PARSE_DROP_SHIFT          8
+#define LH_IRQ_PARSE_DROP_MASK           0x00000100u
+#define LH_IRQ_PTP_DISCARD_SHIFT         9
+#define LH_IRQ_PTP_DISCARD_MASK          0x00000200u
+#define LH_IRQ_DREQ_LOST_SHIFT           10
+#define LH_IRQ_DREQ_LOST_MASK            0x00000400u
+#define LH_IRQ_SERVO_HOLDOVER_SHIFT      11
+#define LH_IRQ_SERVO_HOLDOVER_MASK       0x00000800u
+#define LH_IRQ_SERVO_STEP_SHIFT          12
+#define LH_IRQ_SERVO_STEP_MASK           0x00001000u
+#define LH_IRQ_SERVO_LOCK_SHIFT          13
+#define LH_IRQ_SERVO_LOCK_MASK           0x00002000u
+#define LH_IRQ_PPS_EVENT_SHIFT           14
+#define LH_IRQ_PPS_EVENT_MASK            0x00004000u
+#define LH_IRQ_PPS_OVERFLOW_SHIFT        15
+#define LH_IRQ_PPS_OVERFLOW_MASK         0x00008000u
+#define LH_IRQ_ALL_MASK                  0x0000FFFFu
 
 /* Time of day: full-time read, latched by reading TIME_NS */
 #define LH_TOD_TIME_NS                   0x0100u
@@ -298,5 +314,20 @@
 #define LH_DESC_STATUS_RESET_MASK        0x00000020u
 #define LH_BUF_ALIGN                     256
 #define LH_BUF_MIN_BYTES                 4096
+
+/* PTP parser registers */
+/* end PTP parser */
+
+/* Delay_Req transmitter registers */
+/* end Delay_Req transmitter */
+
+/* PTP engine registers */
+/* end PTP engine */
+
+/* Servo registers */
+/* end Servo */
+
+/* Pulse per second and event capture registers */
+/* end Pulse per second and event capture */
 
 #endif /* LH_TSU_REGS_H */

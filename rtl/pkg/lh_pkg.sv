@@ -135,6 +135,76 @@ package lh_pkg;
     rival_t skew;
   } hist_smp_t;
 
+  // PTP message types
+  localparam logic [3:0] PTP_SYNC = 4'h0;
+  localparam logic [3:0] PTP_DELAY_REQ = 4'h1;
+  localparam logic [3:0] PTP_PDELAY_REQ = 4'h2;
+  localparam logic [3:0] PTP_PDELAY_RESP = 4'h3;
+  localparam logic [3:0] PTP_FOLLOW_UP = 4'h8;
+  localparam logic [3:0] PTP_DELAY_RESP = 4'h9;
+  localparam logic [3:0] PTP_PDELAY_RESP_FU = 4'hA;
+  localparam logic [3:0] PTP_ANNOUNCE = 4'hB;
+  localparam logic [3:0] PTP_SIGNALING = 4'hC;
+  localparam logic [3:0] PTP_MANAGEMENT = 4'hD;
+
+  // Port identity: clockIdentity in bits 79:16, portNumber in 15:0
+  localparam int PORT_ID_W = 80;
+  localparam int PTP_SEQ_W = 16;
+
+  // Parsed PTP message, parser to engine, one per accepted frame after its last beat
+  typedef struct packed {
+    logic [3:0]           msg_type;
+    logic [3:0]           version;
+    logic [15:0]          msg_len;
+    logic [7:0]           domain;
+    logic [15:0]          flags;
+    ival_t                correction;
+    logic [PORT_ID_W-1:0] src_port;
+    logic [PTP_SEQ_W-1:0] seq_id;
+    logic signed [7:0]    log_interval;
+    logic [47:0]          body_sec;
+    logic [31:0]          body_ns;
+    logic [PORT_ID_W-1:0] req_port;
+    ts_t                  sof;
+    logic [3:0]           sof_epoch;
+    logic                 sof_ok;
+  } ptp_msg_t;
+
+  // Outcome of one Delay_Req, transmitter to engine. ok is 0 when the request was abandoned.
+  typedef struct packed {
+    logic [PTP_SEQ_W-1:0] seq_id;
+    ts_t                  t3;
+    logic [3:0]           epoch;
+    logic                 ok;
+  } dreq_done_t;
+
+  // Measurement, engine to servo. A coarse measurement carries t2 - t1 as a normalized
+  // (seconds, ns, subns) amount and nothing else.
+  typedef struct packed {
+    logic                 coarse;
+    ival_t                ms;
+    ival_t                sm;
+    logic                 sm_fresh;
+    logic [PTP_SEQ_W-1:0] seq_id;
+    logic [PTP_SEQ_W-1:0] sm_seq_id;
+    logic signed [7:0]    log_interval;
+    logic [3:0]           epoch;
+    logic signed [47:0]   coarse_sec;
+    logic [31:0]          coarse_ns;
+    logic [15:0]          coarse_subns;
+  } ptp_meas_t;
+
+  // Servo commands to the counter
+  typedef struct packed {
+    logic               own;
+    logic               addend_wr;
+    logic [39:0]        addend;
+    logic               step_wr;
+    logic signed [47:0] step_sec;
+    logic [31:0]        step_ns;
+    logic [15:0]        step_subns;
+  } servo_cmd_t;
+
   // Records
   typedef enum logic [3:0] {
     REC_NONE      = 4'd0,
@@ -275,7 +345,15 @@ package lh_pkg;
   localparam int IRQ_SOF_ERR = 5;
   localparam int IRQ_STAMP_FLAG = 6;
   localparam int IRQ_TOD_SNAP = 7;
-  localparam int N_IRQ = 8;
+  localparam int IRQ_PARSE_DROP = 8;
+  localparam int IRQ_PTP_DISCARD = 9;
+  localparam int IRQ_DREQ_LOST = 10;
+  localparam int IRQ_SERVO_HOLDOVER = 11;
+  localparam int IRQ_SERVO_STEP = 12;
+  localparam int IRQ_SERVO_LOCK = 13;
+  localparam int IRQ_PPS_EVENT = 14;
+  localparam int IRQ_PPS_OVERFLOW = 15;
+  localparam int N_IRQ = 16;
 
   // Unit configuration and status
 
@@ -317,6 +395,10 @@ package lh_pkg;
     logic [CNT_W-1:0]   cnt_clamp;
     logic               evt_refused;
     logic               evt_snap;
+    logic [39:0]        addend_min;
+    logic [39:0]        addend_max;
+    logic               evt_servo_taken;
+    logic               evt_servo_refused;
   } tod_sts_t;
 
   typedef struct packed {
@@ -449,6 +531,11 @@ package lh_pkg;
   localparam logic [15:0] CSR_HIST_BASE = 16'h0500;
   localparam logic [15:0] CSR_HIST_STRIDE = 16'h0080;
   localparam logic [15:0] CSR_DMA_BASE = 16'h0600;
+  localparam logic [15:0] CSR_PARSE_BASE = 16'h0700;
+  localparam logic [15:0] CSR_TSTX_BASE = 16'h0780;
+  localparam logic [15:0] CSR_ENGINE_BASE = 16'h0800;
+  localparam logic [15:0] CSR_SERVO_BASE = 16'h0A00;
+  localparam logic [15:0] CSR_PPS_BASE = 16'h0B00;
 
   localparam logic [31:0] LH_ID_VALUE = 32'h4C48_5453;
   localparam logic [31:0] LH_VERSION_VALUE = 32'h0001_0000;

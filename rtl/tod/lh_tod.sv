@@ -445,6 +445,10 @@ module lh_tod
     o_sts.cnt_clamp    = cnt_clamp_r;
     o_sts.evt_refused  = evt_refused;
     o_sts.evt_snap     = evt_snap_r;
+    o_sts.addend_min   = addend_min_r;
+    o_sts.addend_max   = addend_max_r;
+    o_sts.evt_servo_taken = 1'b0;
+    o_sts.evt_servo_refused = 1'b0;
   end
 
 `ifndef SYNTHESIS
