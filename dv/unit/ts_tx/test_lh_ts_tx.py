@@ -1,0 +1,311 @@
+"""Unit tests of lh_ts_tx and its register group: frames, checksums, t3, timeout, reset."""
+
+import os
+import random
+
+import cocotb
+
+from tstx_bench import IPV4, IPV6, L2, REG_WORDS, TRANSPORT_NAMES, Bench, Config, reg
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+def make_rng(salt):
+    return random.Random(SEED * 1009 + salt)
+
+
+async def start(dut, rng, **tod):
+    bench = Bench(dut, rng)
+    await bench.start(**tod)
+    return bench
+
+
+@cocotb.test()
+async def test_transports(dut):
+    """Every transport with and without a tag, random registers, random backpressure, decoded by tshark."""
+    rng = make_rng(1)
+    bench = await start(dut, rng, sec=0x1234_5678_9A, ns=999_999_700, subns=0xFFF0, inc_ns=3, inc_subns=0x1234)
+    bench.byte_time = rng.randrange(1 << 20, 1 << 26)
+    dut.byte_time.value = bench.byte_time
+    for transport in (L2, IPV4, IPV6):
+        for vlan_en in (0, 1):
+            await bench.configure(Config.random(rng, transport, vlan_en))
+            for ready_rate in (1.0, 0.6, 0.25):
+                bench.ready_rate = ready_rate
+                bench.sideband_delay = (0, 6)
+                dut.tod_epoch.value = bench.epoch = rng.randrange(16)
+                await bench.run_requests(3)
+    bench.ready_rate = 1.0
+    await bench.check_counters()
+    assert bench.counts["requests"] == 54 and bench.counts["abandoned"] == 0
+    bench.write_pcap("transports")
+    dut._log.info("%d frames over %s checked", len(bench.frames_sent), ", ".join(TRANSPORT_NAMES.values()))
+
+
+@cocotb.test()
+async def test_checksum_corners(dut):
+    """Addresses and timestamps that push the sums through their carries, and a UDP checksum that folds to zero."""
+    rng = make_rng(2)
+    bench = await start(dut, rng, sec=0xFFFF_FFFF_FFF0, ns=999_999_990)
+    cases = [
+        Config(transport=IPV4, src_ip4=0xFFFFFFFF, dst_ip4=0xFFFFFFFF, dscp=63, hop_limit=255, timeout=40),
+        Config(transport=IPV6, src_ip6=(1 << 128) - 1, dst_ip6=(1 << 128) - 1, udp_src_port=0xFFFF,
+               clock_id=(1 << 64) - 1, port_number=0xFFFF, domain=255, dscp=63, hop_limit=255, timeout=40),
+        Config(transport=IPV6, vlan_en=1, vlan_pcp=7, vlan_vid=4095, timeout=40),
+        Config(transport=IPV4, vlan_en=1, timeout=40),
+    ]
+    for cfg in cases:
+        await bench.configure(cfg)
+        bench.ready_rate = 0.5
+        await bench.run_requests(2)
+
+    # Pick the clock identity so that the ones' complement sum of the next frame is 0xFFFF, whose checksum
+    # of zero must go out as 0xFFFF. The next origin time is read from the counter at the request.
+    cfg = Config(transport=IPV6, src_ip6=0x2001_0DB8 << 96, dst_ip6=0xFF0E << 112 | 0x181, timeout=40)
+    await bench.configure(cfg)
+    dut.tod_inc_ns.value = 0
+    for _ in range(4):
+        await bench.step()
+    origin_sec, origin_ns = bench.tod_history[bench.cycle - 1][:2]
+    seq = bench.counts["requests"] & 0xFFFF
+    frame = Config(**{**cfg.__dict__, "clock_id": 0}).frame(seq, origin_sec, origin_ns)
+    # Pseudo-header (addresses, length 52, next header 17), then the UDP header and the message
+    words = frame[22:54] + (52).to_bytes(4, "big") + (17).to_bytes(4, "big") + frame[54:60] + bytes(2) + frame[62:106]
+    total = sum(int.from_bytes(words[i:i + 2], "big") for i in range(0, len(words), 2))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    cfg.clock_id = 0xFFFF - total
+    await bench.configure(cfg)
+    await bench.run_requests(1, gap=(0, 0))
+    data = bench.frames_sent[-1][0]
+    assert data[60:62] == b"\xff\xff", f"UDP checksum {data[60:62].hex()} where the sum folds to zero"
+    dut.tod_inc_ns.value = 3
+    await bench.check_counters()
+    bench.write_pcap("checksum_corners")
+
+
+@cocotb.test()
+async def test_t3_lanes(dut):
+    """t3 on every lane with the default and random byte times and latencies, across second edges and epochs."""
+    rng = make_rng(3)
+    bench = await start(dut, rng, sec=77, ns=999_999_900, inc_ns=3, inc_subns=0x8000)
+    await bench.configure(Config(transport=L2, timeout=30, tx_latency=0x0064_0000))
+    for lane_round in range(3):
+        if lane_round:
+            bench.byte_time = rng.getrandbits(32)
+            dut.byte_time.value = bench.byte_time
+            await bench.configure(Config(transport=L2, timeout=30, tx_latency=rng.getrandbits(32)))
+        seen = set()
+        while len(seen) < 16:
+            dut.tod_epoch.value = bench.epoch = rng.randrange(16)
+            dut.tod_load.value = 1
+            dut.tod_load_sec.value = rng.getrandbits(40)
+            dut.tod_load_ns.value = 999_999_999 - rng.randrange(200)
+            dut.tod_load_subns.value = rng.getrandbits(16)
+            await bench.step()
+            dut.tod_load.value = 0
+            bench.ready_rate = rng.choice([1.0, 0.5])
+            await bench.run_requests(1, gap=(0, 3))
+            seen.add(bench.requests[-1].lane)
+    await bench.check_counters()
+    bench.write_pcap("t3_lanes")
+
+
+@cocotb.test()
+async def test_timeout(dut):
+    """No sideband: abandoned T + 2 cycles after the last beat and counted. A sideband at L + T is still taken."""
+    rng = make_rng(4)
+    bench = await start(dut, rng)
+    for timeout in (0, 1, 7, 25):
+        await bench.configure(Config(transport=IPV4, timeout=timeout, tx_latency=0x1000))
+        bench.ready_rate = 0.7
+        bench.withhold_sideband = True
+        await bench.run_requests(2)
+        assert all(request.done["ok"] == 0 for request in bench.requests[-2:])
+
+        # A sideband just inside the window, then one just outside it. Without backpressure the last of the
+        # six beats is accepted 13 cycles after the request.
+        bench.ready_rate = 1.0
+        for late in (timeout, timeout + 1):
+            bench.withhold_sideband = True
+            bench.request()
+            await bench.step()
+            request = bench.current
+            bench.stray_at = {request.cycle + 13 + late}
+            while request.done_cycle is None:
+                await bench.step()
+            bench.stray_at = set()
+            assert request.last_taken == request.cycle + 13
+            assert request.done["ok"] == int(late == timeout), f"timeout {timeout}, sideband at L + {late}"
+            for _ in range(4):
+                await bench.step()
+    bench.withhold_sideband = False
+    regs = await bench.read_regs(["CNT_ABANDONED", "CNT_STRAY"])
+    assert regs["CNT_ABANDONED"] == 12 and regs["CNT_STRAY"] == 4, regs
+    await bench.check_counters()
+    bench.write_pcap("timeout")
+
+
+@cocotb.test()
+async def test_stray_and_refused(dut):
+    """Sidebands outside the window are stray, requests while busy are refused, restart changes nothing."""
+    rng = make_rng(5)
+    bench = await start(dut, rng)
+    await bench.configure(Config.random(rng, IPV6, 1))
+    bench.ready_rate = 0.5
+    bench.sideband_delay = (2, 5)
+    for index in range(6):
+        bench.request()
+        await bench.step()
+        request = bench.current
+        # Stray before the first beat is accepted, refused requests and a restart pulse while busy
+        bench.stray_at = {request.cycle + 3}
+        for _ in range(2):
+            await bench.step()
+        bench.request()
+        bench.pending_restart = index % 2 == 0
+        await bench.step()
+        while request.done_cycle is None:
+            await bench.step()
+        assert request.sideband is not None
+        bench.stray_at = {bench.cycle + 1}
+        for _ in range(3):
+            await bench.step()
+        bench.stray_at = set()
+    assert [request.seq for request in bench.requests] == list(range(6))
+    assert bench.counts["refused"] == 6 and bench.counts["stray"] == 12
+    regs = await bench.read_regs(["STATUS"])
+    assert regs["STATUS"] == 6 << 16, f"status {regs['STATUS']:#x}"
+    await bench.check_counters()
+    bench.write_pcap("stray_refused")
+
+
+@cocotb.test()
+async def test_register_change(dut):
+    """A frame register written while a request is being built delays the frame, which carries the new value."""
+    rng = make_rng(6)
+    bench = await start(dut, rng)
+    cfg = Config.random(rng, IPV6, 0)
+    cfg.timeout = 40
+    await bench.configure(cfg)
+    for offset_after in (1, 2, 3, 4):
+        bench.request()
+        await bench.step()
+        request = bench.current
+        for _ in range(offset_after - 1):
+            await bench.step()
+        cfg = Config(**{**cfg.__dict__, "clock_id": rng.getrandbits(64)})
+        bench.write(reg("CLOCK_ID_LO"), cfg.clock_id & 0xFFFFFFFF)
+        bench.write(reg("CLOCK_ID_HI"), cfg.clock_id >> 32)
+        request.cfg = cfg
+        bench.cfg = cfg
+        while request.done_cycle is None:
+            await bench.step()
+        commit = request.cycle + offset_after + 1
+        assert request.first_valid == commit + 1 + 15, f"first beat {request.first_valid}, commit {commit}"
+        for _ in range(20):
+            await bench.step()
+
+    # Changes that come too late to matter: after the first beat, and the latency and timeout registers
+    bench.request()
+    await bench.step()
+    request = bench.current
+    while request.first_valid is None:
+        await bench.step()
+    sent_cfg = cfg
+    cfg = Config(**{**cfg.__dict__, "domain": (cfg.domain + 1) % 256})
+    bench.write(reg("DOMAIN"), cfg.domain)
+    request.cfg = sent_cfg
+    while request.done_cycle is None:
+        await bench.step()
+    bench.cfg = cfg
+    await bench.run_requests(2)
+    await bench.check_counters()
+    bench.write_pcap("register_change")
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """A one-cycle reset in mid-frame ends it with no outcome, and a request in the first cycle after works."""
+    rng = make_rng(7)
+    bench = await start(dut, rng, sec=5, ns=123_456_789)
+    for cut_beat in (1, 2, 3):
+        cfg = Config.random(rng, rng.choice([IPV4, IPV6]), rng.randrange(2))
+        await bench.configure(cfg)
+        bench.ready_rate = 0.6
+        await bench.run_requests(1)
+        bench.request()
+        await bench.step()
+        request = bench.current
+        while len(request.beats) < cut_beat:
+            await bench.step()
+        await bench.reset(1)
+        assert int(dut.tx_tvalid.value) == 0 and int(dut.dreq_busy.value) == 0
+        assert int(dut.done_valid.value) == 0 and int(dut.sent_valid.value) == 0
+        # Cycle 0: a request at once, with the register group back at its reset values
+        bench.request()
+        await bench.step()
+        request = bench.current
+        assert request.cycle == 0 and request.seq == 0 and request.origin == (0, 0)
+        while request.done_cycle is None:
+            await bench.step()
+        assert request.first_valid == 15, f"first beat in {request.first_valid}"
+        assert request.done["ok"] == 1
+        await bench.check_counters()
+
+    # A reset that changes no register: the first beat comes in cycle 14
+    await bench.reset(2)
+    bench.request()
+    await bench.step()
+    request = bench.current
+    while request.done_cycle is None:
+        await bench.step()
+    assert request.first_valid == 14, f"first beat in {request.first_valid}"
+    await bench.check_counters()
+    bench.write_pcap("reset_mid_frame")
+
+
+@cocotb.test()
+async def test_registers(dut):
+    """Reset values, read-back, groups that commit on their highest word, and the port identity outputs."""
+    rng = make_rng(8)
+    bench = await start(dut, rng)
+    names = [name for name, _, _, _ in REG_WORDS]
+    regs = await bench.read_regs(names + ["STATUS"])
+    expected = {name: value for name, _, value, _ in REG_WORDS}
+    expected["STATUS"] = 0
+    assert regs == expected, f"reset values {regs}"
+
+    for _ in range(3):
+        values = {name: rng.getrandbits(32) for name in names}
+        for name in names:
+            bench.write(reg(name), values[name])
+        await bench.drain_csr()
+        regs = await bench.read_regs(names)
+        masks = {name: mask for name, mask, _, _ in REG_WORDS}
+        assert regs == {name: values[name] & masks[name] for name in names}, regs
+        await bench.step()
+        own = int(dut.cfg_own_port.value)
+        assert own == ((values["CLOCK_ID_HI"] << 48) | (values["CLOCK_ID_LO"] << 16) |
+                       (values["PORT_NUMBER"] & 0xFFFF))
+        assert int(dut.cfg_domain.value) == values["DOMAIN"] & 0xFF
+
+    # Staged words stay out of force until the commit word
+    before = await bench.read_regs(["DST_MAC_LO", "SRC_IP6_0", "SRC_IP6_2", "CLOCK_ID_LO"])
+    for name in ("DST_MAC_LO", "SRC_IP6_0", "SRC_IP6_2", "CLOCK_ID_LO"):
+        bench.write(reg(name), before[name] ^ 0xA5A5_5A5A)
+    await bench.drain_csr()
+    assert await bench.read_regs(list(before)) == before
+    bench.write(reg("DST_MAC_HI"), 0x1234)
+    bench.write(reg("SRC_IP6_3"), 0x2001_0DB8)
+    bench.write(reg("CLOCK_ID_HI"), 0xCAFE_F00D)
+    await bench.drain_csr()
+    after = await bench.read_regs(list(before))
+    assert after == {name: before[name] ^ 0xA5A5_5A5A for name in before}, after
+
+    # Reads outside the group return zero
+    for offset in (reg("CTRL") - 4, reg("CNT_STRAY") + 4, 0x0800):
+        bench.read(offset)
+    bench.read_results = []
+    await bench.drain_csr()
+    assert bench.read_results == [0, 0, 0]

@@ -1,0 +1,372 @@
+// Delay_Req frame image for lh_ts_tx.
+// The image is the whole frame, byte 0 in the low bits, for the transport and VLAN setting in force. The IPv4
+// header checksum and the register part of the IPv6 UDP checksum are summed from the registers all the time,
+// and the sequenceId and originTimestamp words are added to the latter after a request. o_ready says that the
+// sums in the image belong to the registers and request values the image shows.
+module lh_ts_tx_frame
+  import lh_pkg::*;
+  import lh_tstx_pkg::*;
+(
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // The latency and timeout fields belong to the sideband side
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tstx_cfg_t                          i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               i_start,
+    input  logic      [         PTP_SEQ_W-1:0] i_seq,
+    input  logic      [                  47:0] i_origin_sec,
+    input  logic      [                  31:0] i_origin_ns,
+    output logic                               o_ready,
+    output logic      [TSTX_FRAME_BYTES*8-1:0] o_image,
+    output logic      [                   2:0] o_beats,
+    output logic      [            KEEP_W-1:0] o_last_keep
+);
+
+  localparam int FRAME_BYTES = TSTX_FRAME_BYTES;
+  localparam int MAC_BYTES = 12;
+  localparam int BODY_BYTES = FRAME_BYTES - MAC_BYTES;
+  localparam int TAG_BYTES = 4;
+  localparam int PTP_BYTES = 44;
+  localparam int IP4_BYTES = 20;
+  localparam int IP6_BYTES = 40;
+  localparam int UDP_BYTES = 8;
+  localparam int MIN_FRAME_BYTES = 60;
+  localparam int BEAT_BYTES = KEEP_W;
+
+  localparam logic [15:0] ETH_PTP = 16'h88F7;
+  localparam logic [15:0] ETH_IPV4 = 16'h0800;
+  localparam logic [15:0] ETH_IPV6 = 16'h86DD;
+  localparam logic [15:0] ETH_VLAN = 16'h8100;
+  localparam logic [7:0] IP_UDP = 8'd17;
+  localparam logic [15:0] UDP_LENGTH = 16'(UDP_BYTES + PTP_BYTES);
+  localparam logic [15:0] IP4_LENGTH = 16'(IP4_BYTES + UDP_BYTES + PTP_BYTES);
+  localparam logic [15:0] IP4_DONT_FRAGMENT = 16'h4000;
+
+  // PTP header words that no register touches
+  localparam logic [7:0] PTP_TYPE_BYTE = {4'h0, PTP_DELAY_REQ};
+  localparam logic [7:0] PTP_VERSION_BYTE = 8'h02;
+  localparam logic [15:0] PTP_LENGTH = 16'(PTP_BYTES);
+  localparam logic [7:0] PTP_CONTROL = 8'h01;
+  localparam logic [7:0] PTP_LOG_INTERVAL = 8'h7F;
+
+  // Checksum sources, in 16-bit words
+  localparam int IP4_TERMS = 7;
+  localparam int STATIC_TERMS = 24;
+  localparam int DYNAMIC_TERMS = 7;
+  localparam int STATIC_LATENCY = $clog2(STATIC_TERMS) + 2;
+  localparam int DYNAMIC_LATENCY = $clog2(DYNAMIC_TERMS) + 2;
+
+  // Constant part of the IPv6 UDP checksum: the pseudo-header length and next header, the UDP destination port
+  // and length, and the fixed PTP header words
+  localparam logic [19:0] STATIC_CONST_WIDE = 20'(UDP_LENGTH) + 20'(IP_UDP) + 20'(PTP_EVENT_PORT) +
+      20'(UDP_LENGTH) + 20'({PTP_TYPE_BYTE, PTP_VERSION_BYTE}) + 20'(PTP_LENGTH) +
+      20'({PTP_CONTROL, PTP_LOG_INTERVAL});
+  localparam logic [15:0] STATIC_CONST = STATIC_CONST_WIDE[15:0] + 16'(STATIC_CONST_WIDE[19:16]);
+
+  // A register change restarts the settle count. The image is ready once the register copy has been still for
+  // as long as the slowest checksum path takes, static sum and dynamic sum and the final stage in a row.
+  localparam int SETTLE_CYCLES = STATIC_LATENCY + DYNAMIC_LATENCY + 1;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int DYNAMIC_WAIT = DYNAMIC_LATENCY;
+  localparam int WAIT_W = $clog2(DYNAMIC_WAIT + 1);
+
+  // Register copy of the fields that shape the frame
+  typedef struct packed {
+    logic [1:0]           transport;
+    logic                 vlan_en;
+    logic [2:0]           vlan_pcp;
+    logic [11:0]          vlan_vid;
+    logic [47:0]          dst_mac;
+    logic [47:0]          src_mac;
+    logic [31:0]          src_ip4;
+    logic [31:0]          dst_ip4;
+    logic [127:0]         src_ip6;
+    logic [127:0]         dst_ip6;
+    logic [5:0]           dscp;
+    logic [7:0]           hop_limit;
+    logic [15:0]          udp_src_port;
+    logic [PORT_ID_W-1:0] own_port;
+    logic [7:0]           domain;
+  } frame_cfg_t;
+
+  frame_cfg_t                           cfg_in;
+  frame_cfg_t                           cfg_r;
+  logic                                 cfg_changed;
+  logic       [     SETTLE_W-1:0]       settle_r;
+  logic       [       WAIT_W-1:0]       wait_r;
+
+  // Checksums
+  logic       [    IP4_TERMS-1:0][15:0] ip4_words;
+  logic       [ STATIC_TERMS-1:0][15:0] static_words;
+  logic       [DYNAMIC_TERMS-1:0][15:0] dynamic_words;
+  logic       [             15:0]       ip4_sum;
+  logic       [             15:0]       static_sum;
+  logic       [             15:0]       dynamic_sum;
+  logic       [             15:0]       ip4_csum_r;
+  logic       [             15:0]       udp_csum_r;
+
+  // Frame fields, most significant byte first
+  logic       [  PTP_BYTES*8-1:0]       ptp_msg;
+  logic       [  IP4_BYTES*8-1:0]       ip4_hdr;
+  logic       [  IP6_BYTES*8-1:0]       ip6_hdr;
+  logic       [  UDP_BYTES*8-1:0]       udp4_hdr;
+  logic       [  UDP_BYTES*8-1:0]       udp6_hdr;
+  logic       [ BODY_BYTES*8-1:0]       body;
+  logic       [FRAME_BYTES*8-1:0]       frame_be;
+  logic       [             15:0]       vlan_tci;
+  logic                                 is_ip4;
+  logic                                 is_ip6;
+
+  // Register copy and settle count
+  always_comb begin
+    cfg_in.transport = i_cfg.transport;
+    cfg_in.vlan_en = i_cfg.vlan_en;
+    cfg_in.vlan_pcp = i_cfg.vlan_pcp;
+    cfg_in.vlan_vid = i_cfg.vlan_vid;
+    cfg_in.dst_mac = i_cfg.dst_mac;
+    cfg_in.src_mac = i_cfg.src_mac;
+    cfg_in.src_ip4 = i_cfg.src_ip4;
+    cfg_in.dst_ip4 = i_cfg.dst_ip4;
+    cfg_in.src_ip6 = i_cfg.src_ip6;
+    cfg_in.dst_ip6 = i_cfg.dst_ip6;
+    cfg_in.dscp = i_cfg.dscp;
+    cfg_in.hop_limit = i_cfg.hop_limit;
+    cfg_in.udp_src_port = i_cfg.udp_src_port;
+    cfg_in.own_port = i_cfg.own_port;
+    cfg_in.domain = i_cfg.domain;
+  end
+
+  assign cfg_changed = cfg_in != cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r <= cfg_in;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cfg_changed) begin
+      settle_r <= SETTLE_W'(SETTLE_CYCLES);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  // The request values reach the image at once, and the UDP checksum DYNAMIC_WAIT + 1 cycles later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      wait_r <= WAIT_W'(DYNAMIC_WAIT);
+    end else if (wait_r != '0) begin
+      wait_r <= wait_r - 1'b1;
+    end
+  end
+
+  assign o_ready = settle_r == '0 && wait_r == '0;
+
+  // IPv4 header checksum, from registers only
+  assign ip4_words[0] = {4'h4, 4'h5, cfg_r.dscp, 2'b00};
+  assign ip4_words[1] = IP4_LENGTH + IP4_DONT_FRAGMENT;
+  assign ip4_words[2] = {cfg_r.hop_limit, IP_UDP};
+  assign ip4_words[3] = cfg_r.src_ip4[31:16];
+  assign ip4_words[4] = cfg_r.src_ip4[15:0];
+  assign ip4_words[5] = cfg_r.dst_ip4[31:16];
+  assign ip4_words[6] = cfg_r.dst_ip4[15:0];
+
+  lh_ts_tx_csum #(
+      .N_TERMS(IP4_TERMS)
+  ) u_ip4_sum (
+      .i_clk  (i_clk),
+      .i_words(ip4_words),
+      .o_sum  (ip4_sum)
+  );
+
+  // IPv6 UDP checksum, register part: addresses, UDP source port, domain and port identity
+  always_comb begin
+    for (int word = 0; word < 8; word++) begin
+      static_words[word]   = cfg_r.src_ip6[word*16+:16];
+      static_words[8+word] = cfg_r.dst_ip6[word*16+:16];
+    end
+    for (int word = 0; word < PORT_ID_W / 16; word++) begin
+      static_words[16+word] = cfg_r.own_port[word*16+:16];
+    end
+    static_words[21] = {cfg_r.domain, 8'h00};
+    static_words[22] = cfg_r.udp_src_port;
+    static_words[23] = STATIC_CONST;
+  end
+
+  lh_ts_tx_csum #(
+      .N_TERMS(STATIC_TERMS)
+  ) u_static_sum (
+      .i_clk  (i_clk),
+      .i_words(static_words),
+      .o_sum  (static_sum)
+  );
+
+  // Request part: sequenceId and originTimestamp
+  assign dynamic_words[0] = static_sum;
+  assign dynamic_words[1] = i_seq;
+  assign dynamic_words[2] = i_origin_sec[47:32];
+  assign dynamic_words[3] = i_origin_sec[31:16];
+  assign dynamic_words[4] = i_origin_sec[15:0];
+  assign dynamic_words[5] = i_origin_ns[31:16];
+  assign dynamic_words[6] = i_origin_ns[15:0];
+
+  lh_ts_tx_csum #(
+      .N_TERMS(DYNAMIC_TERMS)
+  ) u_dynamic_sum (
+      .i_clk  (i_clk),
+      .i_words(dynamic_words),
+      .o_sum  (dynamic_sum)
+  );
+
+  // A computed UDP checksum of zero goes out as all ones, because zero means no checksum
+  always_ff @(posedge i_clk) begin
+    ip4_csum_r <= ~ip4_sum;
+    udp_csum_r <= (dynamic_sum == 16'hFFFF) ? 16'hFFFF : ~dynamic_sum;
+  end
+
+  // Frame fields
+  assign vlan_tci = {cfg_r.vlan_pcp, 1'b0, cfg_r.vlan_vid};
+  assign is_ip4 = cfg_r.transport == TSTX_IPV4;
+  assign is_ip6 = cfg_r.transport == TSTX_IPV6;
+
+  assign ptp_msg = {
+    PTP_TYPE_BYTE,
+    PTP_VERSION_BYTE,
+    PTP_LENGTH,
+    cfg_r.domain,
+    8'h00,
+    16'h0000,
+    64'h0,
+    32'h0,
+    cfg_r.own_port,
+    i_seq,
+    PTP_CONTROL,
+    PTP_LOG_INTERVAL,
+    i_origin_sec,
+    i_origin_ns
+  };
+
+  assign ip4_hdr = {
+    4'h4,
+    4'h5,
+    cfg_r.dscp,
+    2'b00,
+    IP4_LENGTH,
+    16'h0000,
+    IP4_DONT_FRAGMENT,
+    cfg_r.hop_limit,
+    IP_UDP,
+    ip4_csum_r,
+    cfg_r.src_ip4,
+    cfg_r.dst_ip4
+  };
+
+  assign ip6_hdr = {
+    4'h6,
+    cfg_r.dscp,
+    2'b00,
+    20'h0,
+    UDP_LENGTH,
+    IP_UDP,
+    cfg_r.hop_limit,
+    cfg_r.src_ip6,
+    cfg_r.dst_ip6
+  };
+
+  assign udp4_hdr = {cfg_r.udp_src_port, PTP_EVENT_PORT, UDP_LENGTH, 16'h0000};
+  assign udp6_hdr = {cfg_r.udp_src_port, PTP_EVENT_PORT, UDP_LENGTH, udp_csum_r};
+
+  // Everything after the MAC addresses, left-aligned, with zeros behind it as the padding
+  always_comb begin
+    if (is_ip4) begin
+      body = {
+        ETH_IPV4,
+        ip4_hdr,
+        udp4_hdr,
+        ptp_msg,
+        {(BODY_BYTES - 2 - IP4_BYTES - UDP_BYTES - PTP_BYTES) {8'h00}}
+      };
+    end else if (is_ip6) begin
+      body = {
+        ETH_IPV6,
+        ip6_hdr,
+        udp6_hdr,
+        ptp_msg,
+        {(BODY_BYTES - 2 - IP6_BYTES - UDP_BYTES - PTP_BYTES) {8'h00}}
+      };
+    end else begin
+      body = {ETH_PTP, ptp_msg, {(BODY_BYTES - 2 - PTP_BYTES) {8'h00}}};
+    end
+  end
+
+  // The tag goes in front of the EtherType, and the longest body still fits behind it
+  always_comb begin
+    if (cfg_r.vlan_en) begin
+      frame_be = {
+        cfg_r.dst_mac,
+        cfg_r.src_mac,
+        ETH_VLAN,
+        vlan_tci,
+        body[BODY_BYTES*8-1-:(BODY_BYTES-TAG_BYTES)*8]
+      };
+    end else begin
+      frame_be = {cfg_r.dst_mac, cfg_r.src_mac, body};
+    end
+  end
+
+  // Byte 0 goes to the low lane
+  always_comb begin
+    for (int index = 0; index < FRAME_BYTES; index++) begin
+      o_image[index*8+:8] = frame_be[(FRAME_BYTES-1-index)*8+:8];
+    end
+  end
+
+  // Length and last beat
+  localparam int L2_BYTES = MAC_BYTES + 2 + PTP_BYTES;
+  localparam int IP4_FRAME_BYTES = MAC_BYTES + 2 + IP4_BYTES + UDP_BYTES + PTP_BYTES;
+  localparam int IP6_FRAME_BYTES = MAC_BYTES + 2 + IP6_BYTES + UDP_BYTES + PTP_BYTES;
+
+  function automatic int padded(input int bytes);
+    return (bytes < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES : bytes;
+  endfunction
+
+  function automatic logic [2:0] beats_of(input int bytes);
+    return 3'((padded(bytes) + BEAT_BYTES - 1) / BEAT_BYTES);
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] keep_of(input int bytes);
+    return KEEP_W'((2 ** (((padded(bytes) - 1) % BEAT_BYTES) + 1)) - 1);
+  endfunction
+
+  always_comb begin
+    case ({
+      is_ip6, is_ip4, cfg_r.vlan_en
+    })
+      3'b010: begin
+        o_beats = beats_of(IP4_FRAME_BYTES);
+        o_last_keep = keep_of(IP4_FRAME_BYTES);
+      end
+      3'b011: begin
+        o_beats = beats_of(IP4_FRAME_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(IP4_FRAME_BYTES + TAG_BYTES);
+      end
+      3'b100: begin
+        o_beats = beats_of(IP6_FRAME_BYTES);
+        o_last_keep = keep_of(IP6_FRAME_BYTES);
+      end
+      3'b101: begin
+        o_beats = beats_of(IP6_FRAME_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(IP6_FRAME_BYTES + TAG_BYTES);
+      end
+      3'b001: begin
+        o_beats = beats_of(L2_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(L2_BYTES + TAG_BYTES);
+      end
+      default: begin
+        o_beats = beats_of(L2_BYTES);
+        o_last_keep = keep_of(L2_BYTES);
+      end
+    endcase
+  end
+
+endmodule
