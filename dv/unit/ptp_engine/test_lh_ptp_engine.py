@@ -1,0 +1,676 @@
+"""Smoke tests of lh_ptp_engine with parsed messages driven directly and a stand-in for the transmitter."""
+
+import os
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+from lh_model.regs import RegisterMap
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+NS_PER_SEC = 1_000_000_000
+SUBNS = 1 << 16
+LFSR_SEED_DEFAULT = 0x1F2E3D4C
+LFSR_TAPS = 0x80200003
+
+SYNC, FOLLOW_UP, DELAY_REQ, DELAY_RESP, ANNOUNCE = 0x0, 0x8, 0x1, 0x9, 0xB
+TWO_STEP = 1 << 9
+
+# Packed layouts, most significant field first
+MSG_LAYOUT = [
+    ("msg_type", 4), ("version", 4), ("msg_len", 16), ("domain", 8), ("flags", 16), ("correction", 64),
+    ("src_port", 80), ("seq_id", 16), ("log_interval", 8), ("body_sec", 48), ("body_ns", 32), ("req_port", 80),
+    ("sof_sec", 48), ("sof_ns", 32), ("sof_subns", 16), ("sof_epoch", 4), ("sof_ok", 1),
+]
+DONE_LAYOUT = [("seq_id", 16), ("t3_sec", 48), ("t3_ns", 32), ("t3_subns", 16), ("epoch", 4), ("ok", 1)]
+MEAS_LAYOUT = [
+    ("coarse", 1), ("ms", 64), ("sm", 64), ("sm_fresh", 1), ("seq_id", 16), ("sm_seq_id", 16),
+    ("log_interval", 8), ("epoch", 4), ("coarse_sec", 48), ("coarse_ns", 32), ("coarse_subns", 16),
+]
+CFG_LAYOUT = [
+    ("enable", 1), ("restart", 1), ("domain", 8), ("learn", 1), ("master_port", 80), ("dreq_every", 8),
+    ("dreq_timeout", 32), ("dreq_seed", 32),
+]
+CNT_NAMES = [
+    "SYNC", "FOLLOW_UP", "DELAY_RESP", "MEAS", "COARSE", "DREQ", "DREQ_LOST", "DREQ_ABANDONED", "OTHER", "DOMAIN",
+    "MASTER", "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN",
+    "EPOCH_SYNC", "EPOCH_DELAY", "RANGE", "OVERFLOW",
+]
+TS_FIELDS = [("sec", 48), ("ns", 32), ("subns", 16)]
+LAST_LAYOUT = ([("t1_" + n, w) for n, w in TS_FIELDS] + [("t2_" + n, w) for n, w in TS_FIELDS]
+               + [("t3_" + n, w) for n, w in TS_FIELDS] + [("t4_" + n, w) for n, w in TS_FIELDS]
+               + [("ms", 64), ("sm", 64), ("seq_id", 16), ("sm_seq_id", 16), ("log_interval", 8), ("epoch", 4),
+                  ("coarse", 1), ("sm_fresh", 1)])
+STS_LAYOUT = ([("master_known", 1), ("master_learned", 1), ("master_port", 80), ("sync_pending", 1),
+               ("dreq_state", 2), ("dreq_due", 1), ("dreq_armed", 1), ("exchange_pending", 1)]
+              + [("cnt_" + name, 32) for name in reversed(CNT_NAMES)] + LAST_LAYOUT
+              + [("evt_discard", 1), ("evt_dreq_lost", 1)])
+SIGNED = {"ms": 64, "sm": 64, "coarse_sec": 48, "log_interval": 8}
+
+MASTER = 0x0011_22FF_FE33_4455_0001
+OTHER_MASTER = 0x0011_22FF_FE33_4456_0001
+OWN = 0x00AA_BBFF_FECC_DDEE_0001
+
+
+def pack(layout, values):
+    word = 0
+    for name, width in layout:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def unpack(layout, word):
+    values = {}
+    for name, width in reversed(layout):
+        value = word & ((1 << width) - 1)
+        if name in SIGNED and value >> (width - 1):
+            value -= 1 << width
+        values[name] = value
+        word >>= width
+    return values
+
+
+def units(sec, ns, subns=0):
+    return (sec * NS_PER_SEC + ns) * SUBNS + subns
+
+
+def from_units(value):
+    ns_total, subns = divmod(value, SUBNS)
+    sec, ns = divmod(ns_total, NS_PER_SEC)
+    return sec, ns, subns
+
+
+def lfsr_step(state):
+    return (state >> 1) ^ (LFSR_TAPS if state & 1 else 0)
+
+
+def message(msg_type, seq, **fields):
+    values = {"msg_type": msg_type, "version": 2, "msg_len": 44, "domain": 0, "src_port": MASTER, "seq_id": seq,
+              "log_interval": -16, "sof_ok": 1}
+    values.update(fields)
+    for prefix in ("body", "sof"):
+        if prefix in values:
+            sec, ns, subns = values.pop(prefix)
+            values[prefix + "_sec"], values[prefix + "_ns"] = sec, ns
+            if prefix == "sof":
+                values["sof_subns"] = subns
+    return values
+
+
+def sync(seq, origin, sof, two_step=False, correction=0, **fields):
+    return message(SYNC, seq, flags=TWO_STEP if two_step else 0, body=origin + (0,), sof=sof,
+                   correction=correction, **fields)
+
+
+def follow_up(seq, precise, correction=0, **fields):
+    return message(FOLLOW_UP, seq, body=precise + (0,), correction=correction, sof=(0, 0, 0), **fields)
+
+
+def delay_resp(seq, receive, correction=0, req_port=OWN, **fields):
+    return message(DELAY_RESP, seq, body=receive + (0,), correction=correction, req_port=req_port,
+                   sof=(0, 0, 0), **fields)
+
+
+class Env:
+    """One cycle per tick: outputs are read at the falling edge, then the next cycle's inputs are driven."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.cfg = {"enable": 1, "domain": 0, "learn": 0, "master_port": MASTER, "dreq_every": 1,
+                    "dreq_timeout": 0, "dreq_seed": 0}
+        self.epoch = 0
+        self.meas = []
+        self.requests = []
+        self.sts = None
+        # Transmitter stand-in
+        self.tx_seq = 0
+        self.tx_busy_until = -1
+        self.tx_done_at = None
+        self.tx_pending = None
+        self.tx_delay = 6
+        self.tx_ok = True
+        self.tx_t3 = (100, 0, 0)
+        self.tx_t3_epoch = 0
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.msg_valid.value = 0
+        dut.msg_flat.value = 0
+        dut.dreq_busy.value = 0
+        dut.dreq_sent_valid.value = 0
+        dut.dreq_sent_seq.value = 0
+        dut.dreq_done_valid.value = 0
+        dut.done_flat.value = 0
+        dut.own_port.value = OWN
+        dut.tod_epoch.value = 0
+        dut.cfg_flat.value = pack(CFG_LAYOUT, self.cfg)
+        dut.csr_wr_en.value = 0
+        dut.csr_wr_addr.value = 0
+        dut.csr_wr_data.value = 0
+        dut.csr_wr_strb.value = 0
+        dut.csr_rd_en.value = 0
+        dut.csr_rd_addr.value = 0
+
+    async def reset(self, cycles=4):
+        self.dut.rst_n.value = 0
+        self.drive_idle()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.tx_busy_until = -1
+        self.tx_pending = None
+
+    def read(self):
+        dut = self.dut
+        self.sts = unpack(STS_LAYOUT, int(dut.sts_flat.value))
+        if int(dut.meas_valid.value):
+            entry = unpack(MEAS_LAYOUT, int(dut.meas_flat.value))
+            entry["cycle"] = self.cycle
+            entry["last"] = {k: self.sts[k] for k, _ in LAST_LAYOUT}
+            self.meas.append(entry)
+        if int(dut.dreq_req_q.value):
+            assert self.cycle - 1 > self.tx_busy_until, "request while the transmitter was busy"
+            self.requests.append(self.cycle - 1)
+            self.tx_pending = self.tx_seq
+            self.tx_seq = (self.tx_seq + 1) & 0xFFFF
+            self.tx_done_at = self.cycle + self.tx_delay if self.tx_delay is not None else None
+            self.tx_busy_until = self.tx_done_at if self.tx_done_at is not None else 1 << 60
+
+    async def tick(self, msg=None, restart=False, wr=None, rd=None):
+        """Read this cycle's outputs, drive its inputs, and move to the next falling edge. wr is (address, data,
+        strobes) and rd an address, for the register group."""
+        dut = self.dut
+        self.read()
+        self.csr_rd_data = int(dut.csr_rd_data.value)
+        self.csr_cfg = unpack(CFG_LAYOUT, int(dut.csr_cfg_flat.value))
+        dut.csr_wr_en.value = 1 if wr is not None else 0
+        if wr is not None:
+            dut.csr_wr_addr.value, dut.csr_wr_data.value, dut.csr_wr_strb.value = wr
+        dut.csr_rd_en.value = 1 if rd is not None else 0
+        dut.csr_rd_addr.value = rd if rd is not None else 0
+        dut.msg_valid.value = 1 if msg is not None else 0
+        dut.msg_flat.value = pack(MSG_LAYOUT, msg) if msg is not None else 0
+        cfg = dict(self.cfg, restart=1 if restart else 0)
+        dut.cfg_flat.value = pack(CFG_LAYOUT, cfg)
+        dut.tod_epoch.value = self.epoch
+        sent = self.requests and self.requests[-1] == self.cycle - 1
+        dut.dreq_sent_valid.value = 1 if sent else 0
+        dut.dreq_sent_seq.value = self.tx_pending if sent else 0
+        done = self.tx_pending is not None and self.tx_done_at == self.cycle
+        dut.dreq_done_valid.value = 1 if done else 0
+        if done:
+            sec, ns, subns = self.tx_t3
+            dut.done_flat.value = pack(DONE_LAYOUT, {"seq_id": self.tx_pending, "t3_sec": sec, "t3_ns": ns,
+                                                     "t3_subns": subns, "epoch": self.tx_t3_epoch,
+                                                     "ok": 1 if self.tx_ok else 0})
+        else:
+            dut.done_flat.value = 0
+        dut.dreq_busy.value = 1 if self.cycle <= self.tx_busy_until else 0
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    async def send(self, msg, gap=4):
+        await self.tick(msg)
+        await self.idle(gap - 1)
+
+    async def sent(self, msg):
+        """Send one message and wait until its counters show."""
+        await self.send(msg)
+        await self.idle(3)
+
+    async def write(self, address, data, strobes=0xF):
+        await self.tick(wr=(address, data, strobes))
+
+    async def read_reg(self, address):
+        await self.tick(rd=address)
+        await self.tick()
+        return self.csr_rd_data
+
+    def count(self, name):
+        return self.sts["cnt_" + name]
+
+    async def settle(self):
+        await self.idle(20)
+
+
+async def start(dut, **cfg):
+    env = Env(dut)
+    env.cfg.update(cfg)
+    dut.rst_n.value = 0
+    env.drive_idle()
+    await FallingEdge(dut.clk)
+    await env.reset()
+    await env.idle(2)
+    return env
+
+
+def assert_counts(env, **expected):
+    got = {name: env.count(name) for name in expected}
+    assert got == expected, f"counters {got}, expected {expected}"
+
+
+def assert_only(env, **expected):
+    """Every counter not named is zero."""
+    wrong = {name: env.count(name) for name in CNT_NAMES if env.count(name) != expected.get(name, 0)}
+    assert not wrong, f"counters differ: {wrong}, expected {expected}"
+
+
+@cocotb.test()
+async def test_one_step(dut):
+    """One-step Sync gives ms = t2 - (origin + correction) 13 cycles after the message."""
+    env = await start(dut, dreq_every=0)
+    correction = 3 * SUBNS // 2
+    origin, sof = (100, 500), (100, 1200, 0x1234)
+    start_cycle = env.cycle
+    await env.send(sync(1, origin, sof, correction=correction))
+    await env.settle()
+    assert len(env.meas) == 1
+    meas = env.meas[0]
+    assert meas["cycle"] - start_cycle == 13, f"latency {meas['cycle'] - start_cycle}"
+    t1 = units(*origin) + correction
+    assert meas["ms"] == units(*sof) - t1
+    assert (meas["coarse"], meas["sm_fresh"], meas["seq_id"], meas["log_interval"]) == (0, 0, 1, -16)
+    last = meas["last"]
+    assert (last["t1_sec"], last["t1_ns"], last["t1_subns"]) == from_units(t1)
+    assert (last["t2_sec"], last["t2_ns"], last["t2_subns"]) == sof
+    assert last["ms"] == meas["ms"]
+    assert_only(env, SYNC=1, MEAS=1)
+
+
+@cocotb.test()
+async def test_two_step_and_exchange(dut):
+    """Two-step pairing, a learned master, a Delay_Req at the seeded delay and a fresh sm on the next Sync."""
+    env = await start(dut, learn=1, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (201, 10, 0x100)
+    sof = (200, 999_999_000, 7)
+    await env.sent(sync(10, (0, 0), sof, two_step=True, correction=5 * SUBNS, src_port=OTHER_MASTER))
+    assert env.sts["master_learned"] == 1 and env.sts["master_port"] == OTHER_MASTER
+    assert env.sts["sync_pending"] == 1
+    await env.send(follow_up(10, (200, 999_990_000), correction=-2 * SUBNS, src_port=OTHER_MASTER))
+    await env.settle()
+    assert len(env.meas) == 1
+    t1 = units(200, 999_990_000) + 3 * SUBNS
+    assert env.meas[0]["ms"] == units(*sof) - t1
+    # The Sync decided in cycle d arms 0x10 & 0xFFF cycles, the request follows at d + 2 + 16
+    assert len(env.requests) == 1
+    await env.idle(10)
+    assert env.sts["dreq_state"] == 3
+    correction = 0x12345
+    await env.send(delay_resp(0, (201, 20_000), correction=correction, src_port=OTHER_MASTER))
+    await env.settle()
+    assert env.sts["exchange_pending"] == 1
+    await env.send(sync(11, (201, 40_000), (201, 41_000, 0), src_port=OTHER_MASTER))
+    await env.settle()
+    assert len(env.meas) == 2
+    meas = env.meas[1]
+    sm = units(201, 20_000) - correction - units(201, 10, 0x100)
+    assert (meas["sm_fresh"], meas["sm"], meas["sm_seq_id"]) == (1, sm, 10)
+    assert meas["ms"] == units(201, 41_000) - units(201, 40_000)
+    last = meas["last"]
+    assert (last["t3_sec"], last["t3_ns"], last["t3_subns"]) == (201, 10, 0x100)
+    assert (last["t4_sec"], last["t4_ns"], last["t4_subns"]) == from_units(units(201, 20_000) - correction)
+    assert last["sm"] == sm and last["sm_fresh"] == 1
+    assert_only(env, SYNC=2, FOLLOW_UP=1, DELAY_RESP=1, MEAS=2, DREQ=2)
+
+
+@cocotb.test()
+async def test_request_delay(dut):
+    """The delay is the LFSR masked to 2^(28 + L) - 1, and the LFSR steps once per arming."""
+    seed = 0x0000_0235
+    env = await start(dut, dreq_seed=seed, dreq_every=2)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = 4
+    state = seed
+    for index in range(4):
+        await env.send(sync(2 * index, (0, 0), (0, 0, 0), log_interval=-20))
+        assert len(env.requests) == index, "request before the Nth Sync"
+        decide = env.cycle + 3
+        await env.send(sync(2 * index + 1, (0, 0), (0, 0, 0), log_interval=-20))
+        delay = state & 0xFF
+        state = lfsr_step(state)
+        await env.idle(delay + 8)
+        assert len(env.requests) == index + 1
+        assert env.requests[-1] == decide + 2 + delay, f"request at {env.requests[-1]}, decided {decide}"
+    assert_counts(env, DREQ=4, DREQ_LOST=3)
+
+
+@cocotb.test()
+async def test_discards(dut):
+    """Each discard reason moves its own counter and nothing else."""
+    env = await start(dut, dreq_every=0, domain=5)
+    base = dict(domain=5)
+    await env.sent(sync(1, (0, 0), (0, 1, 0), domain=4))
+    assert_only(env, DOMAIN=1)
+    await env.sent(sync(1, (0, 0), (0, 1, 0), src_port=OTHER_MASTER, **base))
+    assert_only(env, DOMAIN=1, MASTER=1)
+    await env.sent(sync(1, (0, 0), (0, 1, 0), sof_ok=0, **base))
+    assert_only(env, DOMAIN=1, MASTER=1, SOF_BAD=1)
+    await env.send(sync(5, (0, 0), (0, 1, 0), two_step=True, **base))
+    await env.send(sync(5, (0, 0), (0, 1, 0), two_step=True, **base))
+    await env.send(sync(4, (0, 0), (0, 1, 0), **base))
+    await env.send(sync(5 + 0x8000, (0, 0), (0, 1, 0), **base))
+    await env.idle(4)
+    assert_only(env, DOMAIN=1, MASTER=1, SOF_BAD=1, SYNC=1, DUPLICATE=1, STALE=2)
+    # Sync 6 replaces Sync 5 whose Follow_Up never came, and Follow_Up 5 then has no Sync
+    await env.send(sync(6, (0, 0), (0, 1, 0), two_step=True, **base))
+    await env.send(follow_up(5, (0, 0), **base))
+    await env.idle(4)
+    assert_only(env, DOMAIN=1, MASTER=1, SOF_BAD=1, SYNC=2, DUPLICATE=1, STALE=2, SYNC_NO_FUP=1, FUP_NO_SYNC=1)
+    assert env.sts["sync_pending"] == 1
+    await env.send(follow_up(6, (0, 0), **base))
+    await env.send(follow_up(6, (0, 0), **base))
+    await env.send(follow_up(6, (0, 0), src_port=OTHER_MASTER, **base))
+    await env.send(message(ANNOUNCE, 1, **base))
+    await env.send(delay_resp(0, (0, 0), req_port=OTHER_MASTER, **base))
+    await env.send(delay_resp(0, (0, 0), **base))
+    await env.settle()
+    assert_only(env, DOMAIN=1, MASTER=2, SOF_BAD=1, SYNC=2, DUPLICATE=2, STALE=2, SYNC_NO_FUP=1,
+                FUP_NO_SYNC=1, FOLLOW_UP=1, MEAS=1, OTHER=1, RESP_PORT=1, RESP_UNKNOWN=1)
+    assert len(env.meas) == 1
+
+
+@cocotb.test()
+async def test_expiry_abandon_timeout(dut):
+    """An unanswered request is lost at the next due time, an abandoned one is counted once, and the timeout
+    ends a request exactly T cycles after it."""
+    env = await start(dut, dreq_seed=1)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = 3
+    await env.send(sync(1, (0, 0), (0, 0, 0)))
+    await env.idle(10)
+    assert env.requests and env.sts["dreq_state"] == 3
+    await env.send(sync(2, (0, 0), (0, 0, 0)))
+    await env.idle(10)
+    assert len(env.requests) == 2
+    assert_counts(env, DREQ=2, DREQ_LOST=1, DREQ_ABANDONED=0)
+    # A response for the expired request is unknown
+    await env.send(delay_resp(0, (0, 0)))
+    await env.idle(4)
+    assert_counts(env, RESP_UNKNOWN=1)
+    # Abandoned by the transmitter
+    env.tx_ok = False
+    await env.send(sync(3, (0, 0), (0, 0, 0)))
+    await env.idle(10)
+    assert_counts(env, DREQ=3, DREQ_LOST=2, DREQ_ABANDONED=1)
+    await env.send(sync(4, (0, 0), (0, 0, 0)))
+    await env.idle(10)
+    assert_counts(env, DREQ=4, DREQ_LOST=2, DREQ_ABANDONED=2)
+    # Timeout of 7 cycles, with the transmitter never reporting
+    env.tx_ok = True
+    env.cfg["dreq_timeout"] = 7
+    env.tx_delay = None
+    await env.send(sync(5, (0, 0), (0, 0, 0)))
+    for _ in range(20):
+        await env.tick()
+        if env.count("DREQ_LOST") == 3:
+            break
+    # Request in cycle q, lost in q + 7, counted from q + 9
+    assert env.cycle - 1 == env.requests[-1] + 9, f"lost seen at {env.cycle - 1}, request {env.requests[-1]}"
+    assert env.sts["dreq_state"] == 0
+
+
+@cocotb.test()
+async def test_coarse(dut):
+    """Seconds of t2 and t1 more than one apart give a normalized coarse value and nothing else."""
+    env = await start(dut, dreq_every=0)
+    await env.send(sync(1, (50, 250_000_000), (100, 0, 0), correction=SUBNS // 2))
+    await env.send(sync(2, (10, 1), (5, 0, 0)))
+    await env.settle()
+    assert len(env.meas) == 2
+    first, second = env.meas
+    assert (first["coarse"], first["coarse_sec"], first["coarse_ns"], first["coarse_subns"]) == \
+        (1, 49, 749_999_999, 0x8000)
+    assert (first["ms"], first["sm"], first["sm_fresh"]) == (0, 0, 0)
+    assert (second["coarse"], second["coarse_sec"], second["coarse_ns"], second["coarse_subns"]) == \
+        (1, -6, 999_999_999, 0)
+    assert_only(env, SYNC=2, MEAS=2, COARSE=2)
+
+
+@cocotb.test()
+async def test_epoch(dut):
+    """A step while the Follow_Up is in flight discards that measurement, and an exchange from an older epoch is
+    dropped at the next measurement."""
+    env = await start(dut, dreq_seed=2)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3_epoch = 0
+    env.tx_t3 = (0, 50, 0)
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True))
+    env.epoch = 1
+    await env.idle(4)
+    await env.send(follow_up(1, (0, 0)))
+    await env.settle()
+    assert env.meas == []
+    assert_counts(env, EPOCH_SYNC=1, FOLLOW_UP=1)
+    assert env.sts["dreq_state"] == 3
+    await env.send(delay_resp(0, (0, 100)))
+    await env.settle()
+    await env.send(sync(2, (0, 0), (0, 10, 0), sof_epoch=1))
+    await env.settle()
+    assert len(env.meas) == 1
+    assert (env.meas[0]["sm_fresh"], env.meas[0]["sm"], env.meas[0]["epoch"]) == (0, 0, 1)
+    assert_counts(env, EPOCH_DELAY=1, DELAY_RESP=1, MEAS=1)
+
+
+@cocotb.test()
+async def test_restart_mid_exchange(dut):
+    """A restart ends the outstanding request without a count, forgets the learned master and the pending Sync."""
+    env = await start(dut, learn=1, dreq_seed=3)
+    await env.tick(restart=True)
+    await env.idle(2)
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(20)
+    assert env.sts["dreq_state"] == 3 and env.sts["master_learned"] == 1 and env.sts["sync_pending"] == 1
+    await env.tick(restart=True)
+    await env.idle(3)
+    assert env.sts["dreq_state"] == 0 and env.sts["master_learned"] == 0 and env.sts["sync_pending"] == 0
+    await env.send(follow_up(1, (0, 0)))
+    await env.send(delay_resp(0, (0, 100)))
+    await env.settle()
+    assert_only(env, SYNC=1, DREQ=1, MASTER=2)
+    # Learning again from the first Sync
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True, src_port=OTHER_MASTER))
+    await env.send(follow_up(1, (0, 0), src_port=OTHER_MASTER))
+    await env.settle()
+    assert len(env.meas) == 1 and env.sts["master_port"] == OTHER_MASTER
+
+
+@cocotb.test()
+async def test_restart_voids_queue(dut):
+    """A message in the restart cycle, and those not yet decided, are dropped without a count."""
+    env = await start(dut, dreq_every=0)
+    await env.tick(sync(1, (0, 0), (0, 10, 0)))
+    await env.tick(sync(2, (0, 0), (0, 10, 0)))
+    await env.tick(restart=True)
+    await env.settle()
+    # Message 1 was popped in its next cycle and compared in the one after, which was the restart cycle
+    assert_only(env)
+    assert env.meas == []
+
+
+@cocotb.test()
+async def test_line_rate(dut):
+    """Messages every four cycles never overflow the queue, and every message is counted exactly once. Faster
+    bursts overflow and are counted."""
+    rng = random.Random(SEED)
+    env = await start(dut, dreq_every=0)
+    sent = 300
+    for seq in range(sent):
+        kind = rng.choice(["sync", "other", "domain"])
+        if kind == "sync":
+            msg = sync(seq, (0, 0), (0, 10, 0))
+        elif kind == "other":
+            msg = message(ANNOUNCE, seq)
+        else:
+            msg = sync(seq, (0, 0), (0, 10, 0), domain=1)
+        await env.send(msg, gap=4)
+    await env.settle()
+    total = sum(env.count(name) for name in ("SYNC", "OTHER", "DOMAIN"))
+    assert total == sent and env.count("OVERFLOW") == 0
+    assert len(env.meas) == env.count("SYNC")
+    for seq in range(40):
+        await env.send(message(ANNOUNCE, seq), gap=1)
+    await env.settle()
+    assert env.count("OVERFLOW") > 0
+    assert env.count("OVERFLOW") + env.count("OTHER") + env.count("SYNC") + env.count("DOMAIN") == sent + 40
+
+
+@cocotb.test()
+async def test_reset_mid_exchange(dut):
+    """A reset in mid-exchange clears everything, and a message in the first cycle after it is taken."""
+    env = await start(dut, dreq_seed=1)
+    await env.tick(restart=True)
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(8)
+    assert env.sts["dreq_state"] != 0
+    await env.reset(cycles=1)
+    await env.tick(sync(7, (0, 0), (0, 10, 0)))
+    await env.settle()
+    # Reset loads the default LFSR seed, whose first delay (0xD4C cycles) is longer than this test
+    assert_only(env, SYNC=1, MEAS=1)
+    assert len(env.meas) == 1 and env.meas[0]["seq_id"] == 7
+
+
+# Register offsets from the C header
+REGS = RegisterMap().values
+REG = {name: REGS["LH_ENGINE_" + name] for name in (
+    "CTRL", "DOMAIN", "MASTER_CLOCK_LO", "MASTER_CLOCK_HI", "MASTER_PORT", "DREQ_EVERY", "DREQ_TIMEOUT", "DREQ_SEED",
+    "STATUS", "MASTER_USE_CLOCK_LO", "MASTER_USE_CLOCK_HI", "MASTER_USE_PORT", "CNT_BASE", "LAST_T1_NS")}
+REG["CNT"] = REG.pop("CNT_BASE")
+REG["LAST"] = REG.pop("LAST_T1_NS")
+assert REGS["LH_ENGINE_CNT_COUNT"] == len(CNT_NAMES)
+assert all(REGS["LH_ENGINE_CNT_" + name] == REG["CNT"] + 4 * index for index, name in enumerate(CNT_NAMES))
+
+
+def last_words(last):
+    words = []
+    for prefix in ("t1_", "t2_", "t3_", "t4_"):
+        words += [last[prefix + "ns"], last[prefix + "sec"] & 0xFFFFFFFF, last[prefix + "sec"] >> 32,
+                  last[prefix + "subns"]]
+    words += [last["ms"] & 0xFFFFFFFF, (last["ms"] >> 32) & 0xFFFFFFFF, last["sm"] & 0xFFFFFFFF,
+              (last["sm"] >> 32) & 0xFFFFFFFF, (last["sm_seq_id"] << 16) | last["seq_id"],
+              ((last["log_interval"] & 0xFF) << 8) | (last["epoch"] << 4) | (last["sm_fresh"] << 1) | last["coarse"]]
+    return words
+
+
+@cocotb.test()
+async def test_registers(dut):
+    """Register reset values, writes with strobes, the master commit, the restart pulse, counters, status, the
+    latched groups and unmapped words."""
+    env = await start(dut, dreq_every=0)
+    expected = {"CTRL": 0x2, "DOMAIN": 0, "MASTER_CLOCK_LO": 0, "MASTER_CLOCK_HI": 0, "MASTER_PORT": 0,
+                "DREQ_EVERY": 1, "DREQ_TIMEOUT": 0, "DREQ_SEED": LFSR_SEED_DEFAULT}
+    for name, value in expected.items():
+        got = await env.read_reg(REG[name])
+        assert got == value, f"{name} reads {got:#x} after reset, expected {value:#x}"
+    assert env.csr_cfg["enable"] == 0 and env.csr_cfg["learn"] == 1 and env.csr_cfg["dreq_seed"] == LFSR_SEED_DEFAULT
+
+    # Settings and byte strobes
+    await env.write(REG["CTRL"], 0x1)
+    await env.write(REG["DOMAIN"], 0x1234_5677)
+    await env.write(REG["DREQ_EVERY"], 0x0000_0103)
+    await env.write(REG["DREQ_TIMEOUT"], 0x1122_3344)
+    await env.write(REG["DREQ_TIMEOUT"], 0xAABB_CCDD, 0b0010)
+    await env.write(REG["DREQ_SEED"], 0x5)
+    await env.tick()
+    cfg = env.csr_cfg
+    assert (cfg["enable"], cfg["learn"], cfg["domain"], cfg["dreq_every"], cfg["dreq_timeout"], cfg["dreq_seed"]) == \
+        (1, 0, 0x77, 0x03, 0x1122_CC44, 0x5), cfg
+    assert await env.read_reg(REG["DOMAIN"]) == 0x77
+    assert await env.read_reg(REG["DREQ_TIMEOUT"]) == 0x1122_CC44
+
+    # The master identity commits on the port word
+    await env.write(REG["MASTER_CLOCK_LO"], 0x33_4455 << 8 | 0x66)
+    await env.write(REG["MASTER_CLOCK_HI"], 0x0011_22FF)
+    await env.tick()
+    assert env.csr_cfg["master_port"] == 0
+    await env.write(REG["MASTER_PORT"], 0xABCD_0007)
+    await env.tick()
+    assert env.csr_cfg["master_port"] == (0x0011_22FF << 48) | (0x3344_5566 << 16) | 0x0007
+    assert await env.read_reg(REG["MASTER_PORT"]) == 0x0007
+    assert await env.read_reg(REG["MASTER_CLOCK_LO"]) == 0x3344_5566
+
+    # Restart: one pulse in the cycle after the write, and the bit reads as zero
+    await env.tick(wr=(REG["CTRL"], 0x101, 0xF))
+    pulses = []
+    for _ in range(3):
+        await env.tick()
+        pulses.append(env.csr_cfg["restart"])
+    assert pulses == [1, 0, 0], pulses
+    assert await env.read_reg(REG["CTRL"]) == 0x1
+
+    # Counters and the last measurement, from the engine's status
+    await env.send(sync(1, (100, 500), (100, 1200, 0x1234), correction=SUBNS))
+    await env.send(message(ANNOUNCE, 1))
+    await env.settle()
+    for index, name in enumerate(CNT_NAMES):
+        got = await env.read_reg(REG["CNT"] + 4 * index)
+        assert got == env.count(name), f"counter {name} reads {got}, status {env.count(name)}"
+    assert env.count("SYNC") == 1 and env.count("OTHER") == 1
+    first = dict(env.meas[-1]["last"])
+    words = [await env.read_reg(REG["LAST"])]
+    # A newer measurement does not change the latched words
+    await env.send(sync(2, (101, 500), (101, 900, 0)))
+    await env.settle()
+    assert env.meas[-1]["last"]["seq_id"] == 2
+    for index in range(1, 22):
+        words.append(await env.read_reg(REG["LAST"] + 4 * index))
+    assert words == last_words(first), f"{[hex(w) for w in words]} {first}"
+    again = [await env.read_reg(REG["LAST"] + 4 * index) for index in range(22)]
+    assert again == last_words(env.meas[-1]["last"])
+
+    # Status and the identity in use
+    status = await env.read_reg(REG["STATUS"])
+    assert status & 0x3 == 0x1, hex(status)
+    use = [await env.read_reg(REG["MASTER_USE_CLOCK_LO"] + 4 * index) for index in range(3)]
+    port = env.sts["master_port"]
+    assert use == [(port >> 16) & 0xFFFFFFFF, port >> 48, port & 0xFFFF]
+
+    # Words of the group that hold no register, and a word outside it
+    for address in (0x830, 0x83C, 0x898, 0x8FC, 0x958, 0x9FC, 0x0A00, 0x07FC):
+        assert await env.read_reg(address) == 0, hex(address)
+
+
+@cocotb.test()
+async def test_resp_meets_due(dut):
+    """A Delay_Resp decided in the cycle the next request falls due completes its request, and one decided a cycle
+    later finds the request already lost."""
+    env = await start(dut, dreq_seed=0x40)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (0, 50, 0)
+    delays = [0x40, lfsr_step(0x40) & 0xFFF, lfsr_step(lfsr_step(0x40)) & 0xFFF]
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(delays[0] + 20)
+    assert env.sts["dreq_state"] == 3 and len(env.requests) == 1
+
+    # Sync in cycle s is decided in s + 3 and the request falls due in s + 4 + D; a message in cycle r is
+    # decided in r + 3
+    start_cycle = env.cycle
+    await env.tick(sync(2, (0, 0), (0, 10, 0)))
+    await env.idle(start_cycle + 1 + delays[1] - env.cycle)
+    await env.tick(delay_resp(0, (0, 100)))
+    await env.settle()
+    assert_counts(env, DELAY_RESP=1, DREQ_LOST=0, DREQ=2, RESP_UNKNOWN=0)
+    assert env.sts["exchange_pending"] == 1
+    # The request pulse follows the due cycle, which is the response's decision cycle
+    assert env.requests[1] == start_cycle + 5 + delays[1], (env.requests, start_cycle)
+    await env.idle(20)
+    assert env.sts["dreq_state"] == 3
+
+    start_cycle = env.cycle
+    await env.tick(sync(3, (0, 0), (0, 10, 0)))
+    await env.idle(start_cycle + 2 + delays[2] - env.cycle)
+    await env.tick(delay_resp(1, (0, 100)))
+    await env.settle()
+    assert_counts(env, DELAY_RESP=1, DREQ_LOST=1, DREQ=3, RESP_UNKNOWN=1)
