@@ -35,6 +35,10 @@ Ports
      - Commands from the register block. The ``*_wr`` and ``snap_req`` members are one-cycle pulses and the
        fields that go with them are read only in the pulse cycle. ``slew_rate`` is a level and is read in
        every cycle.
+   * - ``i_servo``
+     - ``servo_cmd_t``
+     - Commands from the servo. ``own`` is a level, ``addend_wr`` and ``step_wr`` are one-cycle pulses read
+       with their fields in the pulse cycle.
    * - ``o_tod``
      - ``tod_bus_t``
      - Time bus, registered
@@ -157,8 +161,35 @@ and when ``step_wr`` and ``set_wr`` are high together the set is taken and the s
 counted in cycle k+1. A step or set refused by its check is counted in cycle k+3, and it still made the unit
 busy.
 
-``cnt_refused`` adds every refused command, and it can go up by two in one cycle. ``evt_refused`` is high for
-one cycle in each cycle in which ``cnt_refused`` goes up.
+``cnt_refused`` adds every refused command, including the servo's and the register addend writes refused
+while the servo owns the counter (next section), and it can go up by more than one in a cycle. ``evt_refused``
+is high in each cycle in which ``cnt_refused`` goes up for a register command. ``evt_servo_refused`` is high in
+each cycle in which it goes up for a servo step. Both can be high together.
+
+Servo commands
+--------------
+
+The servo drives the counter through ``i_servo`` rather than through the registers. While ``own`` is 0 its
+``addend_wr`` and ``step_wr`` are ignored, neither taken nor counted, and the registers work as described
+above. While ``own`` is 1:
+
+- A servo ``addend_wr`` takes the place of a register addend write, with the same timing and clamp. A
+  register ``addend_wr`` in such a cycle is refused and counted in cycle k+1 on ``evt_refused``, whether or
+  not the servo writes in the same cycle. The range write (``clamp_wr``) stays with the registers and
+  re-clamps the servo's last request like any other.
+- A servo ``step_wr`` is a step as above, with the same checks, latency, busy cycles and epoch increment.
+  A register step or set in the same cycle wins and the servo step is refused, and a servo step in a busy
+  cycle is refused. Both refusals are counted in cycle k+1, a refusal by the check in cycle k+3, each on
+  ``evt_servo_refused``. A taken servo step makes the unit busy for register commands in the same way.
+- ``evt_servo_taken`` is high in cycle k+3, the cycle in which ``cnt_step`` counts the servo's step.
+
+Slews, sets, UTC changes and snapshots stay with the registers whatever ``own`` is. A register step or set
+while the servo owns the counter is taken as usual and reaches the servo as an epoch change on the bus.
+
+``own`` is read in the cycle of each pulse, so a register addend write in the cycle in which ``own`` falls
+from 1 is taken, and one in the cycle in which it rises is refused. For example, with ``own`` at 1, a
+register step and a servo step in cycle 100 give ``cnt_step`` one more in cycle 103 for the register's
+step, ``evt_servo_refused`` in cycle 101, and a bus that shows only the register's step from cycle 107.
 
 Bus flags
 ---------
@@ -226,13 +257,20 @@ Status
      - Steps and sets applied
      - 0
    * - ``cnt_refused``
-     - Steps and sets refused
+     - Steps and sets refused, the servo's included, and register addend writes refused while the servo
+       owns the counter
      - 0
    * - ``cnt_clamp``
      - Addend recomputations that had to clamp
      - 0
    * - ``evt_refused``, ``evt_snap``
      - One-cycle event pulses for the interrupt status
+     - 0
+   * - ``addend_min``, ``addend_max``
+     - Clamp range in force, from the cycle after the range write (k+1)
+     - 2.9 ns, 3.1 ns
+   * - ``evt_servo_taken``, ``evt_servo_refused``
+     - A servo step counted in ``cnt_step``, and a servo step refused
      - 0
 
 Counters are 32 bits and wrap. The clamp range resets to 2.9 ns (0x2_E666_6666) and 3.1 ns
@@ -249,12 +287,15 @@ Latency summary
 
    * - Pulse in cycle k
      - First effect
-   * - ``addend_wr``, ``clamp_wr``
-     - ``addend`` and ``cnt_clamp`` in k+2, bus increment from k+8 to k+9
+   * - ``addend_wr``, ``clamp_wr``, servo ``addend_wr``
+     - ``addend`` and ``cnt_clamp`` in k+2, bus increment from k+8 to k+9, a refusal in k+1
    * - ``slew_wr``
      - ``slew_active`` in k+3, first slewed bus increment from k+8 to k+9
    * - ``step_wr``
      - ``cnt_step`` in k+3, bus and ``stepped`` in k+7, refusal in k+1 or k+3
+   * - servo ``step_wr``
+     - ``cnt_step`` and ``evt_servo_taken`` in k+3, bus and ``stepped`` in k+7, ``evt_servo_refused`` in k+1
+       or k+3
    * - ``set_wr``
      - ``cnt_set`` in k+3, bus and ``stepped`` in k+5, refusal in k+1 or k+3
    * - ``utc_wr``
@@ -281,7 +322,11 @@ with a Python model written from this section. It runs with ``make test-tod`` on
 initial state. The tests cover the count from reset, the rollover under the minimum, nominal, maximum and
 random addends, a negative slew across the rollover with the rate both below and above the limit, steps
 landing from six cycles before to six cycles after a rollover and sets from four before to four after,
-refused steps and sets (below zero, invalid ns, busy and same-cycle), addend writes during a slew, addends outside the range, a UTC change at a
-second boundary, snapshots, reset in mid-operation followed by a command in cycle 0, 40,000 cycles of
-random commands, and the seconds crossing 2^24 and wrapping at 2^48 under steps, sets and UTC offsets of
-either sign.
+refused steps and sets (below zero, invalid ns, busy and same-cycle), addend writes during a slew, addends
+outside the range, a UTC change at a second boundary, snapshots, reset in mid-operation followed by a command
+in cycle 0, 40,000 cycles of random commands, and the seconds crossing 2^24 and wrapping at 2^48 under steps,
+sets and UTC offsets of either sign. The servo port has tests of its own: servo and register addend writes
+with ``own`` at 0, at 1, in the same cycle and with ``own`` toggling, a servo step against a register step and
+a register set in the same cycle, servo steps in every busy cycle after a register step and register steps in
+every busy cycle after a servo step, servo steps refused by either check, servo steps landing around the
+rollover (each moving the epoch on), and 20,000 cycles of random register and servo commands.

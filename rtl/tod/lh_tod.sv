@@ -3,15 +3,17 @@
 // The counter adds a clamped rate addend every cycle, plus a slew step that works off a signed amount at no
 // more than the slew rate and 1/512 of the addend. The published time is the counter plus a phase
 // offset that steps change atomically, and a set reloads the counter. The UTC offset, snapshots and the
-// command counters are kept here and reported on the status port, aligned with the bus.
+// command counters are kept here and reported on the status port, aligned with the bus. While the servo
+// owns the counter its addend writes replace the register's, and its steps share the register step path.
 module lh_tod
   import lh_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  tod_cfg_t i_cfg,
-    output tod_bus_t o_tod,
-    output tod_sts_t o_sts
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  tod_cfg_t   i_cfg,
+    input  servo_cmd_t i_servo,
+    output tod_bus_t   o_tod,
+    output tod_sts_t   o_sts
 );
 
   localparam int SEC_W = 48;
@@ -42,6 +44,10 @@ module lh_tod
   localparam logic [ADDEND_W-1:0] ADDEND_MAX_RESET = 40'h3_1999_999A;
 
   // Addend and clamp
+  logic                            srv_addend_wr;
+  logic                            reg_addend_wr;
+  logic                            addend_refused;
+  logic                            srv_step_wr;
   logic        [     ADDEND_W-1:0] addend_req_r;
   logic        [     ADDEND_W-1:0] addend_min_r;
   logic        [     ADDEND_W-1:0] addend_max_r;
@@ -97,6 +103,8 @@ module lh_tod
   logic        [        CNT_W-1:0] cnt_set;
   logic        [        CNT_W-1:0] cnt_refused;
   logic                            evt_refused;
+  logic                            evt_servo_taken;
+  logic                            evt_servo_refused;
 
   // Bus, UTC and snapshot
   logic        [STEP_SHOW_DEPTH:1] show_r;
@@ -118,7 +126,13 @@ module lh_tod
   logic                            snap_valid_r;
   logic                            evt_snap_r;
 
-  // Command capture
+  // Command capture. The servo's commands count only while it owns the counter, and then the register
+  // addend write is refused.
+  assign srv_addend_wr  = i_servo.own && i_servo.addend_wr;
+  assign reg_addend_wr  = !i_servo.own && i_cfg.addend_wr;
+  assign addend_refused = i_servo.own && i_cfg.addend_wr;
+  assign srv_step_wr    = i_servo.own && i_servo.step_wr;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       addend_req_r <= ADDEND_NOMINAL;
@@ -129,14 +143,16 @@ module lh_tod
       slew_load_r  <= 1'b0;
       rate_r       <= '0;
     end else begin
-      if (i_cfg.addend_wr) begin
+      if (srv_addend_wr) begin
+        addend_req_r <= i_servo.addend;
+      end else if (reg_addend_wr) begin
         addend_req_r <= i_cfg.addend;
       end
       if (i_cfg.clamp_wr) begin
         addend_min_r <= i_cfg.addend_min;
         addend_max_r <= i_cfg.addend_max;
       end
-      addend_upd_r <= i_cfg.addend_wr || i_cfg.clamp_wr;
+      addend_upd_r <= srv_addend_wr || reg_addend_wr || i_cfg.clamp_wr;
       if (i_cfg.slew_wr) begin
         slew_amt_r <= i_cfg.slew_amt;
       end
@@ -294,25 +310,32 @@ module lh_tod
   end
 
   lh_tod_step u_step (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_step_wr    (i_cfg.step_wr),
-      .i_step_sec   (i_cfg.step_sec),
-      .i_step_ns    (i_cfg.step_ns),
-      .i_step_subns (i_cfg.step_subns),
-      .i_set_wr     (i_cfg.set_wr),
-      .i_set_time   (i_cfg.set_time),
-      .i_bus_time   (bus_r.now),
-      .o_off_sec    (off_sec),
-      .o_off_ns     (off_ns),
-      .o_off_subns  (off_subns),
-      .o_apply_step (apply_step),
-      .o_apply_set  (apply_set),
-      .o_set_time   (set_time),
-      .o_cnt_step   (cnt_step),
-      .o_cnt_set    (cnt_set),
-      .o_cnt_refused(cnt_refused),
-      .o_evt_refused(evt_refused)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_step_wr          (i_cfg.step_wr),
+      .i_step_sec         (i_cfg.step_sec),
+      .i_step_ns          (i_cfg.step_ns),
+      .i_step_subns       (i_cfg.step_subns),
+      .i_set_wr           (i_cfg.set_wr),
+      .i_set_time         (i_cfg.set_time),
+      .i_srv_step_wr      (srv_step_wr),
+      .i_srv_step_sec     (i_servo.step_sec),
+      .i_srv_step_ns      (i_servo.step_ns),
+      .i_srv_step_subns   (i_servo.step_subns),
+      .i_addend_refused   (addend_refused),
+      .i_bus_time         (bus_r.now),
+      .o_off_sec          (off_sec),
+      .o_off_ns           (off_ns),
+      .o_off_subns        (off_subns),
+      .o_apply_step       (apply_step),
+      .o_apply_set        (apply_set),
+      .o_set_time         (set_time),
+      .o_cnt_step         (cnt_step),
+      .o_cnt_set          (cnt_set),
+      .o_cnt_refused      (cnt_refused),
+      .o_evt_refused      (evt_refused),
+      .o_evt_servo_taken  (evt_servo_taken),
+      .o_evt_servo_refused(evt_servo_refused)
   );
 
   lh_tod_counter #(
@@ -428,27 +451,27 @@ module lh_tod
   assign o_tod = bus_r;
 
   always_comb begin
-    o_sts              = '0;
-    o_sts.addend       = addend_cur_r;
-    o_sts.utc_offset   = utc_off_r;
-    o_sts.utc_sec      = utc_sec_r;
-    o_sts.utc_pending  = utc_pend_r;
-    o_sts.slew_active  = slew_active_r;
-    o_sts.slew_remain  = slew_remain_r;
-    o_sts.snap_time    = snap_time_r;
-    o_sts.snap_epoch   = snap_epoch_r;
-    o_sts.snap_utc_sec = snap_utc_sec_r;
-    o_sts.snap_valid   = snap_valid_r;
-    o_sts.cnt_step     = cnt_step;
-    o_sts.cnt_set      = cnt_set;
-    o_sts.cnt_refused  = cnt_refused;
-    o_sts.cnt_clamp    = cnt_clamp_r;
-    o_sts.evt_refused  = evt_refused;
-    o_sts.evt_snap     = evt_snap_r;
-    o_sts.addend_min   = addend_min_r;
-    o_sts.addend_max   = addend_max_r;
-    o_sts.evt_servo_taken = 1'b0;
-    o_sts.evt_servo_refused = 1'b0;
+    o_sts                   = '0;
+    o_sts.addend            = addend_cur_r;
+    o_sts.utc_offset        = utc_off_r;
+    o_sts.utc_sec           = utc_sec_r;
+    o_sts.utc_pending       = utc_pend_r;
+    o_sts.slew_active       = slew_active_r;
+    o_sts.slew_remain       = slew_remain_r;
+    o_sts.snap_time         = snap_time_r;
+    o_sts.snap_epoch        = snap_epoch_r;
+    o_sts.snap_utc_sec      = snap_utc_sec_r;
+    o_sts.snap_valid        = snap_valid_r;
+    o_sts.cnt_step          = cnt_step;
+    o_sts.cnt_set           = cnt_set;
+    o_sts.cnt_refused       = cnt_refused;
+    o_sts.cnt_clamp         = cnt_clamp_r;
+    o_sts.evt_refused       = evt_refused;
+    o_sts.evt_snap          = evt_snap_r;
+    o_sts.addend_min        = addend_min_r;
+    o_sts.addend_max        = addend_max_r;
+    o_sts.evt_servo_taken   = evt_servo_taken;
+    o_sts.evt_servo_refused = evt_servo_refused;
   end
 
 `ifndef SYNTHESIS

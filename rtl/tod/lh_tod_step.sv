@@ -4,7 +4,9 @@
 // offset and the test of the stepped time against zero as half sums, each with its carries and wrap
 // conditions registered, and the apply cycle finishes both with muxes and short increments. Because a
 // command arriving before the previous one shows on the bus would be checked against a stale time,
-// commands are refused for BUSY_CYCLES cycles after one is captured.
+// commands are refused for BUSY_CYCLES cycles after one is captured. The servo's steps take the same path
+// and lose to a register step or set in the same cycle. Their refusals and applications are reported on
+// pulses of their own, and refused register addend writes are counted here with the other refusals.
 module lh_tod_step
   import lh_pkg::*;
 #(
@@ -19,6 +21,11 @@ module lh_tod_step
     input  logic        [SUBNS_W-1:0] i_step_subns,
     input  logic                      i_set_wr,
     input  ts_t                       i_set_time,
+    input  logic                      i_srv_step_wr,
+    input  logic signed [  SEC_W-1:0] i_srv_step_sec,
+    input  logic        [   NS_W-1:0] i_srv_step_ns,
+    input  logic        [SUBNS_W-1:0] i_srv_step_subns,
+    input  logic                      i_addend_refused,
     input  ts_t                       i_bus_time,
     output logic        [  SEC_W-1:0] o_off_sec,
     output logic        [   NS_W-1:0] o_off_ns,
@@ -29,7 +36,9 @@ module lh_tod_step
     output logic        [  CNT_W-1:0] o_cnt_step,
     output logic        [  CNT_W-1:0] o_cnt_set,
     output logic        [  CNT_W-1:0] o_cnt_refused,
-    output logic                      o_evt_refused
+    output logic                      o_evt_refused,
+    output logic                      o_evt_servo_taken,
+    output logic                      o_evt_servo_refused
 );
 
   // Cycles from a taken command to the first bus cycle that shows it, less one
@@ -43,13 +52,19 @@ module lh_tod_step
   // Upper seconds of the check: bus seconds are unsigned, the step is signed
   localparam int REF_HI_W = HALF_W + 2;
 
+  // Up to two register commands, the addend write, the servo step and one check at once
+  localparam int REFUSED_W = 3;
+
   // Capture stage
   logic                        busy;
+  logic                        reg_cmd;
   logic                        accept;
-  logic        [          1:0] refused_busy;
+  logic        [REFUSED_W-1:0] refused_busy;
+  logic                        refused_srv_busy;
   logic        [   BUSY_W-1:0] busy_cnt_r;
   logic                        cap_valid_r;
   logic                        cap_set_r;
+  logic                        cap_srv_r;
   logic        [    SEC_W-1:0] cap_sec_r;
   logic        [     NS_W-1:0] cap_ns_r;
   logic        [  SUBNS_W-1:0] cap_subns_r;
@@ -71,6 +86,7 @@ module lh_tod_step
   // Check registers
   logic                        chk_valid_r;
   logic                        chk_set_r;
+  logic                        chk_srv_r;
   logic                        chk_ns_bad_r;
   logic        [  SUBNS_W-1:0] chk_subns_r;
   logic                        chk_subns_carry_r;
@@ -97,7 +113,8 @@ module lh_tod_step
   logic                        off_sec_hi_carry;
   logic        [     NS_W-1:0] new_ns;
   logic        [    SEC_W-1:0] new_sec;
-  logic        [          1:0] refused_total;
+  logic        [REFUSED_W-1:0] refused_reg;
+  logic        [REFUSED_W-1:0] refused_srv;
   logic        [    SEC_W-1:0] off_sec_r;
   logic        [     NS_W-1:0] off_ns_r;
   logic        [  SUBNS_W-1:0] off_subns_r;
@@ -105,17 +122,23 @@ module lh_tod_step
   logic        [    CNT_W-1:0] cnt_set_r;
   logic        [    CNT_W-1:0] cnt_refused_r;
   logic                        evt_refused_r;
+  logic                        evt_servo_taken_r;
+  logic                        evt_servo_refused_r;
 
   // Capture
-  assign busy   = busy_cnt_r != '0;
-  assign accept = (i_step_wr || i_set_wr) && !busy;
+  assign busy = busy_cnt_r != '0;
+  assign reg_cmd = i_step_wr || i_set_wr;
+  assign accept = (reg_cmd || i_srv_step_wr) && !busy;
 
-  // A step that meets a set in the same cycle loses, as does every command while busy
+  // A step that meets a set in the same cycle loses, a servo step loses to either, and every command
+  // loses while busy
   always_comb begin
     if (busy) begin
-      refused_busy = {1'b0, i_step_wr} + {1'b0, i_set_wr};
+      refused_busy = REFUSED_W'(i_step_wr) + REFUSED_W'(i_set_wr);
+      refused_srv_busy = i_srv_step_wr;
     end else begin
-      refused_busy = {1'b0, i_step_wr && i_set_wr};
+      refused_busy = REFUSED_W'(i_step_wr && i_set_wr);
+      refused_srv_busy = i_srv_step_wr && reg_cmd;
     end
   end
 
@@ -124,6 +147,7 @@ module lh_tod_step
       busy_cnt_r  <= '0;
       cap_valid_r <= 1'b0;
       cap_set_r   <= 1'b0;
+      cap_srv_r   <= 1'b0;
       cap_sec_r   <= '0;
       cap_ns_r    <= '0;
       cap_subns_r <= '0;
@@ -137,14 +161,19 @@ module lh_tod_step
       cap_valid_r <= accept;
       if (accept) begin
         cap_set_r <= i_set_wr;
+        cap_srv_r <= !reg_cmd;
         if (i_set_wr) begin
           cap_sec_r   <= i_set_time.sec;
           cap_ns_r    <= i_set_time.ns;
           cap_subns_r <= i_set_time.subns;
-        end else begin
+        end else if (i_step_wr) begin
           cap_sec_r   <= i_step_sec;
           cap_ns_r    <= i_step_ns;
           cap_subns_r <= i_step_subns;
+        end else begin
+          cap_sec_r   <= i_srv_step_sec;
+          cap_ns_r    <= i_srv_step_ns;
+          cap_subns_r <= i_srv_step_subns;
         end
         ref_r <= i_bus_time;
       end
@@ -171,10 +200,12 @@ module lh_tod_step
     if (!i_rst_n) begin
       chk_valid_r <= 1'b0;
       chk_set_r   <= 1'b0;
+      chk_srv_r   <= 1'b0;
     end else begin
       chk_valid_r <= cap_valid_r;
       if (cap_valid_r) begin
         chk_set_r <= cap_set_r;
+        chk_srv_r <= cap_srv_r;
       end
     end
   end
@@ -221,17 +252,20 @@ module lh_tod_step
   assign o_apply_step = chk_valid_r && !chk_set_r && !chk_refuse;
   assign o_apply_set = chk_valid_r && chk_set_r && !chk_ns_bad_r;
   assign refused_chk = chk_valid_r && chk_refuse;
-  assign refused_total = refused_busy + 2'(refused_chk);
+  assign refused_reg = refused_busy + REFUSED_W'(i_addend_refused) + REFUSED_W'(refused_chk && !chk_srv_r);
+  assign refused_srv = REFUSED_W'(refused_srv_busy) + REFUSED_W'(refused_chk && chk_srv_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      off_sec_r     <= '0;
-      off_ns_r      <= '0;
-      off_subns_r   <= '0;
-      cnt_step_r    <= '0;
-      cnt_set_r     <= '0;
-      cnt_refused_r <= '0;
-      evt_refused_r <= 1'b0;
+      off_sec_r           <= '0;
+      off_ns_r            <= '0;
+      off_subns_r         <= '0;
+      cnt_step_r          <= '0;
+      cnt_set_r           <= '0;
+      cnt_refused_r       <= '0;
+      evt_refused_r       <= 1'b0;
+      evt_servo_taken_r   <= 1'b0;
+      evt_servo_refused_r <= 1'b0;
     end else begin
       if (o_apply_step) begin
         off_sec_r   <= new_sec;
@@ -248,10 +282,12 @@ module lh_tod_step
       if (o_apply_set) begin
         cnt_set_r <= cnt_set_r + 1'b1;
       end
-      if (refused_total != '0) begin
-        cnt_refused_r <= cnt_refused_r + CNT_W'(refused_total);
+      if (refused_reg != '0 || refused_srv != '0) begin
+        cnt_refused_r <= cnt_refused_r + CNT_W'(refused_reg) + CNT_W'(refused_srv);
       end
-      evt_refused_r <= refused_total != '0;
+      evt_refused_r <= refused_reg != '0;
+      evt_servo_taken_r <= o_apply_step && chk_srv_r;
+      evt_servo_refused_r <= refused_srv != '0;
     end
   end
 
@@ -264,6 +300,8 @@ module lh_tod_step
   assign o_cnt_set = cnt_set_r;
   assign o_cnt_refused = cnt_refused_r;
   assign o_evt_refused = evt_refused_r;
+  assign o_evt_servo_taken = evt_servo_taken_r;
+  assign o_evt_servo_refused = evt_servo_refused_r;
 
 `ifndef SYNTHESIS
   // Offset stays normalized
@@ -273,6 +311,16 @@ module lh_tod_step
   // One command in the pipeline at a time
   a_one_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cap_valid_r && chk_valid_r));
+
+  // A servo step never displaces a register command, and its pulse comes with the count
+  a_servo_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_cmd && !busy |=> !cap_srv_r);
+  a_servo_taken_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_servo_taken_r |-> $past(
+      o_apply_step
+  ) && cnt_step_r == $past(
+      cnt_step_r
+  ) + 1'b1);
 
   // A set applies only with a valid ns field
   a_set_ns_valid :

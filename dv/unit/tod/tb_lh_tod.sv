@@ -29,7 +29,17 @@ module tb_lh_tod;
   logic               cfg_utc_wr;
   logic               cfg_snap_req;
 
+  // Servo commands
+  logic               srv_own;
+  logic               srv_addend_wr;
+  logic        [39:0] srv_addend;
+  logic               srv_step_wr;
+  logic        [47:0] srv_step_sec;
+  logic        [31:0] srv_step_ns;
+  logic        [15:0] srv_step_subns;
+
   tod_cfg_t           cfg;
+  servo_cmd_t         servo;
   tod_bus_t           tod;
   tod_sts_t           sts;
 
@@ -58,6 +68,10 @@ module tb_lh_tod;
   logic        [31:0] sts_cnt_clamp;
   logic               sts_evt_refused;
   logic               sts_evt_snap;
+  logic        [39:0] sts_addend_min;
+  logic        [39:0] sts_addend_max;
+  logic               sts_evt_servo_taken;
+  logic               sts_evt_servo_refused;
 
   int unsigned        cycles;
 
@@ -86,12 +100,20 @@ module tb_lh_tod;
     cfg.utc_apply_sec = cfg_utc_apply_sec;
     cfg.utc_wr        = cfg_utc_wr;
     cfg.snap_req      = cfg_snap_req;
+    servo.own         = srv_own;
+    servo.addend_wr   = srv_addend_wr;
+    servo.addend      = srv_addend;
+    servo.step_wr     = srv_step_wr;
+    servo.step_sec    = srv_step_sec;
+    servo.step_ns     = srv_step_ns;
+    servo.step_subns  = srv_step_subns;
   end
 
   lh_tod dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_cfg  (cfg),
+      .i_servo(servo),
       .o_tod  (tod),
       .o_sts  (sts)
   );
@@ -120,6 +142,10 @@ module tb_lh_tod;
   assign sts_cnt_clamp = sts.cnt_clamp;
   assign sts_evt_refused = sts.evt_refused;
   assign sts_evt_snap = sts.evt_snap;
+  assign sts_addend_min = sts.addend_min;
+  assign sts_addend_max = sts.addend_max;
+  assign sts_evt_servo_taken = sts.evt_servo_taken;
+  assign sts_evt_servo_refused = sts.evt_servo_refused;
 
   // Cycle watchdog over the whole run
   initial cycles = 0;

@@ -21,6 +21,10 @@ CFG_SIGNALS = {
     "utc_pending": 16, "utc_apply_sec": 48, "utc_wr": 1, "snap_req": 1,
 }
 
+SERVO_SIGNALS = {
+    "own": 1, "addend_wr": 1, "addend": 40, "step_wr": 1, "step_sec": 48, "step_ns": 32, "step_subns": 16,
+}
+
 OUT_SIGNALS = {
     "sec": "tod_sec", "ns": "tod_ns", "subns": "tod_subns", "epoch": "tod_epoch",
     "sec_edge": "tod_sec_edge", "stepped": "tod_stepped", "addend": "sts_addend",
@@ -30,6 +34,8 @@ OUT_SIGNALS = {
     "snap_epoch": "sts_snap_epoch", "snap_utc_sec": "sts_snap_utc_sec", "snap_valid": "sts_snap_valid",
     "cnt_step": "sts_cnt_step", "cnt_set": "sts_cnt_set", "cnt_refused": "sts_cnt_refused",
     "cnt_clamp": "sts_cnt_clamp", "evt_refused": "sts_evt_refused", "evt_snap": "sts_evt_snap",
+    "addend_min": "sts_addend_min", "addend_max": "sts_addend_max",
+    "evt_servo_taken": "sts_evt_servo_taken", "evt_servo_refused": "sts_evt_servo_refused",
 }
 SIGNED_OUT = {"utc_offset": 16, "slew_remain": 64}
 
@@ -53,11 +59,14 @@ class TodEnv:
         self.dut = dut
         self.model = None
         self.rate = 0
+        self.own = 0
         self.checked = 0
 
     def drive(self, cfg):
         for name, width in CFG_SIGNALS.items():
             getattr(self.dut, "cfg_" + name).value = getattr(cfg, name) & ((1 << width) - 1)
+        for name, width in SERVO_SIGNALS.items():
+            getattr(self.dut, "srv_" + name).value = getattr(cfg, "srv_" + name) & ((1 << width) - 1)
 
     def read(self):
         values = {}
@@ -79,17 +88,18 @@ class TodEnv:
 
     async def reset(self, cycles=4):
         self.dut.rst_n.value = 0
-        self.drive(Cfg(slew_rate=self.rate))
+        self.drive(Cfg(slew_rate=self.rate, srv_own=self.own))
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
         self.rate = 0
+        self.own = 0
         self.model = TodModel()
 
     async def tick(self, **pulses):
         """Check this cycle, apply its inputs and move to the next falling edge. Returns the checked outputs."""
         got = self.check()
-        cfg = Cfg(slew_rate=self.rate, **pulses)
+        cfg = Cfg(slew_rate=self.rate, srv_own=self.own, **pulses)
         self.drive(cfg)
         self.model.advance(cfg)
         await FallingEdge(self.dut.clk)
@@ -107,6 +117,12 @@ class TodEnv:
     async def step(self, units):
         sec, ns, subns = split_step(units)
         return await self.tick(step_wr=1, step_sec=sec, step_ns=ns, step_subns=subns)
+
+    async def servo_step(self, units, **pulses):
+        sec, ns, subns = split_step(units)
+        command = dict(srv_step_wr=1, srv_step_sec=sec, srv_step_ns=ns, srv_step_subns=subns)
+        command.update(pulses)
+        return await self.tick(**command)
 
 
 async def start(dut):
@@ -536,3 +552,183 @@ async def test_seconds_halves(dut):
             pulses.update(utc_wr=1, utc_pending=rng.randint(-(1 << 15), (1 << 15) - 1),
                           utc_apply_sec=rng.randint(0, (1 << 48) - 1))
         await env.tick(**pulses)
+
+
+def servo_step_fields(units):
+    sec, ns, subns = split_step(units)
+    return dict(srv_step_wr=1, srv_step_sec=sec, srv_step_ns=ns, srv_step_subns=subns)
+
+
+def reg_step_fields(units):
+    sec, ns, subns = split_step(units)
+    return dict(step_wr=1, step_sec=sec, step_ns=ns, step_subns=subns)
+
+
+@cocotb.test()
+async def test_servo_addend_ownership(dut):
+    """Servo addend writes count only while own is 1, and then register addend writes are refused and counted
+    on evt_refused; both in one cycle; own toggling; the clamp range in force on the status."""
+    env = await start(dut)
+    outs = await env.idle(2)
+    assert (outs[-1]["addend_min"], outs[-1]["addend_max"]) == (ADDEND_MIN_RESET, ADDEND_MAX_RESET)
+
+    # Not owned: the servo's write is ignored, the register's taken
+    await env.tick(srv_addend_wr=1, srv_addend=ns_to_addend(3.05))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ADDEND_NOMINAL and outs[-1]["cnt_refused"] == 0
+    await env.tick(addend_wr=1, addend=ns_to_addend(3.01))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ns_to_addend(3.01)
+
+    # Owned: the servo's write is taken with the same latency, the register's refused
+    env.own = 1
+    await env.tick(srv_addend_wr=1, srv_addend=ns_to_addend(2.97))
+    outs = await env.idle(3)
+    assert [o["addend"] for o in outs] == [ns_to_addend(3.01), ns_to_addend(2.97), ns_to_addend(2.97)]
+    await env.tick(addend_wr=1, addend=ns_to_addend(3.02))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ns_to_addend(2.97) and outs[-1]["cnt_refused"] == 1
+    assert [o["evt_refused"] for o in outs] == [1, 0, 0]
+    assert all(o["evt_servo_refused"] == 0 for o in outs)
+
+    # Both in one cycle: the servo's value, one refusal
+    await env.tick(addend_wr=1, addend=ns_to_addend(3.03), srv_addend_wr=1, srv_addend=ns_to_addend(2.99))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ns_to_addend(2.99) and outs[-1]["cnt_refused"] == 2
+
+    # Servo values are clamped like any other, and a range write re-clamps the servo's request
+    await env.tick(srv_addend_wr=1, srv_addend=ns_to_addend(3.5))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ADDEND_MAX_RESET and outs[-1]["cnt_clamp"] == 1
+    await env.tick(clamp_wr=1, addend_min=ns_to_addend(2.8), addend_max=ns_to_addend(3.6))
+    outs = await env.idle(3)
+    assert outs[-1]["addend"] == ns_to_addend(3.5)
+    assert (outs[0]["addend_min"], outs[0]["addend_max"]) == (ns_to_addend(2.8), ns_to_addend(3.6))
+
+    # Own toggling: the register and servo writes around each edge of own, in every cycle
+    rng = random.Random(SEED * 101 + 9)
+    for _ in range(400):
+        if rng.random() < 0.1:
+            env.own ^= 1
+        pulses = {}
+        if rng.random() < 0.4:
+            pulses.update(addend_wr=1, addend=rng.randint(ns_to_addend(2.85), ns_to_addend(3.15)))
+        if rng.random() < 0.4:
+            pulses.update(srv_addend_wr=1, srv_addend=rng.randint(ns_to_addend(2.85), ns_to_addend(3.15)))
+        await env.tick(**pulses)
+    env.own = 0
+    await env.idle(10)
+
+
+@cocotb.test()
+async def test_servo_step_meetings(dut):
+    """A servo step alone, against a register step and a register set in the same cycle, in busy cycles after
+    either kind, refused by its checks, and ignored while not owned."""
+    env = await start(dut)
+    await env.set_time(50, 1000)
+    await env.idle(10)
+    env.own = 1
+
+    # Alone: taken, evt_servo_taken in the cycle cnt_step counts it, shown in k+7 with the epoch moved on
+    await env.servo_step(5 * SUBNS_ONE)
+    outs = await env.idle(8)
+    assert [o["evt_servo_taken"] for o in outs] == [0, 0, 1, 0, 0, 0, 0, 0]
+    assert [o["cnt_step"] for o in outs][1:3] == [0, 1]
+    assert outs[6]["stepped"] == 1 and outs[6]["epoch"] == (outs[5]["epoch"] + 1) % 16
+    assert env.model.cnt_refused == 0
+
+    # Meeting a register step: the register's is taken, the servo's refused in k+1 on its own pulse
+    await env.tick(**reg_step_fields(SUBNS_ONE), **servo_step_fields(7 * SUBNS_ONE))
+    outs = await env.idle(8)
+    assert [o["evt_servo_refused"] for o in outs[:3]] == [1, 0, 0]
+    assert all(o["evt_refused"] == 0 and o["evt_servo_taken"] == 0 for o in outs)
+    assert outs[-1]["cnt_refused"] == 1 and outs[-1]["cnt_step"] == 2
+
+    # Meeting a register set
+    await env.tick(set_wr=1, set_sec=60, set_ns=0, **servo_step_fields(7 * SUBNS_ONE))
+    outs = await env.idle(8)
+    assert [o["evt_servo_refused"] for o in outs[:2]] == [1, 0]
+    assert outs[-1]["cnt_refused"] == 2 and outs[-1]["cnt_set"] == 2 and outs[-1]["sec"] == 60
+
+    # A servo step in each busy cycle after a register step, and a register step in each after a servo step
+    for delay in range(0, 8):
+        await env.step(SUBNS_ONE)
+        await env.idle(delay)
+        await env.servo_step(2 * SUBNS_ONE)
+        await env.idle(10)
+    for delay in range(0, 8):
+        await env.servo_step(SUBNS_ONE)
+        await env.idle(delay)
+        await env.step(2 * SUBNS_ONE)
+        await env.idle(10)
+    # Busy covers the five cycles after a taken command, whichever side it came from
+    assert env.model.cnt_refused == 2 + 6 + 6
+
+    # Refused by the check: invalid ns, and below zero, in k+3
+    await env.servo_step(0, srv_step_ns=NS_PER_SEC)
+    outs = await env.idle(8)
+    assert [o["evt_servo_refused"] for o in outs[:4]] == [0, 0, 1, 0]
+    bus = env.model.bus_units()
+    await env.servo_step(-bus - 1)
+    outs = await env.idle(8)
+    assert [o["evt_servo_refused"] for o in outs[:4]] == [0, 0, 1, 0]
+    assert all(o["evt_refused"] == 0 for o in outs)
+
+    # Not owned: ignored, neither taken nor counted
+    env.own = 0
+    before = env.model.cnt_refused, env.model.cnt_step
+    await env.servo_step(SUBNS_ONE)
+    await env.idle(10)
+    assert (env.model.cnt_refused, env.model.cnt_step) == before
+
+
+@cocotb.test()
+async def test_servo_step_at_rollover(dut):
+    """Servo steps whose first bus cycle falls on or near the counted rollover, each moving the epoch on."""
+    env = await start(dut)
+    env.own = 1
+    amounts = [1, -1, -5 * SUBNS_ONE, 500_000_000 * SUBNS_ONE, -NS_PER_SEC * SUBNS_ONE - 1]
+    for amount in amounts:
+        for delta in range(-6, 7):
+            await env.set_time(10, NS_PER_SEC - 60)
+            await env.idle(19 + delta)
+            epoch = env.model.epoch
+            await env.servo_step(amount)
+            outs = await env.idle(30)
+            assert all(not (out["sec_edge"] and out["stepped"]) for out in outs)
+            assert sum(out["stepped"] for out in outs) == 1
+            assert sum(out["evt_servo_taken"] for out in outs) == 1
+            assert outs[-1]["epoch"] == (epoch + 1) % 16
+    assert env.model.cnt_refused == 0
+
+
+@cocotb.test()
+async def test_servo_random_mix(dut):
+    """Random register and servo commands meeting in every combination, own toggling, checked every cycle."""
+    rng = random.Random(SEED * 101 + 11)
+    env = await start(dut)
+    await env.set_time(5, 0)
+    for _ in range(20000):
+        pulses = {}
+        if rng.random() < 0.003:
+            env.own ^= 1
+        if rng.random() < 0.03:
+            pulses.update(addend_wr=1, addend=rng.randint(ADDEND_MIN_RESET - 2**28, ADDEND_MAX_RESET + 2**28))
+        if rng.random() < 0.03:
+            pulses.update(srv_addend_wr=1, srv_addend=rng.randint(ADDEND_MIN_RESET - 2**28, ADDEND_MAX_RESET + 2**28))
+        if rng.random() < 0.03:
+            pulses.update(**reg_step_fields(rng.randint(-10**9, 10**9)))
+        if rng.random() < 0.03:
+            pulses.update(**servo_step_fields(rng.choice([rng.randint(-10**9, 10**9),
+                                                         rng.randint(-3 * 10**9, 3 * 10**9) * SUBNS_ONE])))
+        if rng.random() < 0.005:
+            pulses.update(srv_step_ns=NS_PER_SEC + rng.randint(0, 5))
+        if rng.random() < 0.01:
+            pulses.update(set_wr=1, set_sec=rng.randint(0, 50), set_ns=rng.randint(NS_PER_SEC - 3000, NS_PER_SEC - 1))
+        if rng.random() < 0.005:
+            low = rng.randint(ns_to_addend(2.5), ns_to_addend(3.0))
+            pulses.update(clamp_wr=1, addend_min=low, addend_max=low + rng.randint(0, ns_to_addend(1.0)))
+        if rng.random() < 0.01:
+            pulses.update(slew_wr=1, slew_amt=rng.randint(-100 * SUBNS_ONE, 100 * SUBNS_ONE))
+        await env.tick(**pulses)
+    dut._log.info("steps %d sets %d refused %d", env.model.cnt_step, env.model.cnt_set, env.model.cnt_refused)

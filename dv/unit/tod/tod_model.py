@@ -75,6 +75,13 @@ class Cfg:
     utc_apply_sec: int = 0
     utc_wr: int = 0
     snap_req: int = 0
+    srv_own: int = 0         # level: the servo owns the counter
+    srv_addend_wr: int = 0
+    srv_addend: int = 0
+    srv_step_wr: int = 0
+    srv_step_sec: int = 0    # signed
+    srv_step_ns: int = 0
+    srv_step_subns: int = 0
 
 
 @dataclass
@@ -103,6 +110,10 @@ class Outputs:
     cnt_clamp: int
     evt_refused: int
     evt_snap: int
+    addend_min: int
+    addend_max: int
+    evt_servo_taken: int
+    evt_servo_refused: int
 
 
 @dataclass
@@ -140,6 +151,8 @@ class TodModel:
     cnt_set: int = 0
     cnt_refused: int = 0
     evt_refused: int = 0
+    evt_servo_taken: int = 0
+    evt_servo_refused: int = 0
     refusals: list = field(default_factory=list)
     # bus
     bus: tuple = (0, 0, 0)
@@ -168,7 +181,9 @@ class TodModel:
             snap_sec=self.snap[0], snap_ns=self.snap[1], snap_subns=self.snap[2],
             snap_epoch=self.snap_epoch, snap_utc_sec=self.snap_utc_sec, snap_valid=self.snap_valid,
             cnt_step=self.cnt_step, cnt_set=self.cnt_set, cnt_refused=self.cnt_refused,
-            cnt_clamp=self.cnt_clamp, evt_refused=self.evt_refused, evt_snap=self.evt_snap)
+            cnt_clamp=self.cnt_clamp, evt_refused=self.evt_refused, evt_snap=self.evt_snap,
+            addend_min=self.addend_min, addend_max=self.addend_max, evt_servo_taken=self.evt_servo_taken,
+            evt_servo_refused=self.evt_servo_refused)
 
     def bus_units(self):
         return ts_to_units(*self.bus)
@@ -177,23 +192,34 @@ class TodModel:
         """Move to the next cycle, given the inputs of the current one."""
         nxt = self.cycle + 1
 
-        # Commands: taken when not busy; a step meeting a set loses
-        refused_now = 0
+        # Commands: taken when not busy; a step meeting a set loses, and a servo step loses to either. The
+        # servo's commands count only while it owns the counter, and then register addend writes are refused.
+        srv_step = cfg.srv_own and cfg.srv_step_wr
+        reg_cmd = cfg.step_wr or cfg.set_wr
+        refused_reg = 1 if (cfg.addend_wr and cfg.srv_own) else 0
+        refused_srv = 0
         if self.busy:
-            refused_now = cfg.step_wr + cfg.set_wr
-        elif cfg.step_wr or cfg.set_wr:
-            refused_now = 1 if (cfg.step_wr and cfg.set_wr) else 0
+            refused_reg += cfg.step_wr + cfg.set_wr
+            refused_srv += 1 if srv_step else 0
+        elif reg_cmd or srv_step:
+            refused_reg += 1 if (cfg.step_wr and cfg.set_wr) else 0
+            refused_srv += 1 if (srv_step and reg_cmd) else 0
             if cfg.set_wr:
                 bad = cfg.set_ns >= NS_PER_SEC
                 target = (cfg.set_sec * NS_PER_SEC + cfg.set_ns) * FRAC_ONE + (cfg.set_subns << 16)
-                self.pending.append(dict(at=self.cycle + APPLY, kind="set", refuse=bad, target=target))
+                self.pending.append(dict(at=self.cycle + APPLY, kind="set", refuse=bad, target=target, servo=0))
             else:
-                amount = ts_to_units(cfg.step_sec, cfg.step_ns, cfg.step_subns)
-                bad = cfg.step_ns >= NS_PER_SEC or self.bus_units() + amount < 0
-                self.pending.append(dict(at=self.cycle + APPLY, kind="step", refuse=bad, amount=amount))
-        new_busy = BUSY_CYCLES if ((cfg.step_wr or cfg.set_wr) and not self.busy) else max(self.busy - 1, 0)
-        if refused_now:
-            self.refusals.append((self.cycle + 1, refused_now))
+                if cfg.step_wr:
+                    sec, ns, subns, servo = cfg.step_sec, cfg.step_ns, cfg.step_subns, 0
+                else:
+                    sec, ns, subns, servo = cfg.srv_step_sec, cfg.srv_step_ns, cfg.srv_step_subns, 1
+                amount = ts_to_units(sec, ns, subns)
+                bad = ns >= NS_PER_SEC or self.bus_units() + amount < 0
+                self.pending.append(dict(at=self.cycle + APPLY, kind="step", refuse=bad, amount=amount,
+                                         servo=servo))
+        new_busy = BUSY_CYCLES if ((reg_cmd or srv_step) and not self.busy) else max(self.busy - 1, 0)
+        if refused_reg or refused_srv:
+            self.refusals.append((self.cycle + 1, refused_reg, refused_srv))
 
         due = [c for c in self.pending if c["at"] == nxt]
         self.pending = [c for c in self.pending if c["at"] != nxt]
@@ -201,21 +227,25 @@ class TodModel:
         apply_step = None
         for command in due:
             if command["refuse"]:
-                self.refusals.append((nxt, 1))
+                self.refusals.append((nxt, 1 - command["servo"], command["servo"]))
             elif command["kind"] == "set":
                 apply_set = command
             else:
                 apply_step = command
 
-        # Refusal counter and pulse
-        hits = [n for (at, n) in self.refusals if at == nxt]
-        self.refusals = [(at, n) for (at, n) in self.refusals if at != nxt]
-        evt_refused = 1 if hits else 0
-        cnt_refused = (self.cnt_refused + sum(hits)) % CNT_MOD
+        # Refusal counter and pulses
+        hits = [(reg, srv) for (at, reg, srv) in self.refusals if at == nxt]
+        self.refusals = [entry for entry in self.refusals if entry[0] != nxt]
+        evt_refused = 1 if sum(reg for reg, _ in hits) else 0
+        evt_servo_refused = 1 if sum(srv for _, srv in hits) else 0
+        cnt_refused = (self.cnt_refused + sum(reg + srv for reg, srv in hits)) % CNT_MOD
+        evt_servo_taken = 1 if (apply_step is not None and apply_step["servo"]) else 0
 
         # Addend capture and clamp
         addend_req, addend_min, addend_max = self.addend_req, self.addend_min, self.addend_max
-        if cfg.addend_wr:
+        if cfg.srv_own and cfg.srv_addend_wr:
+            addend_req = cfg.srv_addend
+        elif cfg.addend_wr and not cfg.srv_own:
             addend_req = cfg.addend
         if cfg.clamp_wr:
             addend_min, addend_max = cfg.addend_min, cfg.addend_max
@@ -299,7 +329,7 @@ class TodModel:
             self.cnt_set = (self.cnt_set + 1) % CNT_MOD
         self.cycle = nxt
         self.addend_req, self.addend_min, self.addend_max = addend_req, addend_min, addend_max
-        self.addend_upd = cfg.addend_wr or cfg.clamp_wr
+        self.addend_upd = (cfg.srv_own and cfg.srv_addend_wr) or (cfg.addend_wr and not cfg.srv_own) or cfg.clamp_wr
         self.addend_prev = self.addend_cur
         self.addend_cur = addend_cur
         self.cnt_clamp = cnt_clamp
@@ -316,6 +346,8 @@ class TodModel:
         self.busy = new_busy
         self.show = show
         self.evt_refused = evt_refused
+        self.evt_servo_refused = evt_servo_refused
+        self.evt_servo_taken = evt_servo_taken
         self.cnt_refused = cnt_refused
         self.bus = bus
         self.sec_edge = sec_edge

@@ -1,0 +1,2 @@
+rtl/pps/lh_pps_pkg.sv
+rtl/pps/lh_pps.sv
