@@ -11,15 +11,9 @@ no second clock domain. The only asynchronous input is ``i_ext_event``, which en
 What is built
 -------------
 
-The time-of-day counter, the five receive timestamp units, the four message stampers, the lane router, the two A/B
-matchers, the two histogram units, the record writer and the register block are built. The PTP parser, the PTP engine,
-the servo, the Delay_Req transmitter and the pulse-per-second unit are not built yet. Until they are, the top behaves
-as follows.
-
-* ``o_tim_tx_tvalid`` is held low and the other ``o_tim_tx_*`` outputs are zero.
-* ``o_pps`` is held low and ``i_ext_event`` is ignored.
-* The timing receive stream is timestamped and counted by its receive unit (port 4), and the frames go nowhere else.
-* The time-of-day counter runs from its register settings alone.
+Every unit of the plan is built: the time-of-day counter, the five receive timestamp units, the four message
+stampers, the lane router, the two A/B matchers, the two histogram units, the record writer, the PTP parser, the PTP
+engine, the Delay_Req transmitter, the servo, the pulse-per-second and event capture unit, and the register block.
 
 Time formats
 ------------
@@ -137,6 +131,44 @@ lane's FIFO could not hold the events already in flight plus one more. An accept
    * - ``o_stamp_flags``
      - 3
      - bit 0 SOF bad, bit 1 stale tag, bit 2 epoch crossing
+
+.. list-table:: Timing port transmit stream (to the MAC, AXI4-Stream)
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``o_tim_tx_tvalid`` / ``i_tim_tx_tready``
+     - 1 / 1
+     - a beat transfers in a cycle where both are high. Data is held while valid is high and ready is low.
+   * - ``o_tim_tx_tdata``, ``o_tim_tx_tkeep``, ``o_tim_tx_tlast``
+     - 128, 16, 1
+     - Delay_Req frame bytes, the first byte in bits 7:0, padded to 60 bytes (the MAC appends the FCS)
+   * - ``o_tim_tx_tuser``
+     - 1
+     - always 0
+   * - ``i_tim_tx_sof_valid``, ``i_tim_tx_sof_lane``
+     - 1, 4
+     - transmit PCS sideband, a pulse when the frame's SFD leaves, with its byte lane
+
+The transmit stream carries only the Delay_Req frames of the PTP engine. Their layout and the egress time t3 are
+given in the transmitter's section.
+
+.. list-table:: Pulse per second, event input and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``o_pps``
+     - 1
+     - pulse per second, aligned to the counter's second less a programmed lead
+   * - ``i_ext_event``
+     - 1
+     - asynchronous event input. Each rising edge captures the time.
+   * - ``o_irq``
+     - 1
+     - level interrupt, the OR of the enabled interrupt status bits
 
 The AXI4 master (``o_axi_*``, ``i_axi_*``) has 256-bit data, 64-bit addresses and 4-bit IDs. The block writes records
 and descriptor status with ``AWID`` 0, INCR bursts of 32-byte beats, and reads descriptors with ``ARID`` 0. The
@@ -258,7 +290,8 @@ The hard reset, ``i_rst_n``, clears all control state: time restarts at zero in 
 tables are empty, the histograms are zero, the record writer is stopped with its pointers at zero, and every register
 returns to its reset value. During reset ``o_evt_ready``, ``o_csr_awready``, ``o_csr_wready`` and ``o_csr_arready`` are
 low and every valid output is low. The soft resets act on one unit each and are described with it: the matcher flush
-and resync, and the ring reset of the record writer.
+and resync, the ring reset of the record writer, and the PTP restart, which clears the engine's and the servo's state
+while the counter keeps running at its current addend.
 
 .. include:: spec/common.rst
 .. include:: spec/tod.rst
@@ -267,5 +300,9 @@ and resync, and the ring reset of the record writer.
 .. include:: spec/ab_match.rst
 .. include:: spec/hist.rst
 .. include:: spec/rec_dma.rst
+.. include:: spec/ptp_parse.rst
+.. include:: spec/ptp_engine.rst
+.. include:: spec/ts_tx.rst
+.. include:: spec/servo.rst
+.. include:: spec/pps.rst
 .. include:: spec/csr.rst
-.. include:: spec/planned.rst

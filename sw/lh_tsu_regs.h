@@ -316,18 +316,335 @@
 #define LH_BUF_MIN_BYTES                 4096
 
 /* PTP parser registers */
+#define LH_PARSE_CTRL                    0x0700u
+#define LH_PARSE_CNT_FRAMES              0x0704u
+#define LH_PARSE_CNT_SYNC                0x0708u
+#define LH_PARSE_CNT_FOLLOW_UP           0x070Cu
+#define LH_PARSE_CNT_DELAY_RESP          0x0710u
+#define LH_PARSE_CNT_MAC_ERR             0x0714u
+#define LH_PARSE_CNT_TRUNCATED           0x0718u
+#define LH_PARSE_CNT_VERSION             0x071Cu
+#define LH_PARSE_CNT_BAD_NS              0x0720u
+#define LH_PARSE_CNT_FRAGMENT            0x0724u
+#define LH_PARSE_CNT_IPV6_EXT            0x0728u
+#define LH_PARSE_CNT_NON_PTP             0x072Cu
+#define LH_PARSE_CNT_ANNOUNCE            0x0730u
+#define LH_PARSE_CNT_SIGNALING           0x0734u
+#define LH_PARSE_CNT_MANAGEMENT          0x0738u
+#define LH_PARSE_CNT_PDELAY              0x073Cu
+#define LH_PARSE_CNT_OTHER_TYPE          0x0740u
+
+#define LH_PARSE_CTRL_L2_EN_SHIFT        0
+#define LH_PARSE_CTRL_L2_EN_MASK         0x00000001u
+#define LH_PARSE_CTRL_IPV4_EN_SHIFT      1
+#define LH_PARSE_CTRL_IPV4_EN_MASK       0x00000002u
+#define LH_PARSE_CTRL_IPV6_EN_SHIFT      2
+#define LH_PARSE_CTRL_IPV6_EN_MASK       0x00000004u
+#define LH_PARSE_CTRL_RESET              0x00000007u
 /* end PTP parser */
 
 /* Delay_Req transmitter registers */
+#define LH_TSTX_CTRL                     0x0780u
+#define LH_TSTX_VLAN_TCI                 0x0784u
+#define LH_TSTX_DST_MAC_LO               0x0788u
+#define LH_TSTX_DST_MAC_HI               0x078Cu
+#define LH_TSTX_SRC_MAC_LO               0x0790u
+#define LH_TSTX_SRC_MAC_HI               0x0794u
+#define LH_TSTX_SRC_IP4                  0x0798u
+#define LH_TSTX_DST_IP4                  0x079Cu
+#define LH_TSTX_SRC_IP6_0                0x07A0u
+#define LH_TSTX_SRC_IP6_1                0x07A4u
+#define LH_TSTX_SRC_IP6_2                0x07A8u
+#define LH_TSTX_SRC_IP6_3                0x07ACu
+#define LH_TSTX_DST_IP6_0                0x07B0u
+#define LH_TSTX_DST_IP6_1                0x07B4u
+#define LH_TSTX_DST_IP6_2                0x07B8u
+#define LH_TSTX_DST_IP6_3                0x07BCu
+#define LH_TSTX_IP_TRAFFIC               0x07C0u
+#define LH_TSTX_UDP_SRC_PORT             0x07C4u
+#define LH_TSTX_CLOCK_ID_LO              0x07C8u
+#define LH_TSTX_CLOCK_ID_HI              0x07CCu
+#define LH_TSTX_PORT_NUMBER              0x07D0u
+#define LH_TSTX_DOMAIN                   0x07D4u
+#define LH_TSTX_TX_LATENCY               0x07D8u
+#define LH_TSTX_TIMEOUT                  0x07DCu
+#define LH_TSTX_STATUS                   0x07E0u
+#define LH_TSTX_CNT_REQUESTS             0x07E4u
+#define LH_TSTX_CNT_FRAMES               0x07E8u
+#define LH_TSTX_CNT_SIDEBANDS            0x07ECu
+#define LH_TSTX_CNT_ABANDONED            0x07F0u
+#define LH_TSTX_CNT_REFUSED              0x07F4u
+#define LH_TSTX_CNT_STRAY                0x07F8u
+
+#define LH_TSTX_CTRL_TRANSPORT_SHIFT     0
+#define LH_TSTX_CTRL_TRANSPORT_MASK      0x00000003u
+#define LH_TSTX_CTRL_VLAN_EN_SHIFT       4
+#define LH_TSTX_CTRL_VLAN_EN_MASK        0x00000010u
+#define LH_TSTX_TRANSPORT_L2             0
+#define LH_TSTX_TRANSPORT_IPV4           1
+#define LH_TSTX_TRANSPORT_IPV6           2
+#define LH_TSTX_VLAN_VID_SHIFT           0
+#define LH_TSTX_VLAN_VID_MASK            0x00000FFFu
+#define LH_TSTX_VLAN_PCP_SHIFT           13
+#define LH_TSTX_VLAN_PCP_MASK            0x0000E000u
+#define LH_TSTX_MAC_HI_MASK              0x0000FFFFu
+#define LH_TSTX_DSCP_SHIFT               0
+#define LH_TSTX_DSCP_MASK                0x0000003Fu
+#define LH_TSTX_HOP_LIMIT_SHIFT          8
+#define LH_TSTX_HOP_LIMIT_MASK           0x0000FF00u
+#define LH_TSTX_UDP_SRC_PORT_MASK        0x0000FFFFu
+#define LH_TSTX_PORT_NUMBER_MASK         0x0000FFFFu
+#define LH_TSTX_DOMAIN_MASK              0x000000FFu
+#define LH_TSTX_STATUS_BUSY_SHIFT        0
+#define LH_TSTX_STATUS_BUSY_MASK         0x00000001u
+#define LH_TSTX_STATUS_NEXT_SEQ_SHIFT    16
+#define LH_TSTX_STATUS_NEXT_SEQ_MASK     0xFFFF0000u
+
+#define LH_TSTX_CTRL_RESET               0x00000000u
+#define LH_TSTX_VLAN_TCI_RESET           0x00000000u
+#define LH_TSTX_DST_MAC_LO_RESET         0x19000000u
+#define LH_TSTX_DST_MAC_HI_RESET         0x0000011Bu
+#define LH_TSTX_DST_IP4_RESET            0xE0000181u
+#define LH_TSTX_DST_IP6_0_RESET          0x00000181u
+#define LH_TSTX_DST_IP6_3_RESET          0xFF0E0000u
+#define LH_TSTX_IP_TRAFFIC_RESET         0x00000100u
+#define LH_TSTX_UDP_SRC_PORT_RESET       0x0000013Fu
+#define LH_TSTX_PORT_NUMBER_RESET        0x00000001u
+#define LH_TSTX_TIMEOUT_RESET            0x00008235u
 /* end Delay_Req transmitter */
 
 /* PTP engine registers */
+#define LH_ENGINE_CTRL                   0x0800u
+#define LH_ENGINE_DOMAIN                 0x0804u
+#define LH_ENGINE_MASTER_CLOCK_LO        0x0808u
+#define LH_ENGINE_MASTER_CLOCK_HI        0x080Cu
+#define LH_ENGINE_MASTER_PORT            0x0810u
+#define LH_ENGINE_DREQ_EVERY             0x0814u
+#define LH_ENGINE_DREQ_TIMEOUT           0x0818u
+#define LH_ENGINE_DREQ_SEED              0x081Cu
+#define LH_ENGINE_STATUS                 0x0820u
+#define LH_ENGINE_MASTER_USE_CLOCK_LO    0x0824u
+#define LH_ENGINE_MASTER_USE_CLOCK_HI    0x0828u
+#define LH_ENGINE_MASTER_USE_PORT        0x082Cu
+
+#define LH_ENGINE_CTRL_ENABLE_SHIFT      0
+#define LH_ENGINE_CTRL_ENABLE_MASK       0x00000001u
+#define LH_ENGINE_CTRL_LEARN_SHIFT       1
+#define LH_ENGINE_CTRL_LEARN_MASK        0x00000002u
+#define LH_ENGINE_CTRL_RESTART_SHIFT     8
+#define LH_ENGINE_CTRL_RESTART_MASK      0x00000100u
+#define LH_ENGINE_CTRL_RESET             0x00000002u
+#define LH_ENGINE_DOMAIN_MASK            0x000000FFu
+#define LH_ENGINE_MASTER_PORT_MASK       0x0000FFFFu
+#define LH_ENGINE_DREQ_EVERY_MASK        0x000000FFu
+#define LH_ENGINE_DREQ_EVERY_RESET       0x00000001u
+#define LH_ENGINE_DREQ_TIMEOUT_RESET     0x00000000u
+#define LH_ENGINE_DREQ_SEED_RESET        0x1F2E3D4Cu
+#define LH_ENGINE_STATUS_MASTER_KNOWN_MASK 0x00000001u
+#define LH_ENGINE_STATUS_MASTER_LEARNED_MASK 0x00000002u
+#define LH_ENGINE_STATUS_SYNC_PENDING_MASK 0x00000004u
+#define LH_ENGINE_STATUS_DREQ_STATE_SHIFT 4
+#define LH_ENGINE_STATUS_DREQ_STATE_MASK 0x00000030u
+#define LH_ENGINE_STATUS_DREQ_OUTSTANDING_MASK 0x00000040u
+#define LH_ENGINE_STATUS_DREQ_DUE_MASK   0x00000080u
+#define LH_ENGINE_STATUS_DREQ_ARMED_MASK 0x00000100u
+#define LH_ENGINE_STATUS_EXCHANGE_PENDING_MASK 0x00000200u
+#define LH_ENGINE_DREQ_IDLE              0
+#define LH_ENGINE_DREQ_ASKED             1
+#define LH_ENGINE_DREQ_SENT              2
+#define LH_ENGINE_DREQ_TIMED             3
+
+/* PTP engine: counters */
+#define LH_ENGINE_CNT_BASE               0x0840u
+#define LH_ENGINE_CNT_COUNT              22
+#define LH_ENGINE_CNT(index)             (LH_ENGINE_CNT_BASE + 4u * (index))
+#define LH_ENGINE_CNT_SYNC               0x0840u
+#define LH_ENGINE_CNT_FOLLOW_UP          0x0844u
+#define LH_ENGINE_CNT_DELAY_RESP         0x0848u
+#define LH_ENGINE_CNT_MEAS               0x084Cu
+#define LH_ENGINE_CNT_COARSE             0x0850u
+#define LH_ENGINE_CNT_DREQ               0x0854u
+#define LH_ENGINE_CNT_DREQ_LOST          0x0858u
+#define LH_ENGINE_CNT_DREQ_ABANDONED     0x085Cu
+#define LH_ENGINE_CNT_OTHER              0x0860u
+#define LH_ENGINE_CNT_DOMAIN             0x0864u
+#define LH_ENGINE_CNT_MASTER             0x0868u
+#define LH_ENGINE_CNT_DUPLICATE          0x086Cu
+#define LH_ENGINE_CNT_STALE              0x0870u
+#define LH_ENGINE_CNT_SOF_BAD            0x0874u
+#define LH_ENGINE_CNT_FUP_NO_SYNC        0x0878u
+#define LH_ENGINE_CNT_SYNC_NO_FUP        0x087Cu
+#define LH_ENGINE_CNT_RESP_PORT          0x0880u
+#define LH_ENGINE_CNT_RESP_UNKNOWN       0x0884u
+#define LH_ENGINE_CNT_EPOCH_SYNC         0x0888u
+#define LH_ENGINE_CNT_EPOCH_DELAY        0x088Cu
+#define LH_ENGINE_CNT_RANGE              0x0890u
+#define LH_ENGINE_CNT_OVERFLOW           0x0894u
+
+/* PTP engine: last measurement, latched by reading LAST_T1_NS */
+#define LH_ENGINE_LAST_T1_NS             0x0900u
+#define LH_ENGINE_LAST_T1_SEC_LO         0x0904u
+#define LH_ENGINE_LAST_T1_SEC_HI         0x0908u
+#define LH_ENGINE_LAST_T1_SUBNS          0x090Cu
+#define LH_ENGINE_LAST_T2_NS             0x0910u
+#define LH_ENGINE_LAST_T2_SEC_LO         0x0914u
+#define LH_ENGINE_LAST_T2_SEC_HI         0x0918u
+#define LH_ENGINE_LAST_T2_SUBNS          0x091Cu
+#define LH_ENGINE_LAST_T3_NS             0x0920u
+#define LH_ENGINE_LAST_T3_SEC_LO         0x0924u
+#define LH_ENGINE_LAST_T3_SEC_HI         0x0928u
+#define LH_ENGINE_LAST_T3_SUBNS          0x092Cu
+#define LH_ENGINE_LAST_T4_NS             0x0930u
+#define LH_ENGINE_LAST_T4_SEC_LO         0x0934u
+#define LH_ENGINE_LAST_T4_SEC_HI         0x0938u
+#define LH_ENGINE_LAST_T4_SUBNS          0x093Cu
+#define LH_ENGINE_LAST_MS_LO             0x0940u
+#define LH_ENGINE_LAST_MS_HI             0x0944u
+#define LH_ENGINE_LAST_SM_LO             0x0948u
+#define LH_ENGINE_LAST_SM_HI             0x094Cu
+#define LH_ENGINE_LAST_SEQ               0x0950u
+#define LH_ENGINE_LAST_INFO              0x0954u
+#define LH_ENGINE_LAST_SEC_HI_MASK       0x0000FFFFu
+#define LH_ENGINE_LAST_SUBNS_MASK        0x0000FFFFu
+#define LH_ENGINE_LAST_SEQ_ID_SHIFT      0
+#define LH_ENGINE_LAST_SEQ_ID_MASK       0x0000FFFFu
+#define LH_ENGINE_LAST_SM_SEQ_ID_SHIFT   16
+#define LH_ENGINE_LAST_SM_SEQ_ID_MASK    0xFFFF0000u
+#define LH_ENGINE_LAST_INFO_COARSE_MASK  0x00000001u
+#define LH_ENGINE_LAST_INFO_SM_FRESH_MASK 0x00000002u
+#define LH_ENGINE_LAST_INFO_EPOCH_SHIFT  4
+#define LH_ENGINE_LAST_INFO_EPOCH_MASK   0x000000F0u
+#define LH_ENGINE_LAST_INFO_LOG_INTERVAL_SHIFT 8
+#define LH_ENGINE_LAST_INFO_LOG_INTERVAL_MASK 0x0000FF00u
 /* end PTP engine */
 
 /* Servo registers */
+/* Servo: settings */
+#define LH_SERVO_CTRL                    0x0A00u
+#define LH_SERVO_KP_ACQ                  0x0A04u
+#define LH_SERVO_KI_ACQ                  0x0A08u
+#define LH_SERVO_KP_TRK                  0x0A0Cu
+#define LH_SERVO_KI_TRK                  0x0A10u
+#define LH_SERVO_FILTER                  0x0A14u
+#define LH_SERVO_STEP_THRESH             0x0A18u
+#define LH_SERVO_LOCK_WINDOW             0x0A1Cu
+#define LH_SERVO_LOCK_COUNT              0x0A20u
+#define LH_SERVO_OUTLIER                 0x0A24u
+#define LH_SERVO_OUTLIER_FLOOR           0x0A28u
+#define LH_SERVO_HOLDOVER_TIMEOUT        0x0A2Cu
+#define LH_SERVO_CTRL_RESET              0x00000000u
+#define LH_SERVO_KP_ACQ_RESET            0x00006000u
+#define LH_SERVO_KI_ACQ_RESET            0x00001000u
+#define LH_SERVO_KP_TRK_RESET            0x00000C00u
+#define LH_SERVO_KI_TRK_RESET            0x00000060u
+#define LH_SERVO_FILTER_RESET            0x00000404u
+#define LH_SERVO_STEP_THRESH_RESET       0x000003E8u
+#define LH_SERVO_LOCK_WINDOW_RESET       0x0000001Eu
+#define LH_SERVO_LOCK_COUNT_RESET        0x00000020u
+#define LH_SERVO_OUTLIER_RESET           0x00000440u
+#define LH_SERVO_OUTLIER_FLOOR_RESET     0x00000032u
+#define LH_SERVO_HOLDOVER_TIMEOUT_RESET  0x00000000u
+#define LH_SERVO_CTRL_ENABLE_SHIFT       0
+#define LH_SERVO_CTRL_ENABLE_MASK        0x00000001u
+#define LH_SERVO_GAIN_MASK               0x0000FFFFu
+#define LH_SERVO_FILTER_DELAY_SHIFT      0
+#define LH_SERVO_FILTER_DELAY_MASK       0x0000000Fu
+#define LH_SERVO_FILTER_FAVG_SHIFT       8
+#define LH_SERVO_FILTER_FAVG_MASK        0x00000F00u
+#define LH_SERVO_LOCK_COUNT_MASK         0x000000FFu
+#define LH_SERVO_OUTLIER_MULT_SHIFT      0
+#define LH_SERVO_OUTLIER_MULT_MASK       0x000000FFu
+#define LH_SERVO_OUTLIER_MAX_SHIFT       8
+#define LH_SERVO_OUTLIER_MAX_MASK        0x0000FF00u
+
+/* Servo: state, read the low word of a pair first */
+#define LH_SERVO_STATUS                  0x0A40u
+#define LH_SERVO_OFFSET_LO               0x0A44u
+#define LH_SERVO_OFFSET_HI               0x0A48u
+#define LH_SERVO_DELAY_LO                0x0A4Cu
+#define LH_SERVO_DELAY_HI                0x0A50u
+#define LH_SERVO_FREQ_FRAC               0x0A54u
+#define LH_SERVO_FREQ_NS                 0x0A58u
+#define LH_SERVO_FBASE_LO                0x0A5Cu
+#define LH_SERVO_FBASE_HI                0x0A60u
+#define LH_SERVO_FAVG_LO                 0x0A64u
+#define LH_SERVO_FAVG_HI                 0x0A68u
+#define LH_SERVO_STATUS_STATE_SHIFT      0
+#define LH_SERVO_STATUS_STATE_MASK       0x00000007u
+#define LH_SERVO_STATUS_LOCKED_SHIFT     4
+#define LH_SERVO_STATUS_LOCKED_MASK      0x00000010u
+#define LH_SERVO_STATUS_HOLDOVER_SHIFT   5
+#define LH_SERVO_STATUS_HOLDOVER_MASK    0x00000020u
+#define LH_SERVO_STATUS_DELAY_VALID_SHIFT 6
+#define LH_SERVO_STATUS_DELAY_VALID_MASK 0x00000040u
+#define LH_SERVO_STATUS_STEP_WAIT_SHIFT  7
+#define LH_SERVO_STATUS_STEP_WAIT_MASK   0x00000080u
+#define LH_SERVO_STATE_START             0
+#define LH_SERVO_STATE_FREQ              1
+#define LH_SERVO_STATE_DELAY             2
+#define LH_SERVO_STATE_TRACK             3
+#define LH_SERVO_STATE_HOLDOVER          4
+#define LH_SERVO_FREQ_NS_MASK            0x000000FFu
+
+/* Servo: counters */
+#define LH_SERVO_CNT_UPDATE              0x0A80u
+#define LH_SERVO_CNT_DROP_EPOCH          0x0A84u
+#define LH_SERVO_CNT_DROP_INTERVAL       0x0A88u
+#define LH_SERVO_CNT_DROP_BUSY           0x0A8Cu
+#define LH_SERVO_CNT_FREQ_SKIP           0x0A90u
+#define LH_SERVO_CNT_OUTLIER             0x0A94u
+#define LH_SERVO_CNT_CLAMP               0x0A98u
+#define LH_SERVO_CNT_STEP                0x0A9Cu
+#define LH_SERVO_CNT_STEP_REFUSED        0x0AA0u
+#define LH_SERVO_CNT_EXTERN_STEP         0x0AA4u
+#define LH_SERVO_CNT_HOLDOVER            0x0AA8u
 /* end Servo */
 
 /* Pulse per second and event capture registers */
+#define LH_PPS_CTRL                      0x0B00u
+#define LH_PPS_CTRL_ENABLE_SHIFT         0
+#define LH_PPS_CTRL_ENABLE_MASK          0x00000001u
+#define LH_PPS_CTRL_LOCK_GATE_SHIFT      1
+#define LH_PPS_CTRL_LOCK_GATE_MASK       0x00000002u
+#define LH_PPS_CTRL_EVT_ENABLE_SHIFT     2
+#define LH_PPS_CTRL_EVT_ENABLE_MASK      0x00000004u
+#define LH_PPS_CTRL_RESET                0x00000000u
+#define LH_PPS_LEAD                      0x0B04u
+#define LH_PPS_LEAD_MASK                 0x00000FFFu
+#define LH_PPS_LEAD_RESET                0x00000000u
+#define LH_PPS_WIDTH                     0x0B08u
+#define LH_PPS_WIDTH_RESET               0x01FCA055u
+#define LH_PPS_STATUS                    0x0B0Cu
+#define LH_PPS_STATUS_PULSE_SHIFT        0
+#define LH_PPS_STATUS_PULSE_MASK         0x00000001u
+#define LH_PPS_STATUS_LOCKED_SHIFT       1
+#define LH_PPS_STATUS_LOCKED_MASK        0x00000002u
+#define LH_PPS_STATUS_EVT_VALID_SHIFT    2
+#define LH_PPS_STATUS_EVT_VALID_MASK     0x00000004u
+#define LH_PPS_STATUS_EVT_LEVEL_SHIFT    8
+#define LH_PPS_STATUS_EVT_LEVEL_MASK     0x00001F00u
+#define LH_PPS_LAST_SEC_LO               0x0B10u
+#define LH_PPS_LAST_SEC_HI               0x0B14u
+#define LH_PPS_LAST_SEC_HI_MASK          0x0000FFFFu
+
+/* Pulse per second and event capture: FIFO head, latched by reading EVT_NS, popped by reading EVT_SUBNS */
+#define LH_PPS_EVT_NS                    0x0B20u
+#define LH_PPS_EVT_SEC_LO                0x0B24u
+#define LH_PPS_EVT_SEC_HI                0x0B28u
+#define LH_PPS_EVT_SUBNS                 0x0B2Cu
+#define LH_PPS_EVT_SEC_HI_MASK           0x0000FFFFu
+#define LH_PPS_EVT_SUBNS_SHIFT           0
+#define LH_PPS_EVT_SUBNS_MASK            0x0000FFFFu
+#define LH_PPS_EVT_EPOCH_SHIFT           16
+#define LH_PPS_EVT_EPOCH_MASK            0x000F0000u
+#define LH_PPS_EVT_VALID_SHIFT           31
+#define LH_PPS_EVT_VALID_MASK            0x80000000u
+#define LH_PPS_EVT_FIFO_DEPTH            16
+
+/* Pulse per second and event capture: counters */
+#define LH_PPS_CNT_PULSES                0x0B30u
+#define LH_PPS_CNT_EVENTS                0x0B34u
+#define LH_PPS_CNT_OVERFLOW              0x0B38u
 /* end Pulse per second and event capture */
 
 #endif /* LH_TSU_REGS_H */

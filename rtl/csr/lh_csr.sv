@@ -5,6 +5,11 @@
 module lh_csr
   import lh_pkg::*;
   import lh_csr_pkg::*;
+  import lh_parse_pkg::*;
+  import lh_tstx_pkg::*;
+  import lh_engine_pkg::*;
+  import lh_servo_pkg::*;
+  import lh_pps_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,6 +50,16 @@ module lh_csr
     input  hist_sts_t  [     N_FEEDS-1:0] i_hist_sts,
     output dma_cfg_t                      o_dma_cfg,
     input  dma_sts_t                      i_dma_sts,
+    output parse_cfg_t                    o_parse_cfg,
+    input  parse_sts_t                    i_parse_sts,
+    output tstx_cfg_t                     o_tstx_cfg,
+    input  tstx_sts_t                     i_tstx_sts,
+    output engine_cfg_t                   o_engine_cfg,
+    input  engine_sts_t                   i_engine_sts,
+    output servo_cfg_t                    o_servo_cfg,
+    input  servo_sts_t                    i_servo_sts,
+    output pps_cfg_t                      o_pps_cfg,
+    input  pps_sts_t                      i_pps_sts,
 
     output logic o_irq
 );
@@ -57,6 +72,11 @@ module lh_csr
   csr_word_t port_rd_data;
   csr_word_t feed_rd_data;
   csr_word_t dma_rd_data;
+  csr_word_t parse_rd_data;
+  csr_word_t tstx_rd_data;
+  csr_word_t engine_rd_data;
+  csr_word_t servo_rd_data;
+  csr_word_t pps_rd_data;
 
   // Bus front end
   lh_csr_axil u_axil (
@@ -97,6 +117,14 @@ module lh_csr
     irq_events[IRQ_DMA_DROP] = i_dma_sts.evt_drop;
     irq_events[IRQ_TOD_REFUSED] = i_tod_sts.evt_refused;
     irq_events[IRQ_TOD_SNAP] = i_tod_sts.evt_snap;
+    irq_events[IRQ_PARSE_DROP] = i_parse_sts.evt_drop;
+    irq_events[IRQ_PTP_DISCARD] = i_engine_sts.evt_discard;
+    irq_events[IRQ_DREQ_LOST] = i_engine_sts.evt_dreq_lost || i_tstx_sts.evt_abandon;
+    irq_events[IRQ_SERVO_HOLDOVER] = i_servo_sts.evt_holdover;
+    irq_events[IRQ_SERVO_STEP] = i_servo_sts.evt_step;
+    irq_events[IRQ_SERVO_LOCK] = i_servo_sts.evt_lock;
+    irq_events[IRQ_PPS_EVENT] = i_pps_sts.evt_event;
+    irq_events[IRQ_PPS_OVERFLOW] = i_pps_sts.evt_overflow;
     for (int feed = 0; feed < N_FEEDS; feed++) begin
       irq_events[IRQ_HIST_DONE] |= i_hist_sts[feed].evt_done;
     end
@@ -165,8 +193,59 @@ module lh_csr
       .i_dma_sts(i_dma_sts)
   );
 
+  lh_csr_parse u_parse (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr     (wr),
+      .i_rd     (rd),
+      .o_rd_data(parse_rd_data),
+      .o_cfg    (o_parse_cfg),
+      .i_sts    (i_parse_sts)
+  );
+
+  lh_csr_tstx u_tstx (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr     (wr),
+      .i_rd     (rd),
+      .o_rd_data(tstx_rd_data),
+      .o_cfg    (o_tstx_cfg),
+      .i_sts    (i_tstx_sts)
+  );
+
+  lh_csr_engine u_engine (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr     (wr),
+      .i_rd     (rd),
+      .o_rd_data(engine_rd_data),
+      .o_cfg    (o_engine_cfg),
+      .i_sts    (i_engine_sts)
+  );
+
+  lh_csr_servo u_servo (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr     (wr),
+      .i_rd     (rd),
+      .o_rd_data(servo_rd_data),
+      .o_cfg    (o_servo_cfg),
+      .i_sts    (i_servo_sts)
+  );
+
+  lh_csr_pps u_pps (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr     (wr),
+      .i_rd     (rd),
+      .o_rd_data(pps_rd_data),
+      .o_cfg    (o_pps_cfg),
+      .i_sts    (i_pps_sts)
+  );
+
   // Every group returns zero outside its own addresses
-  assign rd_data = global_rd_data | tod_rd_data | port_rd_data | feed_rd_data | dma_rd_data;
+  assign rd_data = global_rd_data | tod_rd_data | port_rd_data | feed_rd_data | dma_rd_data | parse_rd_data |
+      tstx_rd_data | engine_rd_data | servo_rd_data | pps_rd_data;
 
   always_comb begin
     for (int lane = 0; lane < N_FEED_PORTS; lane++) begin

@@ -1,7 +1,9 @@
 // Loggerhead-TSU top level.
 // Every unit takes its time from the one bus that lh_tod publishes. The receive unit of feed port n serves stamp lane
 // n, the lane router hands each stamped message to the matcher of its feed, and matcher records and histogram dumps
-// go to the record writer. The register block configures every unit and collects its status.
+// go to the record writer. On the timing port the parser hands PTP messages to the engine, which exchanges
+// Delay_Req with the transmitter and gives each measurement to the servo that steers lh_tod. The register block
+// configures every unit and collects its status.
 module lh_tsu (
     // Clock and reset
     input logic i_clk,
@@ -119,6 +121,11 @@ module lh_tsu (
 );
 
   import lh_pkg::*;
+  import lh_parse_pkg::*;
+  import lh_tstx_pkg::*;
+  import lh_engine_pkg::*;
+  import lh_servo_pkg::*;
+  import lh_pps_pkg::*;
 
   // Time bus
   tod_bus_t tod_bus;
@@ -166,7 +173,7 @@ module lh_tsu (
   logic [N_FEEDS-1:0] hrec_ready;
   rec_t [N_FEEDS-1:0] hrec;
 
-  // Timing port receive unit, whose SOF reports wait for the PTP parser
+  // Timing port receive unit, whose SOF reports go to the PTP parser
   logic timing_sof_info_valid;
   sof_info_t timing_sof_info;
   sof_entry_t timing_sof_rd_data;
@@ -174,11 +181,35 @@ module lh_tsu (
   logic timing_tag_valid;
   logic [TAG_W-1:0] timing_tag;
 
+  // Timing path
+  parse_cfg_t parse_cfg;
+  parse_sts_t parse_sts;
+  tstx_cfg_t tstx_cfg;
+  tstx_sts_t tstx_sts;
+  engine_cfg_t engine_cfg;
+  engine_sts_t engine_sts;
+  servo_cfg_t servo_cfg;
+  servo_sts_t servo_sts;
+  servo_cmd_t servo_cmd;
+  pps_cfg_t pps_cfg;
+  pps_sts_t pps_sts;
+  logic ptp_msg_valid;
+  ptp_msg_t ptp_msg;
+  logic dreq_req;
+  logic dreq_busy;
+  logic dreq_sent_valid;
+  logic [PTP_SEQ_W-1:0] dreq_sent_seq;
+  logic dreq_done_valid;
+  dreq_done_t dreq_done;
+  logic meas_valid;
+  ptp_meas_t meas;
+
   // Time of day
   lh_tod u_tod (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (tod_cfg),
+      .i_servo(servo_cmd),
       .o_tod  (tod_bus),
       .o_sts  (tod_sts)
   );
@@ -413,34 +444,112 @@ module lh_tsu (
       .i_hist_sts   (hist_sts),
       .o_dma_cfg    (dma_cfg),
       .i_dma_sts    (dma_sts),
+      .o_parse_cfg  (parse_cfg),
+      .i_parse_sts  (parse_sts),
+      .o_tstx_cfg   (tstx_cfg),
+      .i_tstx_sts   (tstx_sts),
+      .o_engine_cfg (engine_cfg),
+      .i_engine_sts (engine_sts),
+      .o_servo_cfg  (servo_cfg),
+      .i_servo_sts  (servo_sts),
+      .o_pps_cfg    (pps_cfg),
+      .i_pps_sts    (pps_sts),
       .o_irq        (o_irq)
   );
 
-  // Units not built yet: the Delay_Req transmitter and the PPS unit
-  assign o_tim_tx_tvalid = 1'b0;
-  assign o_tim_tx_tdata = '0;
-  assign o_tim_tx_tkeep = '0;
-  assign o_tim_tx_tlast = 1'b0;
-  assign o_tim_tx_tuser = 1'b0;
-  assign o_pps = 1'b0;
+  // PTP parser, engine and Delay_Req transmitter
+  lh_ptp_parse u_ptp_parse (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tod           (tod_bus),
+      .i_cfg           (parse_cfg),
+      .i_rx_tvalid     (i_tim_rx_tvalid),
+      .i_rx_tdata      (i_tim_rx_tdata),
+      .i_rx_tkeep      (i_tim_rx_tkeep),
+      .i_rx_tlast      (i_tim_rx_tlast),
+      .i_rx_tuser      (i_tim_rx_tuser),
+      .i_sof_info_valid(timing_sof_info_valid),
+      .i_sof_info      (timing_sof_info),
+      .o_msg_valid     (ptp_msg_valid),
+      .o_msg           (ptp_msg),
+      .o_sts           (parse_sts)
+  );
 
-  // The PTP parser, the transmitter and the PPS unit will take these. The timing port has no stamper, so its tag and
-  // SOF table outputs are left open as well.
+  lh_ptp_engine u_ptp_engine (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tod            (tod_bus),
+      .i_cfg            (engine_cfg),
+      .i_own_port       (tstx_cfg.own_port),
+      .i_msg_valid      (ptp_msg_valid),
+      .i_msg            (ptp_msg),
+      .o_dreq_req       (dreq_req),
+      .i_dreq_busy      (dreq_busy),
+      .i_dreq_sent_valid(dreq_sent_valid),
+      .i_dreq_sent_seq  (dreq_sent_seq),
+      .i_dreq_done_valid(dreq_done_valid),
+      .i_dreq_done      (dreq_done),
+      .o_meas_valid     (meas_valid),
+      .o_meas           (meas),
+      .o_sts            (engine_sts)
+  );
+
+  lh_ts_tx u_ts_tx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tod            (tod_bus),
+      .i_byte_time      (byte_time),
+      .i_cfg            (tstx_cfg),
+      .i_restart        (engine_cfg.restart),
+      .i_dreq_req       (dreq_req),
+      .o_dreq_busy      (dreq_busy),
+      .o_dreq_sent_valid(dreq_sent_valid),
+      .o_dreq_sent_seq  (dreq_sent_seq),
+      .o_dreq_done_valid(dreq_done_valid),
+      .o_dreq_done      (dreq_done),
+      .o_tx_tvalid      (o_tim_tx_tvalid),
+      .i_tx_tready      (i_tim_tx_tready),
+      .o_tx_tdata       (o_tim_tx_tdata),
+      .o_tx_tkeep       (o_tim_tx_tkeep),
+      .o_tx_tlast       (o_tim_tx_tlast),
+      .o_tx_tuser       (o_tim_tx_tuser),
+      .i_tx_sof_valid   (i_tim_tx_sof_valid),
+      .i_tx_sof_lane    (i_tim_tx_sof_lane),
+      .o_sts            (tstx_sts)
+  );
+
+  // Servo
+  lh_servo u_servo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tod       (tod_bus),
+      .i_tod_sts   (tod_sts),
+      .i_cfg       (servo_cfg),
+      .i_restart   (engine_cfg.restart),
+      .i_meas_valid(meas_valid),
+      .i_meas      (meas),
+      .o_cmd       (servo_cmd),
+      .o_sts       (servo_sts)
+  );
+
+  // Pulse per second and event capture
+  lh_pps u_pps (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_tod      (tod_bus),
+      .i_addend   (tod_sts.addend),
+      .i_cfg      (pps_cfg),
+      .i_locked   (servo_sts.locked),
+      .i_ext_event(i_ext_event),
+      .o_pps      (o_pps),
+      .o_sts      (pps_sts)
+  );
+
+  // The timing port has no stamper, so its tag and SOF table outputs stay open
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;
+  logic unused_timing;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_inputs = ^{
-      i_tim_tx_tready,
-      i_tim_tx_sof_valid,
-      i_tim_tx_sof_lane,
-      i_ext_event,
-      timing_tag_valid,
-      timing_tag,
-      timing_sof_rd_data,
-      timing_sof_rd_valid,
-      timing_sof_info_valid,
-      timing_sof_info
-  };
+  assign unused_timing = ^{timing_tag_valid, timing_tag, timing_sof_rd_data, timing_sof_rd_valid};
 
 `ifndef SYNTHESIS
   // Integration checks: a stamp for every accepted event after the fixed latency, and no event taken in a cycle
@@ -452,8 +561,6 @@ module lh_tsu (
     a_no_event_in_reset :
     assert property (@(posedge i_clk) (!i_rst_n ##1 !i_rst_n) |-> !o_evt_ready[lane]);
   end
-  a_tim_tx_idle :
-  assert property (@(posedge i_clk) !o_tim_tx_tvalid);
 `endif
 
 endmodule

@@ -14,7 +14,7 @@ from lh_model.tod import Ts, step_fields
 def rw_registers():
     regs_rw = [
         (R.LH_GLOBAL_SCRATCH, 0xFFFF_FFFF),
-        (R.LH_GLOBAL_IRQ_ENABLE, 0xFF),
+        (R.LH_GLOBAL_IRQ_ENABLE, R.LH_IRQ_ALL_MASK),
         (R.LH_GLOBAL_BYTE_TIME, 0xFFFF_FFFF),
         (R.LH_GLOBAL_LINE_SEL, 0xF),
         (R.LH_TOD_SLEW_RATE, 0xFFFF_FFFF),
@@ -100,7 +100,7 @@ async def test_csr_reset_values(dut):
     assert times.checked == 11 and not times.errors, times.errors
     # a sample of unlisted addresses inside and between the blocks
     for addr in (0x00C, 0x018, 0x028, 0x0FC, 0x118, 0x138, 0x174, 0x1A8, 0x1C8, 0x1FC, 0x218, 0x2A0, 0x31C,
-                 0x380, 0x43C, 0x47C, 0x500 + 0x2C, 0x5FC, 0x668, 0x700, 0x1000, 0xFFFC):
+                 0x380, 0x43C, 0x47C, 0x500 + 0x2C, 0x5FC, 0x668, 0xC00, 0x1000, 0xFFFC):
         assert await env.csr.read(addr) == 0, f"unmapped {addr:#x} reads nonzero"
     env.finish()
 
@@ -144,7 +144,7 @@ async def test_csr_read_write(dut):
         await env.csr.write(addr, 0xFFFF_FFFF)
         assert await env.csr.read(addr) == before, f"read-only {addr:#x} changed"
     # unmapped writes are answered OKAY and change nothing
-    for addr in (0x00C, 0x1FC, 0x2A0, 0x700, 0xFFFC):
+    for addr in (0x00C, 0x1FC, 0x2A0, 0xC00, 0xFFFC):
         await env.csr.write(addr, 0xDEAD_BEEF)
         assert await env.csr.read(addr) == 0
     assert await env.csr.read(R.LH_GLOBAL_SCRATCH) == 0x6B5AB2A1

@@ -21,7 +21,8 @@ TOD_STS = [
     ("addend", 40), ("utc_offset", 16), ("utc_sec", 48), ("utc_pending", 1), ("slew_active", 1),
     ("slew_remain", 64), ("snap_time", TS), ("snap_epoch", 4), ("snap_utc_sec", 48), ("snap_valid", 1),
     ("cnt_step", 32), ("cnt_set", 32), ("cnt_refused", 32), ("cnt_clamp", 32),
-    ("evt_refused", 1), ("evt_snap", 1),
+    ("evt_refused", 1), ("evt_snap", 1), ("addend_min", 40), ("addend_max", 40), ("evt_servo_taken", 1),
+    ("evt_servo_refused", 1),
 ]
 TSRX_CFG = [("rx_latency", 32)]
 TSRX_STS = [

@@ -47,7 +47,24 @@ module tb_lh_csr;
   logic [      N_FEEDS*$bits(hist_sts_t)-1:0] hist_sts;
   logic [               $bits(dma_cfg_t)-1:0] dma_cfg;
   logic [               $bits(dma_sts_t)-1:0] dma_sts;
+  logic [             $bits(lh_parse_pkg::parse_cfg_t)-1:0] parse_cfg;
+  logic [             $bits(lh_parse_pkg::parse_sts_t)-1:0] parse_sts;
+  logic [             $bits(lh_tstx_pkg::tstx_cfg_t)-1:0] tstx_cfg;
+  logic [             $bits(lh_tstx_pkg::tstx_sts_t)-1:0] tstx_sts;
+  logic [             $bits(lh_engine_pkg::engine_cfg_t)-1:0] engine_cfg;
+  logic [             $bits(lh_engine_pkg::engine_sts_t)-1:0] engine_sts;
+  logic [             $bits(lh_servo_pkg::servo_cfg_t)-1:0] servo_cfg;
+  logic [             $bits(lh_servo_pkg::servo_sts_t)-1:0] servo_sts;
+  logic [             $bits(lh_pps_pkg::pps_cfg_t)-1:0] pps_cfg;
+  logic [             $bits(lh_pps_pkg::pps_sts_t)-1:0] pps_sts;
   logic                                       irq;
+
+  // The timing-path units stay quiet here; their groups are tested at the top level
+  assign parse_sts = '0;
+  assign tstx_sts = '0;
+  assign engine_sts = '0;
+  assign servo_sts = '0;
+  assign pps_sts = '0;
 
   lh_csr dut (
       .i_clk        (clk),
@@ -85,6 +102,16 @@ module tb_lh_csr;
       .i_hist_sts   (hist_sts),
       .o_dma_cfg    (dma_cfg),
       .i_dma_sts    (dma_sts),
+      .o_parse_cfg  (parse_cfg),
+      .i_parse_sts  (parse_sts),
+      .o_tstx_cfg  (tstx_cfg),
+      .i_tstx_sts  (tstx_sts),
+      .o_engine_cfg  (engine_cfg),
+      .i_engine_sts  (engine_sts),
+      .o_servo_cfg  (servo_cfg),
+      .i_servo_sts  (servo_sts),
+      .o_pps_cfg  (pps_cfg),
+      .i_pps_sts  (pps_sts),
       .o_irq        (irq)
   );
 

@@ -261,9 +261,10 @@ async def test_unmapped(dut):
     rng = bench.rng
     mapped = set(bench.model.regs)
     holes = [0x00C, 0x018, 0x01C, 0x028, 0x0FC, 0x118, 0x11C, 0x138, 0x174, 0x1A8, 0x1C8, 0x1FC, 0x218, 0x21C,
-             0x2A0, 0x2E0, 0x314, 0x380, 0x3FC, 0x43C, 0x47C, 0x4BC, 0x52C, 0x5FC, 0x668, 0x67C, 0x680, 0x700,
-             0x800, 0xFFFC, 0x8000]
-    holes += [addr for addr in (rng.randrange(0x10000) & ~3 for _ in range(100))]
+             0x2A0, 0x2E0, 0x314, 0x380, 0x3FC, 0x43C, 0x47C, 0x4BC, 0x52C, 0x5FC, 0x668, 0x67C, 0x680, 0xC00,
+             0xFFC, 0xFFFC, 0x8000]
+    # The timing-path groups (0x700 to 0xBFF) sit in this block too, but their registers are tested at the top
+    holes += [addr for addr in (rng.randrange(0x10000) & ~3 for _ in range(100)) if not 0x700 <= addr < 0xC00]
     holes = [addr for addr in holes if addr not in mapped]
     for addr in holes:
         await bench.write(addr, rng.getrandbits(32), rng.getrandbits(4))
@@ -411,9 +412,10 @@ async def test_short_resets(dut):
             await bench.write(h[name], rng.getrandbits(32) | 1)
         latency_addr = h["LH_RX_BASE"] + rng.randrange(5) * h["LH_RX_STRIDE"] + h["LH_RX_RX_LATENCY"]
         await bench.write(latency_addr, rng.getrandbits(32) | 1)
-        bench.irq_plan[bench.cycle + 2] = h["LH_IRQ_ALL_MASK"]
+        # Bits 8 and up come from the timing-path units, which this bench holds quiet
+        bench.irq_plan[bench.cycle + 2] = h["LH_IRQ_ALL_MASK"] & 0xFF
         await bench.cycles(4)
-        bench.model.set_irq(h["LH_IRQ_ALL_MASK"])
+        bench.model.set_irq(h["LH_IRQ_ALL_MASK"] & 0xFF)
         await checker.check_read(h["LH_GLOBAL_IRQ_STATUS"])
         assert bench.irq_log[bench.cycle] == 1
 
