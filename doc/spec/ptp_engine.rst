@@ -205,10 +205,15 @@ arithmetic pipeline does, in order:
    A signed overflow of the sum is a range error.
 #. t1 = body + sum, or t4 = receiveTimestamp + sum, with ``lh_ts_add``. Its error (a correction of one second or
    more, or a time before zero) is a range error.
-#. ms = t2 - t1, or sm = t4 - t3, with ``lh_ts_sub``. For ms, an error means the seconds of t2 and t1 differ by more
-   than one, and the measurement becomes coarse. For sm it is a range error.
+#. ms = t2 - t1, or sm = t4 - t3, with the result and error of ``lh_ts_sub``. For ms, an error means the seconds of
+   t2 and t1 differ by more than one, and the measurement becomes coarse. For sm it is a range error.
 
 A range error discards the measurement or the delay exchange, counted in ``RANGE``.
+
+The engine does not instantiate ``lh_ts_sub`` for the last step, because the shared module subtracts subns and ns
+in one cycle, which synthesis builds as a single 48-bit ripple with almost no slack at 3 ns. The engine selects the
+operands and subtracts the subns in one cycle, takes the ns difference with the registered borrow in the next, and
+folds in the seconds relation in the third. The coarse difference reuses the same ns difference.
 
 A coarse measurement carries t2 - t1 normalized as ``coarse_sec`` (signed, the seconds difference modulo
 2^48), ``coarse_ns`` (0 to 10^9 - 1) and ``coarse_subns``, so the value is ``coarse_sec`` s + ``coarse_ns`` ns +

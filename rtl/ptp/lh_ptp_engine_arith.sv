@@ -1,8 +1,8 @@
 // PTP engine timestamp arithmetic, a fixed eight-stage pipeline.
 // Each operation adds its corrections in two 32-bit halves, adds the sum to the body time with lh_ts_add
-// (t1 or t4), and takes the difference with the reference time with lh_ts_sub (ms or sm). Beside the
-// subtractor, three stages form the normalized seconds, ns and subns difference that a coarse measurement
-// carries. The pipeline takes an operation in any cycle and a clear drops everything in flight.
+// (t1 or t4), and takes the difference with the reference time (ms or sm) by the rules of lh_ts_sub. The
+// same ns difference also gives the normalized seconds, ns and subns that a coarse measurement carries.
+// The pipeline takes an operation in any cycle and a clear drops everything in flight.
 module lh_ptp_engine_arith
   import lh_pkg::*;
   import lh_engine_pkg::*;
@@ -20,7 +20,9 @@ module lh_ptp_engine_arith
 
   localparam int HALF_W = 32;
   localparam int NS_W = 33;
+  localparam int SEC_W = 48;
   localparam int SEC_HALF_W = 24;
+  localparam int EXT_W = 64 - NS_W - SUBNS_W;
   localparam logic signed [NS_W-1:0] NS_SECOND = NS_W'(NS_PER_SEC);
 
   // Fields that ride along
@@ -71,9 +73,16 @@ module lh_ptp_engine_arith
   ts_t                          add_ts;
   logic                         add_err;
 
-  // Stage 5: subtractor operands
-  ts_t                          minuend_5_r;
-  ts_t                          subtrahend_5_r;
+  // Stage 5: operands and the subns difference
+  ts_t                          minuend;
+  ts_t                          subtrahend;
+  logic        [     SUBNS_W:0] subns_diff;
+  logic        [     SEC_W-1:0] sec_a_5_r;
+  logic        [     SEC_W-1:0] sec_b_5_r;
+  logic        [          31:0] ns_a_5_r;
+  logic        [          31:0] ns_b_5_r;
+  logic        [   SUBNS_W-1:0] subns_5_r;
+  logic                         subns_borrow_5_r;
   ts_t                          base_sum_5_r;
   logic                         add_err_5_r;
   ts_t                          base_sum_6_r;
@@ -81,30 +90,30 @@ module lh_ptp_engine_arith
   logic                         add_err_6_r;
   logic                         add_err_7_r;
 
-  // Stages 6 and 7: difference
-  logic                         sub_valid;
-  ival_t                        sub_ival;
-  logic                         sub_err;
+  // Stage 6: ns difference and the seconds relation
+  logic signed [      NS_W-1:0] ns_diff;
+  logic signed [      NS_W-1:0] ns_6_r;
+  logic        [   SUBNS_W-1:0] subns_6_r;
+  logic                         sec_same_6_r;
+  logic                         sec_ahead_6_r;
+  logic                         sec_behind_6_r;
+  logic                         ns_ok_6_r;
+  logic        [     SEC_W-1:0] sec_a_6_r;
+  logic        [     SEC_W-1:0] sec_b_6_r;
 
-  // Coarse difference, stages 6 to 8
-  logic        [     SUBNS_W:0] coarse_subns_diff;
-  logic signed [      NS_W-1:0] coarse_ns_plain;
-  logic signed [      NS_W-1:0] coarse_ns_borrowed;
-  logic        [   SUBNS_W-1:0] coarse_subns_6_r;
-  logic signed [      NS_W-1:0] coarse_ns_6_r;
-  logic        [          47:0] sec_a_6_r;
-  logic        [          47:0] sec_b_6_r;
+  // Stage 7: interval, and the coarse ns and low seconds
+  logic signed [      NS_W-1:0] ns_plus;
+  logic signed [      NS_W-1:0] ns_minus;
+  logic signed [      NS_W-1:0] ns_total;
   logic        [  SEC_HALF_W:0] coarse_sec_lo;
+  ival_t                        diff_7_r;
+  logic                         diff_err_7_r;
   logic        [   SUBNS_W-1:0] coarse_subns_7_r;
   logic        [          31:0] coarse_ns_7_r;
   logic        [SEC_HALF_W-1:0] coarse_sec_lo_7_r;
   logic                         coarse_borrow_7_r;
   logic        [SEC_HALF_W-1:0] sec_a_hi_7_r;
   logic        [SEC_HALF_W-1:0] sec_b_hi_7_r;
-  // The sign bit is always clear once a second has been added back
-  // verilator lint_off UNUSEDSIGNAL
-  logic signed [      NS_W-1:0] coarse_ns_fixed;
-  // verilator lint_on UNUSEDSIGNAL
 
   eng_res_t                     res_8_r;
 
@@ -187,25 +196,46 @@ module lh_ptp_engine_arith
     overflow_4_r <= overflow_3_r;
   end
 
-  // Stage 5: ms = t2 - t1, sm = t4 - t3
+  // We do not use lh_ts_sub here. Its first stage feeds the subns borrow straight into the ns subtract,
+  // which synthesis builds as one 48-bit ripple with no margin at 3 ns. Registering the borrow leaves one
+  // 33-bit add per stage, and stages 5 to 7 keep the latency of the operand stage and lh_ts_sub together.
+
+  // x - y == 1 modulo 2^48, without a carry chain and never across the wrap (as in lh_ts_sub)
+  function automatic logic one_ahead(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
+    logic [SEC_W-1:0] either;
+    either = x | ~y;
+    return ((x ^ ~y) == (either << 1)) && (either != '0);
+  endfunction
+
+  // Stage 5: ms = t2 - t1, sm = t4 - t3, subns first
+  assign minuend = meta_4_r.resp ? add_ts : meta_4_r.ref_ts;
+  assign subtrahend = meta_4_r.resp ? meta_4_r.ref_ts : add_ts;
+  assign subns_diff = {1'b0, minuend.subns} - {1'b0, subtrahend.subns};
+
   always_ff @(posedge i_clk) begin
-    minuend_5_r <= meta_4_r.resp ? add_ts : meta_4_r.ref_ts;
-    subtrahend_5_r <= meta_4_r.resp ? meta_4_r.ref_ts : add_ts;
+    sec_a_5_r <= minuend.sec;
+    sec_b_5_r <= subtrahend.sec;
+    ns_a_5_r <= minuend.ns;
+    ns_b_5_r <= subtrahend.ns;
+    subns_5_r <= subns_diff[SUBNS_W-1:0];
+    subns_borrow_5_r <= subns_diff[SUBNS_W];
     base_sum_5_r <= add_ts;
     add_err_5_r <= add_err || overflow_4_r;
   end
 
-  // Stages 6 and 7
-  lh_ts_sub u_sub (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(valid_5_r),
-      .i_a    (minuend_5_r),
-      .i_b    (subtrahend_5_r),
-      .o_valid(sub_valid),
-      .o_ival (sub_ival),
-      .o_err  (sub_err)
-  );
+  // Stage 6: a - b - borrow, written as a + ~b + !borrow
+  assign ns_diff = {1'b0, ns_a_5_r} + {1'b1, ~ns_b_5_r} + NS_W'(!subns_borrow_5_r);
+
+  always_ff @(posedge i_clk) begin
+    ns_6_r <= ns_diff;
+    subns_6_r <= subns_5_r;
+    sec_same_6_r <= (sec_a_5_r == sec_b_5_r);
+    sec_ahead_6_r <= one_ahead(sec_a_5_r, sec_b_5_r);
+    sec_behind_6_r <= one_ahead(sec_b_5_r, sec_a_5_r);
+    ns_ok_6_r <= (ns_a_5_r < NS_PER_SEC) && (ns_b_5_r < NS_PER_SEC);
+    sec_a_6_r <= sec_a_5_r;
+    sec_b_6_r <= sec_b_5_r;
+  end
 
   always_ff @(posedge i_clk) begin
     base_sum_6_r <= base_sum_5_r;
@@ -214,26 +244,29 @@ module lh_ptp_engine_arith
     add_err_7_r  <= add_err_6_r;
   end
 
-  // Coarse stage 6: subns, and ns with the subns borrow
-  assign coarse_subns_diff = {1'b0, minuend_5_r.subns} - {1'b0, subtrahend_5_r.subns};
-  assign coarse_ns_plain = $signed({1'b0, minuend_5_r.ns}) - $signed({1'b0, subtrahend_5_r.ns});
-  assign coarse_ns_borrowed = coarse_ns_plain - NS_W'(1);
+  // Stage 7: fold in the seconds relation
+  assign ns_plus  = ns_6_r + NS_SECOND;
+  assign ns_minus = ns_6_r - NS_SECOND;
 
-  always_ff @(posedge i_clk) begin
-    coarse_subns_6_r <= coarse_subns_diff[SUBNS_W-1:0];
-    coarse_ns_6_r <= coarse_subns_diff[SUBNS_W] ? coarse_ns_borrowed : coarse_ns_plain;
-    sec_a_6_r <= minuend_5_r.sec;
-    sec_b_6_r <= subtrahend_5_r.sec;
+  always_comb begin
+    if (sec_ahead_6_r) begin
+      ns_total = ns_plus;
+    end else if (sec_behind_6_r) begin
+      ns_total = ns_minus;
+    end else begin
+      ns_total = ns_6_r;
+    end
   end
 
-  // Coarse stage 7: ns back into range, and the low seconds with the ns borrow
-  assign coarse_ns_fixed = coarse_ns_6_r[NS_W-1] ? coarse_ns_6_r + NS_SECOND : coarse_ns_6_r;
+  // Coarse: ns back into range, and the low seconds with the ns borrow
   assign coarse_sec_lo = {1'b0, sec_a_6_r[SEC_HALF_W-1:0]} - {1'b0, sec_b_6_r[SEC_HALF_W-1:0]}
-      - {{SEC_HALF_W{1'b0}}, coarse_ns_6_r[NS_W-1]};
+      - {{SEC_HALF_W{1'b0}}, ns_6_r[NS_W-1]};
 
   always_ff @(posedge i_clk) begin
-    coarse_subns_7_r <= coarse_subns_6_r;
-    coarse_ns_7_r <= coarse_ns_fixed[31:0];
+    diff_7_r <= {{EXT_W{ns_total[NS_W-1]}}, ns_total, subns_6_r};
+    diff_err_7_r <= !(sec_same_6_r || sec_ahead_6_r || sec_behind_6_r) || !ns_ok_6_r;
+    coarse_subns_7_r <= subns_6_r;
+    coarse_ns_7_r <= ns_6_r[NS_W-1] ? ns_plus[31:0] : ns_6_r[31:0];
     coarse_sec_lo_7_r <= coarse_sec_lo[SEC_HALF_W-1:0];
     coarse_borrow_7_r <= coarse_sec_lo[SEC_HALF_W];
     sec_a_hi_7_r <= sec_a_6_r[47:SEC_HALF_W];
@@ -243,11 +276,11 @@ module lh_ptp_engine_arith
   // Stage 8: high seconds, and the result
   always_ff @(posedge i_clk) begin
     res_8_r.resp <= meta_7_r.resp;
-    res_8_r.range_err <= add_err_7_r || (meta_7_r.resp && sub_err);
-    res_8_r.coarse <= !meta_7_r.resp && sub_err;
+    res_8_r.range_err <= add_err_7_r || (meta_7_r.resp && diff_err_7_r);
+    res_8_r.coarse <= !meta_7_r.resp && diff_err_7_r;
     res_8_r.base_sum <= base_sum_7_r;
     res_8_r.ref_ts <= meta_7_r.ref_ts;
-    res_8_r.diff <= sub_ival;
+    res_8_r.diff <= diff_7_r;
     res_8_r.coarse_sec <= {
       sec_a_hi_7_r - sec_b_hi_7_r - {{(SEC_HALF_W - 1) {1'b0}}, coarse_borrow_7_r},
       coarse_sec_lo_7_r
@@ -263,11 +296,24 @@ module lh_ptp_engine_arith
   assign o_res = res_8_r;
 
 `ifndef SYNTHESIS
-  // The adder and subtractor run in step with the valid chain whenever it holds an operation
+  // The adder runs in step with the valid chain whenever it holds an operation
   a_add_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_4_r |-> add_valid);
-  a_sub_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_7_r |-> sub_valid);
+
+  // The seconds relation is one of three at most
+  a_sec_relation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_6_r |-> $onehot0(
+      {sec_same_6_r, sec_ahead_6_r, sec_behind_6_r}
+  ));
+
+  // A good difference is under two seconds
+  a_diff_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_7_r && !diff_err_7_r |-> (diff_7_r < 2 * $signed(
+      IVAL_PER_SEC
+  )) && (diff_7_r > -2 * $signed(
+      IVAL_PER_SEC
+  )));
 
   // A coarse result is normalized
   a_coarse_normalized :
