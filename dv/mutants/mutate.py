@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
 """Candidate lines and fault operators for the mutant table.
 
-  mutate.py candidates ROOT        prints 'class<TAB>file<TAB>line' for every line a fault applies to
+  mutate.py candidates ROOT [DIR..] prints 'class<TAB>file<TAB>line' for every line a fault applies to, in the
+                                   folders DIR under ROOT when given
   mutate.py table IN OUT SEED      reads drawn 'class file line' rows, picks each fault, appends rows to OUT
   mutate.py apply FILE LINE        replaces line LINE of FILE (a copy of the tree) by the text in $NEW_TEXT
+  mutate.py relocate TABLE         moves a row whose line has moved to the one line of its file that still holds
+                                   its old text, and lists the rows whose old text is gone or no longer unique
 """
 
 import os
@@ -46,14 +49,19 @@ def units_of(path):
         return "lane_route", "lane_route"
     if folder == "ts":
         return ("ts_rx" if name == "lh_ts_rx" else "msg_stamp"), "ts"
+    if folder == "ptp":
+        unit = next(prefix for prefix in ("ptp_parse", "ptp_engine", "ts_tx") if name.startswith("lh_" + prefix))
+        return unit, unit
     unit = {"match": "ab_match", "dma": "rec_dma"}.get(folder, folder)
     return unit, folder
 
 
-def candidates(root):
+def candidates(root, folders=()):
     root = Path(root)
     for path in sorted(root.glob("rtl/**/*.sv")):
         relative = path.relative_to(root)
+        if folders and not any(relative.is_relative_to(folder) for folder in folders):
+            continue
         if relative.parts[1] == "pkg" or path.name.endswith("_pkg.sv"):
             continue
         in_checks = False
@@ -110,11 +118,36 @@ def apply(path, number):
     Path(path).write_text("\n".join(lines))
 
 
+def relocate(table):
+    table = Path(table)
+    out = []
+    for row in table.read_text().splitlines():
+        fields = row.split("\t")
+        if row.startswith("#") or fields[0] == "id" or len(fields) < 8:
+            out.append(row)
+            continue
+        file, line, old = fields[1], int(fields[2]), fields[3]
+        lines = Path(file).read_text().split("\n") if Path(file).exists() else []
+        if line <= len(lines) and lines[line - 1] == old:
+            out.append(row)
+            continue
+        hits = [number for number, text in enumerate(lines, start=1) if text == old]
+        if len(hits) == 1:
+            fields[2] = str(hits[0])
+            print(f"{fields[0]}: {file} line {line} moved to {hits[0]}")
+        else:
+            print(f"{fields[0]}: {file} line {line} has {len(hits)} copies of its old text, left as it is")
+        out.append("\t".join(fields))
+    table.write_text("\n".join(out) + "\n")
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "candidates":
-        candidates(sys.argv[2])
+        candidates(sys.argv[2], sys.argv[3:])
     elif sys.argv[1] == "apply":
         apply(sys.argv[2], int(sys.argv[3]))
+    elif sys.argv[1] == "relocate":
+        relocate(sys.argv[2])
     elif sys.argv[1] == "table":
         table(sys.argv[2], sys.argv[3], int(sys.argv[4]))
     else:
