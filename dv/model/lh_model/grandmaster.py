@@ -1,0 +1,608 @@
+"""A PTP grandmaster and the timing-port MAC model for the top-level harness.
+
+Time and wires
+    Cycle k is the clock period that starts at rising edge k (at ``FIRST_EDGE_PS + k * CLOCK_PS`` ps of simulation
+    time), as in the top-level environment. The byte in lane l of a beat in cycle k crosses the wire at
+    ``wire_time(k, l)`` = the start of cycle k plus l byte times, in 2^-16 ns of simulation time. The master's clock
+    reads ``master_time(t) = floor(t * (1 + freq_ppb * 1e-9)) + offset`` for a simulation time t (both in 2^-16 ns),
+    exactly, with the frequency error held as a fraction.
+
+Sync path (master to slave)
+    Each Sync's first beat is placed at a cycle and lane the grandmaster picks (``gm.rx`` drives the timing receive
+    stream at one beat per cycle with ``i_tim_sof_valid``/``i_tim_sof_lane`` in the first beat's cycle). Its t1 is
+    the master time at the SFD's arrival minus the master-to-slave delay (plus a uniform variation of up to
+    ``var_ms`` when set), so t1 = master_time(wire_time(k, l)) - delay. t1 is carried exactly as a whole-ns
+    timestamp plus correctionField(s). One-step: originTimestamp + Sync correction. Two-step: the Follow_Up's
+    preciseOriginTimestamp + Sync correction + Follow_Up correction, and the Sync's originTimestamp holds a rough
+    value the slave must not use.
+
+Delay path (slave to master)
+    ``gm.tx`` takes the frames on ``o_tim_tx_*``, driving ``i_tim_tx_tready`` (randomly low with probability
+    ``tx_backpressure``), and pulses ``i_tim_tx_sof_valid`` with a lane a few cycles (``sideband_delay``, a fixed
+    number or a (low, high) range) after the first beat was accepted, unless ``gm.tx.withhold(index)`` is true for
+    that frame (frames counted from 0). A
+    Delay_Req's SFD left the slave at ``wire_time(s, lane) + tx_latency`` for a sideband in cycle s, so its t4 is
+    master_time of that plus the slave-to-master delay (plus up to ``var_sm``). The Delay_Resp carries t4 as
+    receiveTimestamp minus its correctionField, addressed to the Delay_Req's sourcePortIdentity, ``resp_delay``
+    cycles later. ``resp_policy(dreq)`` may return a list of PtpMsg to send instead (empty: no answer).
+
+Use
+    gm = Grandmaster(dut, freq_ppb=20.0, offset=..., delay_ms=..., log_interval=-14, two_step=True)
+    gm.start()                     # drivers and monitors
+    gm.start_syncs(count=None)     # Sync (and Follow_Up) every 2^L s, sequenceIds from ``next_seq``
+    await gm.sync(...)             # or one Sync at a time, with per-message faults (see ``sync_nowait``)
+    gm.syncs, gm.dreqs             # what was sent and received, with their true times
+    gm.master_time_at_cycle(k)     # the true master time at the start of cycle k
+    gm.bus_error(ts, k)            # slave minus master for the time bus value ts seen on u_tod.o_tod in cycle k
+
+Times, delays, variations and the offset are in 2^-16 ns. Everything the grandmaster sends goes through
+``gm.rx.send``, which tests use as well for raw frames.
+"""
+
+import random
+from collections import deque
+from dataclasses import dataclass, field
+from fractions import Fraction
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
+
+from .ptp import (
+    DELAY_REQ, DELAY_RESP, FOLLOW_UP, SYNC, TWO_STEP_FLAG, PtpMsg, Transport, decode, frame_for, port_id,
+)
+from .tod import BYTE_TIME_DEFAULT, SUBNS_BITS, Ts
+
+CLOCK_PS = 3000
+FIRST_EDGE_PS = 1500
+BEAT_BYTES = 16
+UNITS_PER_NS = 1 << SUBNS_BITS
+UNITS_PER_CYCLE = 3 * UNITS_PER_NS
+DEFAULT_GM_PORT = port_id(0x0011_22FF_FE33_4455, 1)
+
+
+def cycle_now():
+    return int(get_sim_time("ps") - FIRST_EDGE_PS) // CLOCK_PS
+
+
+def wire_time(cycle, lane=0, byte_time=BYTE_TIME_DEFAULT):
+    """Simulation time (2^-16 ns, a Fraction) at which lane `lane` of a beat in `cycle` crosses the wire."""
+    start = Fraction(FIRST_EDGE_PS * UNITS_PER_NS, 1000) + cycle * UNITS_PER_CYCLE
+    return start + Fraction(lane * byte_time, 1 << 8)
+
+
+def _bits(handle):
+    try:
+        return int(handle.value)
+    except ValueError:
+        return None
+
+
+# Timing receive stream
+
+
+@dataclass
+class RxFrame:
+    """A frame queued on the timing receive stream. `build(cycle, lane)` gives its bytes when it starts, or
+    `data` is fixed. After it is driven, `cycle`, `lane` and `data` say what went on the wire."""
+
+    data: bytes | None = None
+    build: object = None
+    earliest: int = 0
+    lane: int | None = None
+    sideband: bool = True
+    mac_err: bool = False
+    label: str = ""
+    after: tuple | None = None  # (frame, cycles): start no earlier than that many cycles after that frame started
+    cycle: int | None = None
+    last_cycle: int | None = None
+    info: dict = field(default_factory=dict)
+
+    @property
+    def sent(self):
+        return self.last_cycle is not None
+
+
+class TimingRx:
+    """MAC model of the timing receive stream: one beat per cycle, frames in queue order, the PCS sideband in the
+    first beat's cycle. `gap` idle cycles separate frames (0 for back-to-back frames), and `holes` is the
+    probability of an idle cycle inside a frame before each later beat. The MAC keeps sending through a reset of
+    the block."""
+
+    def __init__(self, dut, rng, gap=2, lanes=(0, 15)):
+        self.dut = dut
+        self.rng = rng
+        self.gap = gap
+        self.lanes = lanes
+        self.holes = 0.0  # probability of an idle cycle before each beat after a frame's first
+        self.queue = deque()
+        self.sent = []
+        self.current = None
+        self.beats = []
+        self.index = 0
+        self.idle_after = 0
+        for name in ("tim_rx_tvalid", "tim_rx_tdata", "tim_rx_tkeep", "tim_rx_tlast", "tim_rx_tuser",
+                     "tim_sof_valid", "tim_sof_lane"):
+            getattr(dut, name).value = 0
+
+    def send(self, data=None, build=None, earliest=0, lane=None, sideband=True, mac_err=False, label=""):
+        frame = RxFrame(None if data is None else bytes(data), build, earliest, lane, sideband, mac_err, label)
+        self.queue.append(frame)
+        return frame
+
+    def idle(self):
+        return not self.queue and self.current is None
+
+    def start(self):
+        return cocotb.start_soon(self._run())
+
+    @staticmethod
+    def _due(frame, cycle):
+        if frame.earliest > cycle:
+            return False
+        if frame.after is not None:
+            anchor, delay = frame.after
+            return anchor.cycle is not None and anchor.cycle + delay <= cycle
+        return True
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = cycle_now()
+            if self.current is None and self.queue and self.idle_after <= 0 and self._due(self.queue[0], cycle):
+                frame = self.queue.popleft()
+                if frame.lane is None:
+                    frame.lane = self.rng.randint(*self.lanes)
+                frame.cycle = cycle
+                if frame.build is not None:
+                    frame.data = bytes(frame.build(cycle, frame.lane))
+                data = frame.data
+                self.beats = [data[i:i + BEAT_BYTES] for i in range(0, len(data), BEAT_BYTES)] or [b""]
+                self.index = 0
+                self.current = frame
+            self.idle_after -= 1
+            if self.current is None:
+                dut.tim_rx_tvalid.value = 0
+                dut.tim_rx_tlast.value = 0
+                dut.tim_rx_tuser.value = 0
+                dut.tim_sof_valid.value = 0
+                continue
+            frame = self.current
+            if self.index > 0 and self.holes and self.rng.random() < self.holes:
+                dut.tim_rx_tvalid.value = 0
+                dut.tim_rx_tlast.value = 0
+                dut.tim_rx_tuser.value = 0
+                dut.tim_sof_valid.value = 0
+                continue
+            beat = self.beats[self.index]
+            last = self.index == len(self.beats) - 1
+            dut.tim_rx_tdata.value = int.from_bytes(beat.ljust(BEAT_BYTES, b"\0"), "little")
+            dut.tim_rx_tkeep.value = (1 << len(beat)) - 1
+            dut.tim_rx_tlast.value = int(last)
+            dut.tim_rx_tuser.value = int(last and frame.mac_err)
+            dut.tim_rx_tvalid.value = 1
+            first = self.index == 0
+            dut.tim_sof_valid.value = int(first and frame.sideband)
+            dut.tim_sof_lane.value = frame.lane if first else 0
+            self.index += 1
+            if last:
+                frame.last_cycle = cycle
+                self.sent.append(frame)
+                self.current = None
+                self.idle_after = self.gap
+
+
+# Timing transmit stream
+
+
+@dataclass
+class TxFrame:
+    """A frame taken from the transmit stream."""
+
+    data: bytes
+    first_cycle: int
+    last_cycle: int
+    beat_cycles: list
+    sideband_cycle: int | None = None
+    lane: int | None = None
+    tuser: int = 0
+    problems: list = field(default_factory=list)
+
+
+class TimingTx:
+    """Sink of the timing transmit stream with the transmit PCS sideband.
+
+    ``tx_backpressure`` is the probability that tready is low in a cycle. ``sideband_delay`` is a number of
+    cycles, or a (low, high) range, from the cycle of the accepted first beat to the sideband pulse. A frame for
+    which ``withhold(frame_index)`` is true gets no pulse. ``on_frame(frame)`` is called at the sideband (or at
+    the last beat when withheld)."""
+
+    def __init__(self, dut, rng, backpressure=0.0, sideband_delay=(1, 4), lanes=(0, 15)):
+        self.dut = dut
+        self.rng = rng
+        self.backpressure = backpressure
+        self.sideband_delay = sideband_delay
+        self.lanes = lanes
+        self.withhold = lambda index: False
+        self.on_frame = None
+        self.on_offer = None  # called with the cycle in which a frame's first beat is first offered
+        self.in_reset = lambda cycle: False  # the block's reset in a cycle, set by the harness
+        self.offering = False
+        self.current = None
+        self.frames = []
+        self.protocol_errors = []
+        self.ready_now = 1
+        self.beats = []
+        self.beat_cycles = []
+        self.first_cycle = None
+        self.pending_pulses = {}  # cycle -> (frame, lane)
+        self.held = None  # (cycle, data, keep, last) of a beat offered and not taken
+        dut.tim_tx_tready.value = 0
+        dut.tim_tx_sof_valid.value = 0
+        dut.tim_tx_sof_lane.value = 0
+
+    def start(self):
+        return cocotb.start_soon(self._run())
+
+    def stray(self, cycle, lane=0):
+        """A sideband pulse in `cycle` that belongs to no frame."""
+        self.pending_pulses[cycle] = (None, lane)
+
+    def _delay(self):
+        if isinstance(self.sideband_delay, int):
+            return self.sideband_delay
+        return self.rng.randint(*self.sideband_delay)
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = cycle_now() - 1  # values sampled now belong to this cycle
+            valid = _bits(dut.tim_tx_tvalid)
+            if self.in_reset(cycle):
+                # a reset of the block cuts the frame in flight
+                self.beats, self.beat_cycles, self.held, self.offering = [], [], None, False
+                valid = 0
+            if valid == 1 and not self.beats and not self.offering:
+                self.offering = True
+                if self.on_offer is not None:
+                    self.on_offer(cycle)
+            if valid == 1:
+                data = _bits(dut.tim_tx_tdata)
+                keep = _bits(dut.tim_tx_tkeep)
+                last = _bits(dut.tim_tx_tlast)
+                user = _bits(dut.tim_tx_tuser)
+                if self.held is not None and (data, keep, last) != self.held[1:]:
+                    self.protocol_errors.append(f"cycle {cycle}: beat changed while tready was low")
+                if self.ready_now:
+                    self.held = None
+                    self._take(cycle, data, keep, last, user)
+                else:
+                    self.held = (cycle, data, keep, last)
+            elif valid is None:
+                self.protocol_errors.append(f"cycle {cycle}: tvalid is X")
+            elif self.held is not None:
+                self.protocol_errors.append(f"cycle {cycle}: tvalid dropped before the beat was taken")
+                self.held = None
+            # drive the cycle that starts now
+            now = cycle + 1
+            pulse = self.pending_pulses.pop(now, None)
+            if pulse is not None and pulse[0] is None:
+                dut.tim_tx_sof_valid.value = 1
+                dut.tim_tx_sof_lane.value = pulse[1]
+            elif pulse is not None:
+                frame, lane = pulse
+                frame.sideband_cycle = now
+                frame.lane = lane
+                dut.tim_tx_sof_valid.value = 1
+                dut.tim_tx_sof_lane.value = lane
+                if self.on_frame is not None and frame.last_cycle is not None:
+                    self.on_frame(frame)
+            else:
+                dut.tim_tx_sof_valid.value = 0
+                dut.tim_tx_sof_lane.value = 0
+            self.ready_now = int(self.rng.random() >= self.backpressure)
+            dut.tim_tx_tready.value = self.ready_now
+
+    def _take(self, cycle, data, keep, last, user):
+        if data is None or keep is None or last is None:
+            self.protocol_errors.append(f"cycle {cycle}: X on the transmit stream")
+            data, keep, last = data or 0, keep or 0, last or 0
+        if not self.beats:
+            self.first_cycle = cycle
+            index = len(self.frames)
+            self.current = TxFrame(b"", cycle, None, [])
+            if not self.withhold(index):
+                lane = self.rng.randint(*self.lanes)
+                self.pending_pulses[cycle + max(1, self._delay())] = (self.current, lane)
+        raw = data.to_bytes(BEAT_BYTES, "little")
+        count = 0
+        while count < BEAT_BYTES and keep >> count & 1:
+            count += 1
+        if keep != (1 << count) - 1:
+            self.current.problems.append(f"cycle {cycle}: tkeep {keep:#06x} is not contiguous from lane 0")
+        if not last and count != BEAT_BYTES:
+            self.current.problems.append(f"cycle {cycle}: middle beat with tkeep {keep:#06x}")
+        if user:
+            self.current.tuser = 1
+        self.beats.append(raw[:count])
+        self.beat_cycles.append(cycle)
+        if last:
+            self.offering = False
+            frame = self.current
+            frame.data = b"".join(self.beats)
+            frame.last_cycle = cycle
+            frame.beat_cycles = list(self.beat_cycles)
+            self.frames.append(frame)
+            self.beats = []
+            self.beat_cycles = []
+            if frame.sideband_cycle is not None and self.on_frame is not None:
+                self.on_frame(frame)
+            elif frame.sideband_cycle is None and all(f is not frame for f, _ in self.pending_pulses.values()):
+                if self.on_frame is not None:
+                    self.on_frame(frame)
+
+
+# The grandmaster
+
+
+@dataclass
+class SyncRecord:
+    seq_id: int
+    two_step: bool
+    t1: int  # true t1 in 2^-16 ns (origin timestamp plus every correction)
+    sync: RxFrame | None = None
+    follow_up: RxFrame | None = None
+    sync_msg: PtpMsg | None = None
+    fu_msg: PtpMsg | None = None
+    arrival: Fraction | None = None  # simulation time of the Sync's SFD at the slave
+
+    @property
+    def cycle(self):
+        return None if self.sync is None else self.sync.cycle
+
+    @property
+    def lane(self):
+        return None if self.sync is None else self.sync.lane
+
+
+@dataclass
+class DelayReqRecord:
+    frame: TxFrame
+    msg: PtpMsg | None
+    t4: int | None = None  # master time of arrival, 2^-16 ns
+    responses: list = field(default_factory=list)  # RxFrame of each Delay_Resp sent
+
+
+class Grandmaster:
+    """See the module docstring."""
+
+    def __init__(self, dut, seed=1, freq_ppb=0.0, offset=0, delay_ms=500 << 16, delay_sm=500 << 16, var_ms=0,
+                 var_sm=0, log_interval=-14, two_step=True, domain=0, port=DEFAULT_GM_PORT, transport=None,
+                 byte_time=BYTE_TIME_DEFAULT, tx_latency=0, sideband_delay=(1, 4), tx_backpressure=0.0,
+                 resp_delay=(40, 120), fu_delay=(20, 60), rx_gap=2, rx_lanes=(0, 15), correction_max=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.freq = Fraction(freq_ppb).limit_denominator(1 << 20) / 1_000_000_000
+        self.offset = int(offset)
+        self.delay_ms = int(delay_ms)
+        self.delay_sm = int(delay_sm)
+        self.var_ms = int(var_ms)
+        self.var_sm = int(var_sm)
+        self.log_interval = log_interval
+        self.two_step = two_step
+        self.domain = domain
+        self.port = port
+        self.transport = transport or Transport()
+        self.byte_time = byte_time
+        self.tx_latency = tx_latency
+        self.resp_delay = resp_delay
+        self.fu_delay = fu_delay
+        self.correction_max = correction_max
+        self.next_seq = self.rng.randrange(0, 1 << 16)
+        self.rx = TimingRx(dut, self.rng, rx_gap, rx_lanes)
+        self.tx = TimingTx(dut, self.rng, tx_backpressure, sideband_delay)
+        self.tx.on_frame = self._on_tx_frame
+        self.syncs = []
+        self.dreqs = []
+        self.resp_policy = None
+        self.answer = True
+        self.frame_listeners = []  # callables(TxFrame) after each transmitted frame is handled
+        self._sync_task = None
+
+    # Time
+    def master_time(self, sim_units):
+        """Master time (2^-16 ns, an int) at simulation time `sim_units` (2^-16 ns, int or Fraction)."""
+        value = Fraction(sim_units)
+        return int(value + value * self.freq) + self.offset
+
+    def master_time_at_cycle(self, cycle, lane=0):
+        return self.master_time(wire_time(cycle, lane, self.byte_time))
+
+    def master_ts_at_cycle(self, cycle, lane=0):
+        return Ts.from_units(self.master_time_at_cycle(cycle, lane))
+
+    def bus_error(self, bus_time, bus_cycle):
+        """Slave minus master time (2^-16 ns) for a value `bus_time` (Ts) of the time bus seen on ``u_tod.o_tod``
+        in `bus_cycle`. A unit registers the bus, so that value is the slave's time of the wire instant of cycle
+        bus_cycle + 1 (lane 0), the same convention as a receive timestamp."""
+        return bus_time.units() - self.master_time_at_cycle(bus_cycle + 1)
+
+    def interval_cycles(self, log_interval=None):
+        """Sync interval 2^L s in cycles of 3 ns."""
+        level = self.log_interval if log_interval is None else log_interval
+        return round((10**9 * 2.0**level) / 3)
+
+    # Drivers
+    def start(self):
+        self.rx.start()
+        self.tx.start()
+
+    def start_syncs(self, count=None, first_cycle=None, **kwargs):
+        """Send a Sync (and Follow_Up) every Sync interval from `first_cycle` (default: now)."""
+
+        async def run():
+            start = cycle_now() + 1 if first_cycle is None else first_cycle
+            interval = self.interval_cycles()
+            index = 0
+            while count is None or index < count:
+                self.sync_nowait(at_cycle=start + index * interval, **kwargs)
+                index += 1
+                while cycle_now() < start + index * interval - 2:
+                    await RisingEdge(self.dut.clk)
+
+        self._sync_task = cocotb.start_soon(run())
+        return self._sync_task
+
+    def stop_syncs(self):
+        if self._sync_task is not None:
+            self._sync_task.cancel()
+            self._sync_task = None
+
+    def _split(self, t1_units, msg_count):
+        """Origin timestamp (whole ns) and corrections per message that add up to exactly `t1_units`."""
+        extra = self.rng.randint(0, min(self.correction_max, max(0, t1_units))) if self.correction_max else 0
+        body_ns = (t1_units - extra) >> SUBNS_BITS
+        total = t1_units - (body_ns << SUBNS_BITS)
+        if msg_count == 1:
+            return body_ns, [total]
+        first = self.rng.randint(0, total)
+        return body_ns, [first, total - first]
+
+    def sync_nowait(self, at_cycle=0, seq_id=None, two_step=None, domain=None, port=None, lane=None,
+                    drop_sync=False, drop_fu=False, fu_seq_id=None, fu_port=None, fu_domain=None, fu_delay=None,
+                    log_interval=None, transport=None, advance=True):
+        """Queue one Sync, and its Follow_Up when two-step, with optional faults. Returns a SyncRecord whose t1
+        is filled in when the Sync starts on the wire. `drop_sync` sends only the Follow_Up (the Sync is lost on
+        the way, its t1 still formed at `at_cycle`), `drop_fu` only the Sync. The Follow_Up is queued right behind
+        the Sync and starts `fu_delay` cycles (default a random number from the grandmaster's range) after it."""
+        seq = self.next_seq if seq_id is None else seq_id
+        if advance and seq_id is None:
+            self.next_seq = (self.next_seq + 1) & 0xFFFF
+        two = self.two_step if two_step is None else two_step
+        dom = self.domain if domain is None else domain
+        src = self.port if port is None else port
+        level = self.log_interval if log_interval is None else log_interval
+        carrier = self.transport if transport is None else transport
+        record = SyncRecord(seq, two, None)
+        self.syncs.append(record)
+
+        def build_sync(cycle, lane_used):
+            arrival = wire_time(cycle, lane_used, self.byte_time)
+            delay = self.delay_ms + (self.rng.randint(0, self.var_ms) if self.var_ms else 0)
+            t1 = self.master_time(arrival) - delay
+            record.t1 = t1
+            record.arrival = arrival
+            body_ns, corrections = self._split(t1, 2 if two else 1)
+            sec, ns = divmod(body_ns, 10**9)
+            if two:
+                rough = max(0, body_ns - self.rng.randint(0, 5000))
+                msg = PtpMsg(SYNC, seq, dom, src, TWO_STEP_FLAG, corrections[0], level,
+                             body_sec=rough // 10**9, body_ns=rough % 10**9)
+                record.fu_msg = PtpMsg(FOLLOW_UP, seq if fu_seq_id is None else fu_seq_id,
+                                       dom if fu_domain is None else fu_domain, src if fu_port is None else fu_port,
+                                       0, corrections[1], level, body_sec=sec, body_ns=ns)
+            else:
+                msg = PtpMsg(SYNC, seq, dom, src, 0, corrections[0], level, body_sec=sec, body_ns=ns)
+            record.sync_msg = msg
+            return frame_for(msg, carrier)
+
+        if drop_sync:
+            ghost = RxFrame(build=build_sync)
+            self._lost_sync(ghost, at_cycle, lane)
+            anchor = ghost
+        else:
+            record.sync = self.rx.send(build=build_sync, earliest=at_cycle, lane=lane, label=f"Sync {seq}")
+            anchor = record.sync
+        if two and not drop_fu:
+            delay = self.rng.randint(*self.fu_delay) if fu_delay is None else fu_delay
+            if drop_sync:
+                delay = max(delay, 2)
+            record.follow_up = self.rx.send(build=lambda cycle, lane_used: frame_for(record.fu_msg, carrier),
+                                            label=f"Follow_Up {seq}")
+            record.follow_up.after = (anchor, delay)
+        return record
+
+    def _lost_sync(self, ghost, at_cycle, lane):
+        async def run():
+            while cycle_now() < at_cycle:
+                await RisingEdge(self.dut.clk)
+            ghost.lane = 0 if lane is None else lane
+            ghost.cycle = cycle_now()
+            ghost.data = ghost.build(ghost.cycle, ghost.lane)
+
+        cocotb.start_soon(run())
+
+    async def sync(self, **kwargs):
+        """One Sync (see sync_nowait), waiting until it and its Follow_Up are on the wire."""
+        record = self.sync_nowait(at_cycle=kwargs.pop("at_cycle", cycle_now() + 1), **kwargs)
+        while True:
+            await RisingEdge(self.dut.clk)
+            done = record.sync is None or record.sync.sent
+            if record.two_step and not kwargs.get("drop_fu"):
+                done = done and record.follow_up is not None and record.follow_up.sent
+            if done and record.t1 is not None:
+                return record
+
+    # Delay_Req handling
+    def departure(self, frame):
+        """Simulation time at which a Delay_Req's SFD left the slave."""
+        return wire_time(frame.sideband_cycle, frame.lane, self.byte_time) + self.tx_latency
+
+    def t4_of(self, frame):
+        delay = self.delay_sm + (self.rng.randint(0, self.var_sm) if self.var_sm else 0)
+        return self.master_time(self.departure(frame)) + delay
+
+    def _on_tx_frame(self, frame):
+        try:
+            msg = decode(_ptp_payload(frame.data))
+        except ValueError:
+            msg = None
+        record = DelayReqRecord(frame, msg)
+        self.dreqs.append(record)
+        for listener in self.frame_listeners:
+            listener(frame)
+        if frame.sideband_cycle is None or msg is None or msg.msg_type != DELAY_REQ:
+            return
+        record.t4 = self.t4_of(frame)
+        if self.resp_policy is not None:
+            replies = self.resp_policy(record)
+        elif self.answer:
+            replies = [self.delay_resp(record)]
+        else:
+            replies = []
+        at = frame.sideband_cycle + self.rng.randint(*self.resp_delay)
+        for reply in replies:
+            record.responses.append(self.rx.send(frame_for(reply, self.transport), earliest=at,
+                                                 label=f"Delay_Resp {reply.seq_id}"))
+
+    def delay_resp(self, record, **changes):
+        """The correct Delay_Resp for a Delay_Req record, with field `changes` applied."""
+        t4 = record.t4
+        residence = self.rng.randint(0, self.correction_max) if self.correction_max else 0
+        body_ns = -((-(t4 + residence)) >> SUBNS_BITS)  # ceiling, so the correction is not negative
+        correction = (body_ns << SUBNS_BITS) - t4
+        fields = dict(seq_id=record.msg.seq_id, domain=self.domain, src_port=self.port, correction=correction,
+                      log_interval=self.log_interval, body_sec=body_ns // 10**9, body_ns=body_ns % 10**9,
+                      req_port=record.msg.src_port)
+        fields.update(changes)
+        return PtpMsg(DELAY_RESP, **fields)
+
+
+def _ptp_payload(data):
+    """The PTP message inside a frame built by the transmitter (L2, IPv4 or IPv6, with up to two tags)."""
+    offset = 12
+    ethertype = int.from_bytes(data[offset:offset + 2], "big")
+    while ethertype in (0x8100, 0x88A8):
+        offset += 4
+        ethertype = int.from_bytes(data[offset:offset + 2], "big")
+    offset += 2
+    if ethertype == 0x88F7:
+        return data[offset:]
+    if ethertype == 0x0800:
+        ihl = data[offset] & 0xF
+        return data[offset + 4 * ihl + 8:]
+    if ethertype == 0x86DD:
+        return data[offset + 48:]
+    raise ValueError(f"ethertype {ethertype:#06x}")
