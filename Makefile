@@ -51,6 +51,7 @@ lint-slang:
 
 # Tests
 
+# Wall-clock limit of one suite run in seconds; a suite may set its own NAME_TIMEOUT
 TEST_TIMEOUT ?= 900
 
 define SUITE_RULES
@@ -58,7 +59,7 @@ $(1)_RUNS := $$(foreach seed,$$($(1)_SEEDS),$(BUILD)/test/$(1)/seed$$(seed))
 $(BUILD)/test/$(1)/seed%/exit_code: FORCE
 	@echo "run $(1) seed $$*"
 	@$(SIM_COCOTB) --suite $(1) --top $$($(1)_TOP) --dut "$$($(1)_DUT)" --seed $$* \
-	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --timeout $(TEST_TIMEOUT) -- $$($(1)_FILES)
+	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
 
 test-$(1): $$(addsuffix /exit_code,$$($(1)_RUNS))
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $$($(1)_RUNS)
@@ -113,7 +114,7 @@ $(COVERAGE_OUT)/$(1)/exit_code: FORCE
 	@echo "coverage build and run $(1) seed $(COVERAGE_SEED)"
 	@dv/scripts/coverage_suite.sh --suite $(1) --top $$($(1)_TOP) --seed $(COVERAGE_SEED) \
 	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --jobs $(COVERAGE_JOBS) \
-	  --timeout $(TEST_TIMEOUT) -- $$($(1)_FILES)
+	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
 endef
 $(foreach suite,$(COVERAGE_SUITES),$(eval $(call COVERAGE_RULES,$(suite))))
 

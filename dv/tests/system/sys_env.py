@@ -1,0 +1,198 @@
+"""The whole block at the top level: the record bench (feeds, memory, ring, matcher and histogram models), the PTP
+bench (grandmaster, parser and engine models) and, around them, the servo's commands fed into the time model, the
+servo model, and the invariant checks on the time bus."""
+
+import os
+import sys
+from collections import deque
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "top"))
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "rec"))
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "ptp"))
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+
+from lh_model.servo import Meas, Servo, ServoCfg  # noqa: E402
+from lh_model.tod import Ts  # noqa: E402
+
+from probes import MEAS, SERVO_CMD, TOD_BUS, TOD_STS, read_int  # noqa: E402
+
+# the counter shows a step taken in cycle k on the bus from k + 7
+STEP_TO_BUS = 7
+
+
+def _int(handle):
+    return read_int(handle)
+
+
+class TimingWatch:
+    """Runs in every cycle after the edge, on the values of the cycle that just ended.
+
+    * The servo's commands (``servo_cmd``) go into the time model as the counter's own commands, in the cycle the
+      counter sees them, so the model follows the addend and the steps the servo actually commands.
+    * The time bus (``u_tod``'s output) is compared in every cycle with the model, and checked never to go
+      backward except in the cycle a commanded step or set shows on it with a new epoch.
+    * Every measurement (``meas``) is given to the bit-exact servo model with the bus epoch of its cycle, and the
+      addends and steps the servo commands are compared, in order, with the model's.
+    """
+
+    def __init__(self, env, servo_cfg=None):
+        self.env = env
+        top = env.dut.dut
+        self.cmd_sig = top.servo_cmd
+        self.bus_sig = top.tod_bus
+        self.sts_sig = top.tod_sts
+        self.meas_valid = top.meas_valid
+        self.meas_sig = top.meas
+        for handle, packed in ((self.cmd_sig, SERVO_CMD), (self.bus_sig, TOD_BUS), (self.meas_sig, MEAS),
+                               (self.sts_sig, TOD_STS)):
+            if len(handle) != packed.width:
+                raise AssertionError(f"{handle._name} is {len(handle)} bits, the package layout gives {packed.width}")
+        self.servo = Servo(servo_cfg or ServoCfg(), exact=True)
+        self.servo_enabled = False
+        self.errors = []
+        self.bus_checked = 0
+        self.prev = None
+        self.commanded = set()  # cycles in which a commanded step or set may show on the bus
+        self.cmd_seen = {"addend": deque(), "step": deque()}
+        self.cmd_model = {"addend": deque(), "step": deque()}
+        self.cmd_compared = {"addend": 0, "step": 0}
+        self.step_pending = False
+        self.steps = []  # (cycle, fields) of every servo step
+        self.addends = []  # (cycle, addend) of every servo addend write
+        self.meas_count = 0
+        self.drops = 0
+        self.lock_cycle = None
+        self.second_edges = []  # bus cycles with sec_edge
+        self.pps_rises = []  # (first high cycle, width) of every pulse on the pin
+        self.pps_start = None
+        env.cycle_hooks.append(self._on_cycle)
+        env.csr_write_hooks.append(self._on_write)
+
+    def error(self, text):
+        if len(self.errors) < 40:
+            self.env.dut._log.error(text)
+        self.errors.append(text)
+
+    def enable_servo(self, cycle):
+        """The servo is enabled from `cycle` on: it starts from the addend in use."""
+        self.servo_enabled = True
+        self.servo.restart(self.env.tod.addend_in_use(cycle))
+
+    def _on_write(self, wr):
+        # register steps and sets show on the bus 5 to 7 cycles after their pulse
+        mirror = self.env.mirror
+        addr = wr.addr & 0xFFFC
+        r = mirror.r
+        if addr in (r.LH_TOD_STEP_SEC_HI, r.LH_TOD_SET_SEC_HI):
+            pulse = wr.cycle + 2
+            self.commanded.update(range(pulse + 5, pulse + 8))
+
+    def _on_cycle(self, edge):
+        env = self.env
+        cycle = edge - 1
+        if env.rst_low(cycle):
+            self.prev = None
+            return
+        cmd = _int(self.cmd_sig)
+        if cmd is None:
+            self.error(f"servo_cmd has X bits in cycle {cycle}")
+        else:
+            self._command(cycle, SERVO_CMD.decode(cmd))
+        sts = _int(self.sts_sig)
+        if sts is not None and self.step_pending:
+            flags = TOD_STS.decode(sts, ("evt_servo_taken", "evt_servo_refused"))
+            if flags["evt_servo_taken"] or flags["evt_servo_refused"]:
+                self.step_pending = False
+                self.servo.step_done(bool(flags["evt_servo_taken"]))
+        if _int(self.meas_valid) == 1:
+            self._measurement(cycle)
+        self._bus(cycle)
+        pps = _int(env.dut.pps) == 1
+        if pps and self.pps_start is None:
+            self.pps_start = cycle
+        elif not pps and self.pps_start is not None:
+            self.pps_rises.append((self.pps_start, cycle - self.pps_start))
+            self.pps_start = None
+
+    def _command(self, cycle, fields):
+        env = self.env
+        if fields["addend_wr"]:
+            env.tod.pulse(cycle, "addend", value=fields["addend"])
+            self.addends.append((cycle, fields["addend"]))
+            self.cmd_seen["addend"].append((cycle, fields["addend"]))
+        if fields["step_wr"]:
+            env.tod.pulse(cycle, "step", sec=fields["step_sec"], ns=fields["step_ns"], subns=fields["step_subns"])
+            env.checker.step_cycles.append(cycle)
+            self.commanded.add(cycle + STEP_TO_BUS)
+            value = (fields["step_sec"], fields["step_ns"], fields["step_subns"])
+            self.steps.append((cycle, value))
+            self.cmd_seen["step"].append((cycle, value))
+            self.step_pending = True
+        if (fields["addend_wr"] or fields["step_wr"]) and not fields["own"]:
+            self.error(f"servo command in cycle {cycle} with own low")
+        self._compare_commands()
+
+    def _measurement(self, cycle):
+        value = _int(self.meas_sig)
+        if value is None:
+            self.error(f"meas has X bits in cycle {cycle}")
+            return
+        m = Meas(**MEAS.decode(value))
+        self.meas_count += 1
+        if not self.servo_enabled:
+            return
+        # the servo works from its registered copy of the bus
+        _, epoch = self.env.tod.bus(cycle)
+        result = self.servo.measure(m, epoch)
+        if result.drop:
+            self.drops += 1
+        for value in result.addends:
+            self.cmd_model["addend"].append(value)
+        for value in result.steps:
+            self.cmd_model["step"].append(tuple(value))
+        if result.evt_lock and self.lock_cycle is None:
+            self.lock_cycle = cycle
+
+    def _compare_commands(self):
+        for kind in ("addend", "step"):
+            seen, model = self.cmd_seen[kind], self.cmd_model[kind]
+            while seen and model:
+                cycle, value = seen.popleft()
+                want = model.popleft()
+                self.cmd_compared[kind] += 1
+                if value != want:
+                    self.error(f"servo {kind} in cycle {cycle}: {value}, model {want}")
+            # the model runs at the measurement and the command follows within 200 cycles, so a command the
+            # model has not made yet is one it never makes
+            if seen and not model:
+                cycle, value = seen.popleft()
+                self.error(f"servo {kind} in cycle {cycle} ({value}) that the model does not make")
+
+    def _bus(self, cycle):
+        env = self.env
+        raw = _int(self.bus_sig)
+        if raw is None:
+            self.error(f"time bus has X bits in cycle {cycle}")
+            return
+        seen = TOD_BUS.decode(raw)
+        want = env.tod.now(cycle)
+        time = Ts(seen["sec"], seen["ns"], seen["subns"]) if seen["ns"] < 10**9 else None
+        self.bus_checked += 1
+        if seen["sec_edge"]:
+            self.second_edges.append(cycle)
+        if (time, seen["epoch"], bool(seen["stepped"]), bool(seen["sec_edge"])) != \
+                (want.time, want.epoch, want.stepped, want.sec_edge):
+            self.error(f"bus in cycle {cycle}: {time} epoch {seen['epoch']} stepped {seen['stepped']} sec_edge "
+                       f"{seen['sec_edge']}, model {want.time} epoch {want.epoch} stepped {want.stepped} "
+                       f"sec_edge {want.sec_edge}")
+        if self.prev is not None and time is not None:
+            prev_time, prev_epoch = self.prev
+            if time < prev_time:
+                if not (seen["stepped"] and seen["epoch"] != prev_epoch and cycle in self.commanded):
+                    self.error(f"bus goes backward in cycle {cycle}: {prev_time} to {time} without a commanded step")
+            elif seen["stepped"] and cycle not in self.commanded:
+                self.error(f"bus shows a step in cycle {cycle} that was not commanded")
+        self.prev = (time, seen["epoch"]) if time is not None else None
+
+    def pending_commands(self):
+        return {kind: (len(self.cmd_seen[kind]), len(self.cmd_model[kind])) for kind in self.cmd_seen}
