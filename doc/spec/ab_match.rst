@@ -155,7 +155,8 @@ those records would overflow the FIFO while the other feed's pairs also need the
 
 **Age-out.** A visit of cycle c uses the cutoff
 
-    cutoff = T - A, where T is the time on ``i_tod`` in cycle c - 2 and A is ``i_cfg.age_out_ns`` in cycle c - 3,
+    cutoff = T - A, where T is the time on ``i_tod`` in cycle c - 2 (0 if ``i_rst_n`` was low in that cycle) and A
+    is ``i_cfg.age_out_ns`` in cycle c - 3,
 
 computed in whole nanoseconds (subns fields are ignored). The entry has aged out when its stamp, also in whole
 nanoseconds, is below the cutoff. In other words, it has aged out when the bus time minus the stamp is more than
@@ -290,8 +291,10 @@ Reset
 Reset empties every slot, clears H and its valid bit, the scrubber pointer and every counter, and drops every
 operation in the pipeline. A record whose cycle on ``o_rec`` is the first cycle with ``i_rst_n`` low is still shown
 in that cycle. No record of an operation started before the reset appears after that cycle. The payload SRAM is not
-cleared, and nothing reads it for an empty slot. ``i_cfg.age_out_ns`` is followed through reset, so the first visits
-after reset already use it.
+cleared, and nothing reads it for an empty slot. Reset also clears the matcher's copy of the time bus, so a cycle
+with ``i_rst_n`` low counts as time 0 in epoch 0 wherever the time is taken from ``i_tod`` above. After a
+one-cycle reset the copy therefore never shows the time from before the reset. ``i_cfg.age_out_ns`` is followed
+through reset, so the first visits after reset already use it.
 
 Status
 ------
@@ -346,13 +349,15 @@ Implementation
 
 The pipeline has a read stage and a resolve stage. In the issue cycle the payload SRAM is read. In the next cycle
 the slot state is read from the flops, and the writes of the two operations ahead, which the SRAM read cannot yet
-show, are forwarded over it. The operation just ahead is still being resolved at that point, so
-the read stage also prepares that operation's view of the slot and of H, and the resolve stage picks it when that
-operation wrote the same slot. The slot write is registered and lands one cycle after the resolve stage. The record
-stage rebuilds the entry's seconds, takes the skew through the shared timestamp subtractor (two cycles), and packs
-the record. The counters are updated from registered outcome flags one cycle after the resolve stage, which keeps
-their adders off the resolve path. The age-out cutoff is computed from the bus in its own three-stage pipeline, which splits
-``age_out_ns`` into whole seconds and a remainder by comparing it with 1, 2, 3 and 4 seconds.
+show, are forwarded over it. The operation just ahead is still being resolved at that point, so the read stage also
+prepares that operation's view of the slot and of H, and the resolve stage picks it when that operation wrote the
+same slot. The slot write is registered and lands one cycle after the resolve stage. The record stage rebuilds the
+entry's seconds and forms the subns part of the skew with its borrow, takes the rest of the skew through the shared
+timestamp subtractor (two cycles), and packs the record. The subtractor is given the registered borrow in place of
+the subns values, so that no subns borrow chains into its ns difference. The counters are updated from registered
+outcome flags one cycle after the resolve stage, which keeps their adders off the resolve path. The age-out cutoff
+is computed from the bus in its own three-stage pipeline, which splits ``age_out_ns`` into whole seconds and a
+remainder by comparing it with 1, 2, 3 and 4 seconds.
 
 The design's assertions check that the resolve stage always sees a table shadow plus the write in flight, at every
 distance between operations, that a lookup either installs its message or reports it, that a pending entry leaves

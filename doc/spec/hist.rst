@@ -78,7 +78,8 @@ pending. The snapshot:
 
 * It makes the other bank active from cycle s+1. Samples presented in cycle s and earlier are in the frozen bank,
   and later ones are not.
-* It records the bus copy of cycle s (``i_tod`` of cycle s-1) and its epoch as the snapshot time.
+* It records the bus copy of cycle s (``i_tod`` of cycle s-1, or time 0 in epoch 0 if ``i_rst_n`` was low in
+  cycle s-1) and its epoch as the snapshot time.
 * It takes the snapshot index, the number of snapshots taken since reset modulo 2^16 (0 for the first).
 * It raises ``dump_busy`` and adds one to ``cnt_snapshots`` from cycle s+1.
 
@@ -194,3 +195,6 @@ running dump and pending snapshot, and clears the period timer and all counters.
 this way are not sent. ``o_rec_valid`` is low from the cycle after the first reset cycle. A sample or a
 ``snap_req`` presented while ``i_rst_n`` is low is ignored, and one presented in the first cycle with ``i_rst_n``
 high is taken as usual. The contents of the count flops are never used before a reset has cleared them.
+
+Reset also clears the bus copy, as it clears the time bus. A snapshot taken in the first cycle after reset therefore
+records time 0 in epoch 0, and never the time from before a one-cycle reset, while the bus keeps running or not.

@@ -24,7 +24,7 @@ Ports
    * - ``i_tod`` (``tod_bus_t``)
      - in
      - Time bus. It is registered once on entry, and the loss records take their drop times
-       from that copy.
+       from that copy. Reset clears the copy.
    * - ``i_cfg`` (``dma_cfg_t``)
      - in
      - Configuration from the register block. ``ring_reset`` and ``tail_wr`` are one-cycle
@@ -344,7 +344,8 @@ For a histogram source, "produced" counts accepted records, and there are no los
 Other counters: ``cnt_records`` counts record beats (loss records included) of data bursts
 credited with an OKAY response, ``cnt_bursts`` data bursts issued, ``cnt_bad_desc`` bad
 descriptors taken, and ``cnt_completions`` write-back responses. ``cnt_bursts`` counts a burst one
-cycle after its address is first presented on AW.
+cycle after its address is first presented on AW, and ``cnt_records`` counts a burst two
+cycles after its B response.
 
 AXI use
 -------
@@ -361,10 +362,27 @@ Reset
 A hard reset returns to ``STOPPED`` with every counter, pointer and queue cleared. AXI
 transactions in flight are abandoned, so the memory side must be reset with the unit. In the
 first cycle after reset a matcher record is counted lost, ``o_hrec_ready`` is low and no AXI
-valid is high. ``RING_BASE``, ``RING_LOG2`` and the timing fields must only change while the
-ring is ``STOPPED``. The unit takes two cycles to follow a new ``RING_BASE``, so it must be
-written at least two cycles before ``ENABLE`` is set, which the register block's write timing
-ensures.
+valid is high. Reset also clears the unit's copy of the time bus, so after a one-cycle reset no
+loss record can take a drop time from before it. ``RING_BASE``, ``RING_LOG2`` and the timing
+fields must only change while the ring is ``STOPPED``. The unit takes two cycles to follow a
+new ``RING_BASE``, so it must be written at least two cycles before ``ENABLE`` is set, which
+the register block's write timing ensures.
+
+Implementation
+--------------
+
+The AW ready of the memory side arrives late in the cycle, so it decides only whether a write
+command is pushed into the 8-entry command queue, and moves its pointers. The free entry at the
+queue's write pointer takes the command in every cycle, pushed or not.
+
+Each W beat's record weight is steered to its source's field as the beat is loaded, and the burst
+sums are formed one cycle later from registers alone. In the completion unit, a data response
+adds its weights and bytes to those of the last credited response when both are for the same
+buffer, and to zero otherwise, instead of to the table entry. This is exact because the buffers
+take their bursts one after another and the responses come in AW order, so the credits of a buffer
+come in one run. Whether the head write continues the last run is decided as it becomes the head,
+and the head's buffer address is read from the table then too. An assertion compares the bases
+with the table at every data response.
 
 Verification
 ------------
@@ -416,3 +434,7 @@ in the tests without discards).
        flagged bad descriptors pulse too
    * - ``test_min_latency``
      - write and read responses in the first cycle allowed, with random ready on AW, W and B
+   * - ``test_short_reset_drop_times``
+     - a one-cycle reset during drops, with the harness bus restarting from zero and a record in
+       the first cycle after it, then drops as soon as the queues fill: every later loss record
+       carries drop times from after the reset

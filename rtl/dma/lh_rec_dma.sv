@@ -174,9 +174,14 @@ module lh_rec_dma
   logic evt_err_r;
   logic evt_drop_r;
 
-  // Local time copy
+  // Local time copy, cleared by reset like the bus, so that it never shows the time from before a
+  // one-cycle reset
   always_ff @(posedge i_clk) begin
-    tod_r <= i_tod;
+    if (!i_rst_n) begin
+      tod_r <= '0;
+    end else begin
+      tod_r <= i_tod;
+    end
   end
 
   assign tod_time = tod_r.now;

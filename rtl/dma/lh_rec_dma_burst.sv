@@ -74,11 +74,14 @@ module lh_rec_dma_burst
   localparam int WCMD_DEPTH = 8;
   localparam int WCMD_COUNT_W = $clog2(WCMD_DEPTH + 1);
   localparam logic [BEAT_W-1:0] FULL_BURST = BEAT_W'(BURST_BEATS);
+  // 256-byte segment index within a 4 GB line, address bits 31:8
+  localparam int SEG_INDEX_W = 24;
 
   // Open buffer
   logic open_valid_r;
   logic [SLOT_W-1:0] open_slot_r;
   logic [AXI_ADDR_W-1:0] open_addr_r;
+  logic [AXI_ADDR_W-1:32] open_hi_plus_r;
   logic [LEFT_W-1:0] open_left_r;
   logic open_used_r;
   logic [31:0] open_timer_r;
@@ -111,9 +114,9 @@ module lh_rec_dma_burst
   logic load_last_r;
   logic [SLOT_W-1:0] load_slot_r;
   logic [BEAT_W-1:0] load_beats_r;
-  logic [1:0] load_src_r;
   logic load_loss_r;
-  logic [CNT_W-1:0] load_weight_r;
+  logic [N_FEEDS-1:0][CNT_W-1:0] load_mweight_r;
+  logic [N_FEEDS-1:0] load_hist_r;
 
   logic take;
   logic [BEAT_W-1:0] room;
@@ -121,12 +124,14 @@ module lh_rec_dma_burst
   logic want;
   logic aw_free;
   logic wcmd_ready;
+  logic wb_pick;
   logic issue_wb;
   logic issue_data;
   logic full_close;
   logic timeout_close;
   logic stop_close;
   logic [BEAT_W-1:0] seg_next;
+  logic [SEG_INDEX_W:0] seg_index_next;
   logic discard_mode;
 
   wcmd_t wcmd_in;
@@ -160,7 +165,8 @@ module lh_rec_dma_burst
 
   // Address channel arbitration, write-backs first
   assign aw_free = !aw_valid_r || i_axi_awready;
-  assign issue_wb = i_wb_valid && (wb_out_r < 3'(MAX_WB_BURSTS)) && aw_free && wcmd_ready;
+  assign wb_pick = i_wb_valid && (wb_out_r < 3'(MAX_WB_BURSTS));
+  assign issue_wb = wb_pick && aw_free && wcmd_ready;
   assign issue_data = want && !issue_wb && aw_free && wcmd_ready
       && (data_out_r < 6'(MAX_DATA_BURSTS));
   assign o_wb_issue = issue_wb;
@@ -180,6 +186,7 @@ module lh_rec_dma_burst
   assign o_close_error = stop_close && !i_resetting;
 
   assign seg_next = BEAT_W'(open_addr_r[7:BEAT_SHIFT]) + len;
+  assign seg_index_next = {1'b0, open_addr_r[31:8]} + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -193,16 +200,22 @@ module lh_rec_dma_burst
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      open_slot_r  <= i_alloc_slot;
-      open_addr_r  <= i_head_addr;
-      open_left_r  <= i_head_length[31:BEAT_SHIFT];
-      open_used_r  <= 1'b0;
+      open_slot_r <= i_alloc_slot;
+      open_addr_r <= i_head_addr;
+      open_hi_plus_r <= i_head_addr[AXI_ADDR_W-1:32] + 1'b1;
+      open_left_r <= i_head_length[31:BEAT_SHIFT];
+      open_used_r <= 1'b0;
       open_timer_r <= '0;
     end else if (issue_data) begin
-      // The segment carry is a plain increment of the upper address bits
+      // The segment carry increments the address bits up to bit 31 only. A buffer is shorter than
+      // 4 GB, so it crosses a 4 GB line at most once, and the upper half then takes the value formed
+      // when the buffer was taken.
       if (seg_next == FULL_BURST) begin
-        open_addr_r[AXI_ADDR_W-1:8] <= open_addr_r[AXI_ADDR_W-1:8] + 1'b1;
-        open_addr_r[7:0] <= '0;
+        open_addr_r[31:8] <= seg_index_next[SEG_INDEX_W-1:0];
+        open_addr_r[7:0]  <= '0;
+        if (seg_index_next[SEG_INDEX_W]) begin
+          open_addr_r[AXI_ADDR_W-1:32] <= open_hi_plus_r;
+        end
       end else begin
         open_addr_r[7:BEAT_SHIFT] <= seg_next[2:0];
       end
@@ -267,17 +280,18 @@ module lh_rec_dma_burst
   assign o_axi_awaddr  = aw_addr_r;
   assign o_axi_awlen   = aw_len_r;
 
-  // Write commands in AW order
+  // Write commands in AW order. The command is formed without the AW ready, which only decides the
+  // push: when anything issues, the write-back is taken exactly when one is picked.
   always_comb begin
-    wcmd_in.wb = issue_wb;
+    wcmd_in.wb = wb_pick;
     wcmd_in.slot = open_slot_r;
-    wcmd_in.beats = issue_wb ? BEAT_W'(1) : len;
+    wcmd_in.beats = wb_pick ? BEAT_W'(1) : len;
     wcmd_in.wb_count = i_wb_count;
     wcmd_in.wb_status = i_wb_status;
   end
   assign wcmd_push = issue_wb || issue_data;
 
-  lh_fifo #(
+  lh_rec_dma_late_queue #(
       .WIDTH($bits(wcmd_t)),
       .DEPTH(WCMD_DEPTH)
   ) u_wcmd (
@@ -301,7 +315,8 @@ module lh_rec_dma_burst
 
   // Burst weights are summed one cycle behind the beats, because the adds do not fit behind the
   // main FIFO's read mux. The write log entry follows one cycle after the last beat is loaded, which
-  // is still before its B response can arrive.
+  // is still before its B response can arrive. Each beat's weight is steered to its source as it is
+  // loaded, so the adds start straight from registers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_valid_r <= 1'b0;
@@ -312,24 +327,25 @@ module lh_rec_dma_burst
 
   always_ff @(posedge i_clk) begin
     if (w_load_wb || w_load_rec) begin
-      load_wb_r     <= wcmd_head.wb;
-      load_last_r   <= w_load_wb || w_rec_last;
-      load_slot_r   <= wcmd_head.slot;
-      load_beats_r  <= wcmd_head.beats;
-      load_src_r    <= i_q_data.src;
-      load_loss_r   <= i_q_data.loss;
-      load_weight_r <= rec_weight(i_q_data.loss, i_q_data.rec[LOSS_COUNT_LSB+:CNT_W]);
+      load_wb_r    <= wcmd_head.wb;
+      load_last_r  <= w_load_wb || w_rec_last;
+      load_slot_r  <= wcmd_head.slot;
+      load_beats_r <= wcmd_head.beats;
+      load_loss_r  <= i_q_data.loss;
+      for (int feed = 0; feed < N_FEEDS; feed++) begin
+        load_mweight_r[feed] <= (i_q_data.src == {1'b0, 1'(feed)}) ? rec_weight(
+            i_q_data.loss, i_q_data.rec[LOSS_COUNT_LSB+:CNT_W]
+        ) : '0;
+        load_hist_r[feed] <= (i_q_data.src == {1'b1, 1'(feed)});
+      end
     end
   end
 
   always_comb begin
-    sum_mweight = acc_mweight_r;
-    sum_hcount  = acc_hcount_r;
-    sum_loss    = acc_loss_r || load_loss_r;
-    if (load_src_r[1]) begin
-      sum_hcount[load_src_r[0]] = acc_hcount_r[load_src_r[0]] + 1'b1;
-    end else begin
-      sum_mweight[load_src_r[0]] = acc_mweight_r[load_src_r[0]] + load_weight_r;
+    sum_loss = acc_loss_r || load_loss_r;
+    for (int feed = 0; feed < N_FEEDS; feed++) begin
+      sum_mweight[feed] = acc_mweight_r[feed] + load_mweight_r[feed];
+      sum_hcount[feed]  = acc_hcount_r[feed] + BEAT_W'(load_hist_r[feed]);
     end
   end
 
@@ -408,11 +424,21 @@ module lh_rec_dma_burst
   assign o_wb_out = wb_out_r;
 
 `ifndef SYNTHESIS
+  // The queued command is of the kind that issued
+  a_wcmd_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wcmd_push |-> (wcmd_in.wb == issue_wb));
+
   // Outstanding limits
   a_data_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_out_r <= 6'(MAX_DATA_BURSTS));
   a_wb_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_out_r <= 3'(MAX_WB_BURSTS));
+
+  // The upper half moves on by exactly one at a 4 GB line
+  a_hi_plus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_data && (seg_next == FULL_BURST) && seg_index_next[SEG_INDEX_W] |->
+      (open_hi_plus_r == open_addr_r[AXI_ADDR_W-1:32] + 1'b1));
 
   // A burst never runs past its segment or its buffer
   a_room :

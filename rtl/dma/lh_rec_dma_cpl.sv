@@ -104,8 +104,20 @@ module lh_rec_dma_cpl
   logic [SLOT_W-1:0] done_slot;
   logic [SLOT_W-1:0] wb_slot;
   weights_t trk_weight;
+  weights_t credit_base;
   weights_t credit_weight;
+  logic [31:0] acked_base;
   logic [31:0] credit_acked;
+  logic run_valid_r;
+  logic run_valid_now;
+  logic [SLOT_W-1:0] run_slot_r;
+  logic [SLOT_W-1:0] run_slot_now;
+  logic run_restart;
+  weights_t run_weight_r;
+  logic [31:0] run_acked_r;
+  logic trk_next_data;
+  logic [SLOT_W-1:0] trk_next_slot;
+  logic [AXI_ADDR_W-1:0] trk_addr_r;
 
   logic [7:0] irq_pending_r;
   logic [31:0] irq_timer_r;
@@ -120,6 +132,8 @@ module lh_rec_dma_cpl
   logic [AXI_ADDR_W-1:0] head_addr;
 
   logic [CNT_W-1:0] cnt_records_r;
+  logic credit_r;
+  logic [BEAT_W-1:0] credit_beats_r;
   logic [CNT_W-1:0] cnt_completions_r;
   logic [CNT_W-1:0] cnt_bad_desc_r;
   logic [CNT_W-1:0] cnt_bresp_err_r;
@@ -131,7 +145,9 @@ module lh_rec_dma_cpl
   assign trk_fifo_push = i_trk_valid && !trk_bypass;
   assign trk_fifo_pop = trk_load && trk_fifo_valid;
 
-  lh_fifo #(
+  // The B response decides late in the cycle whether a write goes into the log, so the log is a queue
+  // whose push moves only its pointers
+  lh_rec_dma_late_queue #(
       .WIDTH($bits(trk_t)),
       .DEPTH(TRACK_DEPTH - 1)
   ) u_track (
@@ -154,9 +170,14 @@ module lh_rec_dma_cpl
     end
   end
 
+  // The head write's buffer address is read from the table as the head loads. A buffer is taken
+  // before any burst into it is logged and keeps its address until its write-back is answered.
+  assign trk_next_slot = trk_fifo_valid ? trk_fifo_head.slot : i_trk.slot;
+
   always_ff @(posedge i_clk) begin
     if (trk_load) begin
       trk_head_r <= trk_fifo_valid ? trk_fifo_head : i_trk;
+      trk_addr_r <= t_addr_r[trk_next_slot];
     end
   end
 
@@ -181,10 +202,45 @@ module lh_rec_dma_cpl
   end
 
   // Shared adders for the buffer being credited
-  assign credit_acked = t_acked_r[b_slot] + (32'(trk_head_r.beats) << BEAT_SHIFT);
+  assign credit_acked = acked_base + (32'(trk_head_r.beats) << BEAT_SHIFT);
   always_comb begin
     for (int source = 0; source < N_REC_SRC; source++) begin
-      credit_weight[source] = t_weight_r[b_slot][source] + trk_weight[source];
+      credit_weight[source] = credit_base[source] + trk_weight[source];
+    end
+  end
+
+  // The byte count and weights of the buffer being credited are kept in run registers beside the
+  // table, because the table's read mux is too slow to sit in front of the adds. Buffers take their
+  // bursts one after another and B responses come in AW order, so the credits of a buffer come in one
+  // run. When a data write becomes the head, the run goes on if it is of the same buffer, and else
+  // restarts from zero, which a buffer holds from the time it is taken until its run starts.
+  assign credit_base = run_weight_r;
+  assign acked_base = run_acked_r;
+
+  assign run_valid_now = credit
+      || (run_valid_r && !(i_alloc_valid && (alloc_ptr_r[SLOT_W-1:0] == run_slot_r)));
+  assign run_slot_now = credit ? b_slot : run_slot_r;
+  assign trk_next_data = trk_fifo_valid ? !trk_fifo_head.wb : (i_trk_valid && !i_trk.wb);
+  assign run_restart = trk_load && trk_next_data
+      && !(run_valid_now && (run_slot_now == trk_next_slot));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_valid_r <= 1'b0;
+    end else begin
+      run_valid_r <= run_valid_now || run_restart;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run_restart) begin
+      run_slot_r   <= trk_next_slot;
+      run_weight_r <= '0;
+      run_acked_r  <= '0;
+    end else if (credit) begin
+      run_slot_r   <= b_slot;
+      run_weight_r <= credit_weight;
+      run_acked_r  <= credit_acked;
     end
   end
 
@@ -298,7 +354,7 @@ module lh_rec_dma_cpl
 
   // Address of the failed write. For a data burst the lower half is added in the response cycle and
   // the carry goes into the upper half in the next, because a 64-bit carry chain does not fit in one.
-  assign burst_lo  = {1'b0, t_addr_r[b_slot][31:0]} + {1'b0, t_acked_r[b_slot]};
+  assign burst_lo  = {1'b0, trk_addr_r[31:0]} + {1'b0, acked_base};
   assign head_addr = desc_addr(i_ring_base, i_ring_hi_inc, head_r);
 
   always_ff @(posedge i_clk) begin
@@ -310,7 +366,7 @@ module lh_rec_dma_cpl
         berr_carry_r <= 1'b0;
         berr_lo_r    <= head_addr[31:0];
       end else begin
-        berr_hi_r    <= t_addr_r[b_slot][AXI_ADDR_W-1:32];
+        berr_hi_r    <= trk_addr_r[AXI_ADDR_W-1:32];
         berr_carry_r <= burst_lo[32];
         berr_lo_r    <= burst_lo[31:0];
       end
@@ -346,16 +402,23 @@ module lh_rec_dma_cpl
     end
   end
 
-  // Counters
+  // Counters. The record count follows a credit one cycle late, because synthesis folds the late
+  // credit into the add.
+  always_ff @(posedge i_clk) begin
+    credit_beats_r <= trk_head_r.beats;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      credit_r          <= 1'b0;
       cnt_records_r     <= '0;
       cnt_completions_r <= '0;
       cnt_bad_desc_r    <= '0;
       cnt_bresp_err_r   <= '0;
     end else begin
-      if (credit) begin
-        cnt_records_r <= cnt_records_r + CNT_W'(trk_head_r.beats);
+      credit_r <= credit;
+      if (credit_r) begin
+        cnt_records_r <= cnt_records_r + CNT_W'(credit_beats_r);
       end
       if (b_wb) begin
         cnt_completions_r <= cnt_completions_r + 1'b1;
@@ -384,6 +447,15 @@ module lh_rec_dma_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trk_fifo_valid |-> trk_valid_r);
   a_b_logged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> trk_valid_r);
+
+  // The bases of a data response are the buffer's byte count and weights in the table, and the
+  // address read ahead is its buffer's
+  a_credit_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_data |-> (credit_base == t_weight_r[b_slot]) && (acked_base == t_acked_r[b_slot]));
+  a_trk_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trk_valid_r && !trk_head_r.wb |-> (trk_addr_r == t_addr_r[b_slot]));
 
   // Table order
   a_alloc_room :

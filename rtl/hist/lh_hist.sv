@@ -59,22 +59,23 @@ module lh_hist #(
   logic [3:0] tod_epoch_r;
   logic       sec_edge_r;
 
+  // Reset clears the copy as it clears the bus. A snapshot in the first cycle after a one-cycle reset
+  // would otherwise take the time from before the reset.
   always_ff @(posedge i_clk) begin
-    tod_time_r  <= i_tod.now;
-    tod_epoch_r <= i_tod.epoch;
+    if (!i_rst_n) begin
+      tod_time_r  <= '0;
+      tod_epoch_r <= '0;
+      sec_edge_r  <= 1'b0;
+    end else begin
+      tod_time_r  <= i_tod.now;
+      tod_epoch_r <= i_tod.epoch;
+      sec_edge_r  <= i_tod.sec_edge;
+    end
   end
 
   // A step needs no action here, because its change of seconds is not a boundary and the epoch is captured anyway
   logic unused_stepped;
   assign unused_stepped = i_tod.stepped;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sec_edge_r <= 1'b0;
-    end else begin
-      sec_edge_r <= i_tod.sec_edge;
-    end
-  end
 
   // Sample register
   logic active_bank_r;
@@ -493,9 +494,11 @@ module lh_hist #(
   assert property (p_tag_active)
   else $error("lh_hist: sample tagged with the wrong bank");
 
-  // The bank swaps only while idle
+  // The bank swaps only while idle. Reset may also clear the bank, seen in the first cycle after it.
   property p_swap_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) (active_bank_r != $past(
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && (active_bank_r != $past(
         active_bank_r
     )) |-> $past(
         state_r == ST_IDLE

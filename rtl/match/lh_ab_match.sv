@@ -136,9 +136,14 @@ module lh_ab_match
   logic        [    CNT_W-1:0] cnt_scrub_pause_r;
   logic                        stamp_invalid;
 
-  // Bus copy and commands
+  // Bus copy and commands. Reset clears the copy as it clears the bus, because after a one-cycle
+  // reset the copy would otherwise show the time from before the reset for a cycle.
   always_ff @(posedge i_clk) begin
-    tod_r <= i_tod;
+    if (!i_rst_n) begin
+      tod_r <= '0;
+    end else begin
+      tod_r <= i_tod;
+    end
   end
 
   always_ff @(posedge i_clk) begin

@@ -1,7 +1,7 @@
 // Record stage of the A/B matcher: builds pair and one-sided records from resolved operations.
-// The first stage rebuilds a table entry's full seconds from the bus seconds, the next two take the
-// pair skew through the shared timestamp subtractor, and the last packs the record and the
-// histogram sample into the output registers.
+// The first stage rebuilds a table entry's full seconds from the bus seconds and forms the subns part
+// of the skew, the next two take the rest of the skew through the shared timestamp subtractor, and the
+// last packs the record and the histogram sample into the output registers.
 module lh_match_record
   import lh_pkg::*;
   import lh_match_pkg::*;
@@ -33,6 +33,8 @@ module lh_match_record
   logic                            req_valid;
   logic                            req_pair;
   logic                            entry_is_a;
+  logic                            view_borrow;
+  logic      [   SUBNS_W-1:0]      view_subns;
 
   // Stage four onwards
   logic      [  SKEW_DELAY:0]      valid_r;
@@ -43,9 +45,17 @@ module lh_match_record
   line_e     [  SKEW_DELAY:0]      closer_r;
   logic      [SKEW_DELAY-1:0]      b_later_r;
   logic                            b_later;
+  logic                            skew_borrow_r;
+  logic      [   SUBNS_W-1:0]      skew_subns_r    [SKEW_DELAY+1];
 
   // Skew
+  ts_t                             sub_second;
+  ts_t                             sub_first;
   logic                            skew_valid_out;
+  // The subns part of the subtract is replaced by the one formed a stage earlier
+  /* verilator lint_off UNUSEDSIGNAL */
+  ival_t                           skew_sub_ival;
+  /* verilator lint_on UNUSEDSIGNAL */
   ival_t                           skew_ival;
   logic                            skew_err;
   rival_t                          skew;
@@ -124,27 +134,40 @@ module lh_match_record
     end
   end
 
+  // Subns part of the skew and its borrow
+  assign view_borrow = second_view.stamp.subns < first_view.stamp.subns;
+  assign view_subns  = second_view.stamp.subns - first_view.stamp.subns;
+
   always_ff @(posedge i_clk) begin
-    kind_r[0]   <= i_req.kind;
-    reason_r[0] <= i_req.reason;
-    first_r[0]  <= first_view;
-    second_r[0] <= second_view;
-    closer_r[0] <= i_req.msg.line;
+    kind_r[0]       <= i_req.kind;
+    reason_r[0]     <= i_req.reason;
+    first_r[0]      <= first_view;
+    second_r[0]     <= second_view;
+    closer_r[0]     <= i_req.msg.line;
+    skew_borrow_r   <= view_borrow;
+    skew_subns_r[0] <= view_subns;
   end
 
-  // Stage four: skew of B against A
+  // Stage four: skew of B against A. Fed with the stamps' own subns, the subtractor would chain the
+  // subns borrow into its ns difference, which does not fit the cycle. Its subns inputs are set so that
+  // the borrow is the registered one (0 - 1 borrows, 1 - 1 does not), and its subns result is replaced
+  // by the difference formed in stage three.
   assign b_later = second_r[0].stamp.sec > first_r[0].stamp.sec;
+  assign sub_second = {second_r[0].stamp.sec, second_r[0].stamp.ns, SUBNS_W'(!skew_borrow_r)};
+  assign sub_first = {first_r[0].stamp.sec, first_r[0].stamp.ns, SUBNS_W'(1)};
 
   lh_ts_sub u_skew (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(valid_r[0] && kind_r[0] == RK_PAIR),
-      .i_a    (second_r[0].stamp),
-      .i_b    (first_r[0].stamp),
+      .i_a    (sub_second),
+      .i_b    (sub_first),
       .o_valid(skew_valid_out),
-      .o_ival (skew_ival),
+      .o_ival (skew_sub_ival),
       .o_err  (skew_err)
   );
+
+  assign skew_ival = {skew_sub_ival[$bits(ival_t)-1:SUBNS_W], skew_subns_r[SKEW_DELAY]};
 
   always_ff @(posedge i_clk) begin
     b_later_r <= {b_later_r[SKEW_DELAY-2:0], b_later};
@@ -160,11 +183,12 @@ module lh_match_record
     end
 
     always_ff @(posedge i_clk) begin
-      kind_r[stage]   <= kind_r[stage-1];
-      reason_r[stage] <= reason_r[stage-1];
-      first_r[stage]  <= first_r[stage-1];
-      second_r[stage] <= second_r[stage-1];
-      closer_r[stage] <= closer_r[stage-1];
+      kind_r[stage]       <= kind_r[stage-1];
+      reason_r[stage]     <= reason_r[stage-1];
+      first_r[stage]      <= first_r[stage-1];
+      second_r[stage]     <= second_r[stage-1];
+      closer_r[stage]     <= closer_r[stage-1];
+      skew_subns_r[stage] <= skew_subns_r[stage-1];
     end
   end
 
@@ -285,6 +309,21 @@ module lh_match_record
   end
 
 `ifndef SYNTHESIS
+  // A time in 2^-16 ns, wide enough for any seconds value
+  function automatic logic signed [127:0] ts_units(input ts_t time_value);
+    return ((128'(time_value.sec) * 128'(NS_PER_SEC) + 128'(time_value.ns)) << SUBNS_W) +
+        128'(time_value.subns);
+  endfunction
+
+  // The skew with the split subns equals the plain difference of the stamps
+  a_skew_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skew_valid_out && !skew_err |->
+      skew_ival == ival_t'(ts_units(
+      second.stamp
+  ) - ts_units(
+      first.stamp
+  )));
+
   // The subtractor keeps pace with the record pipeline
   a_skew_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -633,3 +633,81 @@ async def test_min_latency(dut):
     assert env.status("cnt_drop0") == 0 and env.status("cnt_drop1") == 0
     env.check_identity()
     env.check_order(strict_gaps=True)
+
+
+@cocotb.test()
+async def test_short_reset_drop_times(dut):
+    """A one-cycle reset while the bus runs and records drop, a record in the first cycle after it, then drops
+    as soon as the queues fill again.
+
+    The harness bus restarts from zero with the reset, as at the top level. Every loss record made after the
+    reset must carry drop times from after it, never the time from before it.
+    """
+    env = await start(dut, 15, ring_log2=3)
+    env.mem.wlat = env.mem.rlat = 30
+    env.set_cfg(flush_time=32, buf_timeout=400)
+    await enable(env, 2)
+    env.m_rate = [0.6, 0.6]
+    await env.cycles(3000)
+    assert env.status("cnt_drop0") > 0 and env.status("cnt_drop1") > 0, "no drops before the reset"
+    before_ns = int(dut.cycle_ns_r.value)
+    # One reset cycle with a record offered right after it, then the ring runs with no buffer at once
+    env.m_rate = [0.0, 0.0]
+    env.reset_accounting()
+    env.m_limit[0] = 1
+    env.m_rate[0] = 1.0
+    env.ring.base = 0x20000
+    env.mem.ring_lo, env.mem.ring_hi = 0x20000, 0x20000 + 32 * env.ring.size
+    env.set_cfg(ring_base=0x20000, enable=0)
+    env.ring.reset()
+    await env.hard_reset(1)
+    reset_cycle = env.cycle
+    await env.cycles(3)
+    assert env.produced[0] == 1 and env.lost() == [1, 0, 0, 0], f"lost {env.lost()}"
+    env.m_limit = [None, None]
+    env.set_cfg(enable=1)
+    env.m_rate = [1.0, 1.0]
+    await env.wait_for(lambda: env.status("cnt_drop0") > 0 and env.status("cnt_drop1") > 0, 500,
+                       "drops after the reset")
+    await env.cycles(20)
+    env.m_rate = [0.0, 0.0]
+    await env.cycles(50)
+    env.auto_repost = 8
+    await env.drain()
+    end_ns = 3 * (env.cycle - reset_cycle)
+    assert end_ns < before_ns, "the test ran too short to tell the times apart"
+    losses = [loss for s in range(2) for loss in env.loss_seen[s]]
+    assert len(losses) >= 2, f"loss records after the reset {losses}"
+    for _, count, first, last in losses:
+        assert last <= end_ns, (
+            f"loss record of {count} with drop times {first}..{last} ns, bus after the reset ran to {end_ns} ns, "
+            f"before it {before_ns} ns")
+    # Records offered before the ring runs again are counted lost, so gaps are only bounded here
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_4gb_line(dut):
+    """Buffers across a 4 GB line of the address: the bursts after the line go above it."""
+    env = await start(dut, 16, ring_log2=3)
+    env.mem.wlat = env.mem.rlat = 20
+    env.set_cfg(flush_time=32, buf_timeout=400)
+    lines = [(0xFFFF_F000, 8192), (0x3_FFFF_FF00, 4096)]
+    for addr, length in lines:
+        env.ring.post(1, addr=addr, length=length)
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+    env.m_limit = [170, 170]
+    env.m_rate = [0.4, 0.4]
+    await env.wait_for(lambda: env.produced[:2] == env.m_limit, 2000, "records offered")
+    await env.drain()
+    env.ring.reap()
+    done = [(count, status) for _, count, status in completions(env)]
+    assert done == [(8192, ST_DONE), (2688, ST_DONE | ST_TIMEOUT)], f"completions {completions(env)}"
+    for addr, length in lines:
+        line = ((addr >> 32) + 1) << 32
+        assert (line // 32) in env.mem.mem, f"nothing written at {line:#x}"
+        assert ((line - (1 << 32)) // 32) not in env.mem.mem, f"a write wrapped below {line:#x}"
+    env.check_identity()
+    env.check_order(strict_gaps=True)

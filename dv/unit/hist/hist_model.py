@@ -171,8 +171,9 @@ class HistModel:
     def step(self, inp):
         bus_next = (inp.tod_sec, inp.tod_ns, inp.tod_subns)
         if not inp.rst_n:
+            # Reset clears the bus copy, so the first cycle after reset sees time 0 in epoch 0
             self.reset()
-            self.bus, self.bus_epoch = bus_next, inp.tod_epoch
+            self.bus, self.bus_epoch = (0, 0, 0), 0
             return
 
         # Requests

@@ -553,3 +553,51 @@ async def test_bin_map_reference(dut):
     records = bench.records["wide"]
     assert decode_bins(records[1])["counts"][3] == 1
     assert decode_bins(records[1 + RECS_PER_HIST])["counts"][1] == 1
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_short_reset_snapshot_time(dut):
+    """One-cycle resets while the bus runs, each followed by a snapshot in the first or second cycle after it.
+
+    The bus is either reset with the unit, as at the top level, or keeps running through the reset. A snapshot in
+    the first cycle after reset must carry time 0 in epoch 0, never the time from before the reset, and one in the
+    second cycle takes the bus of the first.
+    """
+    rng = random.Random(seed_for(9))
+    bench = await start(dut)
+    inp = bench.inp
+    for bus_reset, delay in ((True, 0), (False, 0), (True, 1), (False, 1)):
+        inp.tod_sec = rng.randrange(1000, 1 << 40)
+        inp.tod_ns = rng.randrange(NS_PER_SEC - 1_000_000)
+        inp.tod_subns = rng.randrange(1 << 16)
+        inp.tod_epoch = rng.randrange(1, 16)
+        for _ in range(50):
+            bench.random_sample(rng)
+            await bench.cycle()
+        await bench.wait_idle()
+        inp.rst_n = 0
+        bench.random_sample(rng)
+        before = (inp.tod_sec, inp.tod_ns, inp.tod_subns, inp.tod_epoch)
+        await bench.cycle()
+        inp.rst_n = 1
+        bench.lat_sent = bench.skew_sent = bench.requests = 0
+        for name in UNITS:
+            bench.records[name].clear()
+        if bus_reset:
+            inp.tod_sec = inp.tod_ns = inp.tod_subns = inp.tod_epoch = 0
+        first_bus = (inp.tod_sec, inp.tod_ns, inp.tod_subns, inp.tod_epoch)
+        for cycle in range(delay + 1):
+            bench.random_sample(rng)
+            inp.snap_req = int(cycle == delay)
+            await bench.cycle()
+        bench.idle_samples()
+        await bench.wait_idle()
+        expected = first_bus if delay else (0, 0, 0, 0)
+        for name in UNITS:
+            headers = bench.check_dumps(name)
+            assert len(headers) == 1 and headers[0]["snap_index"] == 0, f"{name}: dumps {headers}"
+            taken = tuple(headers[0][field] for field in ("sec", "ns", "subns", "epoch"))
+            assert taken == expected, (
+                f"{name}: snapshot {delay + 1} cycles after reset took {taken}, expected {expected}, "
+                f"bus before reset {before}"
+            )

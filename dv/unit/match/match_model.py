@@ -181,7 +181,8 @@ class MatchModel:
         """Inputs of one cycle; msg is a Msg or None. Returns (accepted, scrubbed)."""
         self.cycle_no += 1
         now = self.cycle_no
-        self.tods[now] = tod
+        # Reset clears the matcher's copy of the bus, so a reset cycle counts as time 0 in epoch 0
+        self.tods[now] = tod if rst_n else Tod(0, 0)
         self.ages[now] = age_out_ns
 
         if not rst_n:

@@ -618,3 +618,44 @@ async def test_scrub_after_high_moves(dut):
         await bench.drain()
     await bench.finish()
     assert kept >= 12 and retired == kept, (kept, retired)
+
+
+@cocotb.test()
+async def test_short_reset_bus_copy(dut):
+    """One-cycle resets while the bus runs, with a message offered in the first cycle after each.
+
+    The bus is either reset with the matcher, as at the top level, or keeps running. The message pairs with its
+    partner as a pending entry whose seconds are rebuilt from the bus, and the scrubber visits from the first
+    cycle it may, so every record after the reset must carry a time from after it.
+    """
+    bench = Bench(dut, "short_reset", 40_000)
+    bench.age_out = 50
+    await bench.reset()
+    base = 0x4444_0000
+    for round_no, bus_reset in enumerate((True, False, True, False)):
+        bench.sec = 0x0000_00AB_CD00 + 0x100 * round_no + bench.rng.randrange(0x80)
+        bench.ns = bench.rng.randrange(NS_PER_SEC)
+        bench.epoch = 5 + round_no
+        for spec in pair_specs(bench.rng, base, 100, skew_max=10, loss=0.3):
+            await bench.send(spec)
+        assert bench.status().pending > 0, "no entry pending before the reset"
+        await bench.reset(1)
+        reset_at = bench.cycle
+        if bus_reset:
+            bench.sec, bench.ns, bench.epoch = 0, 0, 0
+        after_ns = bench.sec * NS_PER_SEC + bench.ns
+        seq = base + 0x8000
+        # The first cycle out of reset refuses the offer, the next takes it
+        assert not await bench.step(Spec(LINE_A, seq, delay_ns=0))
+        assert await bench.step(Spec(LINE_A, seq, delay_ns=0))
+        assert await bench.step(Spec(LINE_B, seq, delay_ns=0))
+        await bench.drain()
+        late = [(cycle, kind, rec) for cycle, kind, rec in bench.records if cycle > reset_at]
+        assert [kind for _, kind, _ in late] == [("pair",)], f"round {round_no}: records after reset {late}"
+        for cycle, kind, rec in late:
+            stamp = rec_stamp_ns(rec)
+            assert after_ns <= stamp <= after_ns + 10 * CYCLE_NS, (
+                f"round {round_no}, cycle {cycle}: stamp {stamp} ns, bus after the reset {after_ns} ns")
+            assert (rec >> (16 + RF_STAMP_VALID)) & 1 == 1, f"round {round_no}: stamp not exact"
+        base += 0x10000
+    await bench.finish()
