@@ -1,0 +1,208 @@
+"""The servo models and the plant against the servo specification and the targets."""
+
+import math
+
+from lh_model.servo import (CYCLE_UNITS, DELAY, FREQ, HOLDOVER, K, K_REAL, RECIP, START, TRACK, Meas, Plant, Servo,
+                            ServoCfg, negate_normalized, normalized_units, phase_correction_ns, run_loop, split_step)
+from lh_model.tod import ADDEND_MAX_DEFAULT, ADDEND_NOMINAL, IVAL_PER_SEC
+
+
+def ns(value):
+    return int(round(value * 65536))
+
+
+def test_constants():
+    assert K == round(3 * 2**56 / 10**9)
+    assert RECIP[1:] == [16777216, 8388608, 5592405, 4194304, 3355443, 2796203, 2396745, 2097152, 1864135,
+                         1677722, 1525201, 1398101, 1290555, 1198373, 1118481, 1048576]
+    assert abs(K - K_REAL) < 0.5
+
+
+def test_normalized_negation():
+    assert negate_normalized(5, 0, 0) == (-5, 0, 0)
+    assert negate_normalized(5, 250, 0) == (-6, 999_999_750, 0)
+    assert negate_normalized(-2, 999_999_999, 1) == (1, 0, 0xFFFF)
+    for sec, ns_, subns in ((3, 0, 0), (-7, 12, 0), (1_767_225_637, 5, 0x8001)):
+        value = normalized_units(sec, ns_, subns)
+        assert normalized_units(*negate_normalized(sec, ns_, subns)) == -value
+
+
+def test_step_fields():
+    assert split_step(-ns(1.5)) == (-1, 999_999_998, 0x8000)
+    assert split_step(ns(1.5)) == (0, 1, 0x8000)
+    assert split_step(-IVAL_PER_SEC) == (-1, 0, 0)
+    assert split_step(3 * IVAL_PER_SEC - 1) == (2, 999_999_999, 0xFFFF)
+    assert split_step(-3 * IVAL_PER_SEC) == (-3, 0, 0)
+    # beyond the comparisons the ns field is out of range and the counter refuses it
+    assert split_step(3 * IVAL_PER_SEC)[1] >= 10**9
+    for value in (1, -1, 0x1_2345, -987_654_321_123, 2 * IVAL_PER_SEC + 17):
+        assert normalized_units(*split_step(value)) == value
+
+
+def meas(ms, seq, log_interval=0, **kwargs):
+    return Meas(ms=ms, seq_id=seq, log_interval=log_interval, **kwargs)
+
+
+def test_start_steps_and_anchors():
+    servo = Servo(ServoCfg())
+    result = servo.measure(meas(ns(2000.25), 1), 0)
+    assert result.steps == [split_step(-ns(2000.25))] and result.addends == [ADDEND_NOMINAL]
+    assert servo.step_wait and servo.cnt_step == 1 and servo.state == START
+    # measurements while the step is pending are dropped for their epoch
+    assert servo.measure(meas(ns(1), 2), 0).drop == "epoch"
+    servo.step_done(True)
+    result = servo.measure(meas(ns(10), 3), 1)
+    assert result.drop == "epoch"
+    # after a step the next sample anchors whatever its size, and FREQ makes no step check
+    result = servo.measure(meas(ns(50_000), 3, epoch=1), 1)
+    assert result.drop is None and not result.steps and servo.state == FREQ and servo.seq_a == 3
+    result = servo.measure(meas(ns(100_000), 4, epoch=1), 1)
+    assert not result.steps and result.addends and servo.state == DELAY
+    # a restart clears it: the first sample steps again
+    servo.restart(ADDEND_NOMINAL)
+    assert servo.measure(meas(ns(50_000), 5, epoch=1), 1).steps
+
+
+def test_frequency_estimate_exact():
+    servo = Servo(ServoCfg())
+    servo.measure(meas(ns(100), 10, log_interval=-4), 0)
+    result = servo.measure(meas(ns(150), 11, log_interval=-4), 0)
+    q = (ns(50) * RECIP[1]) >> 24
+    u = (-(q * K)) >> 20
+    assert result.addends == [((ADDEND_NOMINAL << 16) + u) >> 16]
+    assert servo.fbase == (ADDEND_NOMINAL << 16) + u and servo.state == DELAY and servo.trig_seq == 11
+
+
+def test_dr11_spacing_from_sequence_ids():
+    one = Servo(ServoCfg())
+    one.measure(meas(0, 10, -8), 0)
+    one.measure(meas(ns(40), 11, -8), 0)
+    two = Servo(ServoCfg())
+    two.measure(meas(0, 10, -8), 0)
+    two.measure(meas(ns(80), 12, -8), 0)  # Sync 11 lost
+    assert abs(two.fbase - one.fbase) <= 2
+    skip = Servo(ServoCfg())
+    skip.measure(meas(0, 10, -8), 0)
+    skip.measure(meas(ns(80), 27, -8), 0)
+    assert skip.cnt_freq_skip == 1 and skip.state == FREQ and skip.seq_a == 27
+
+
+def test_delay_gated_by_trigger():
+    servo = Servo(ServoCfg())
+    servo.measure(meas(ns(500), 1, -8), 0)
+    servo.measure(meas(ns(500), 2, -8), 0)
+    assert servo.trig_seq == 2
+    # the exchange sent after the triggering Sync itself is not used
+    servo.measure(meas(ns(500), 3, -8, sm=ns(-500), sm_fresh=1, sm_seq_id=2), 0)
+    assert not servo.d_valid and servo.state == DELAY
+    servo.measure(meas(ns(510), 4, -8, sm=ns(-490), sm_fresh=1, sm_seq_id=3), 0)
+    assert servo.d_valid and servo.d == ns(10) and servo.state == TRACK
+
+
+def test_outlier_and_interval_drops():
+    servo = Servo(ServoCfg(outlier_max=2))
+    servo.state = TRACK
+    servo.locked = True
+    servo.dev = ns(2)
+    assert servo.measure(meas(ns(300), 1, -8), 0).outlier
+    assert servo.measure(meas(ns(300), 2, -8), 0).outlier
+    third = servo.measure(meas(ns(300), 3, -8), 0)
+    assert not third.outlier and third.upd is not None and servo.cnt_outlier == 2
+    assert servo.measure(meas(0, 4, 4), 0).drop == "interval"
+    assert servo.measure(meas(0, 4, -17), 0).drop == "interval"
+    assert servo.measure(meas(0, 4, -8), 0, busy=True).drop == "busy"
+    assert (servo.cnt_drop_interval, servo.cnt_drop_busy) == (2, 1)
+
+
+def test_clamp_counts():
+    servo = Servo(ServoCfg(), addend_max=ADDEND_NOMINAL + 10)
+    servo.state = TRACK
+    servo.d_valid = True
+    result = servo.measure(meas(-ns(900), 1, -16), 0)
+    assert result.addends == [ADDEND_NOMINAL + 10] and servo.cnt_clamp == 1
+
+
+def test_holdover_keeps_favg_and_reacquires_without_step():
+    cfg = ServoCfg(holdover_timeout=4)
+    plant = Plant(ppm=20, master_start_ns=2000, delay_ms_ns=300, delay_sm_ns=300, log_interval=-14)
+    records, servo, _ = run_loop(cfg, plant, 120, real=False)
+    assert servo.locked
+    favg = servo.favg
+    result = servo.holdover_expire()
+    assert result.addends == [favg >> 16] and servo.state == HOLDOVER and servo.holdover
+    assert servo.holdover_expire() is None
+    steps = servo.cnt_step
+    result = servo.measure(plant.sync().meas, plant.epoch_at(plant.next_send))
+    assert servo.state == TRACK and not servo.holdover and servo.cnt_step == steps and result.upd is not None
+
+
+def test_extern_step_and_restart():
+    servo = Servo(ServoCfg())
+    servo.state = TRACK
+    servo.locked = True
+    servo.integ = 12345
+    servo.d, servo.d_valid = ns(300), True
+    servo.extern_step()
+    assert servo.state == START and servo.integ == 0 and not servo.locked and servo.d == ns(300)
+    servo.restart(ADDEND_MAX_DEFAULT)
+    assert servo.fbase == ADDEND_MAX_DEFAULT << 16 and not servo.d_valid and servo.cnt_extern_step == 1
+
+
+def test_coarse_from_2026():
+    tai_2026 = 1_767_225_600 + 37
+    plant = Plant(ppm=50, master_start_ns=tai_2026 * 10**9 + 123_456_789, log_interval=-14)
+    records, servo, _ = run_loop(ServoCfg(), plant, 150, real=False)
+    assert records[0].meas.coarse and records[0].result.steps[0][0] == tai_2026
+    assert servo.locked and max(abs(r.offset) for r in records[64:]) < ns(2)
+
+
+def test_dr17_one_second_delay_without_drift():
+    cfg = ServoCfg()
+    plant = Plant(ppm=50, master_start_ns=5_000_000, delay_ms_ns=600, delay_sm_ns=600, log_interval=0,
+                  dreq_fraction=0.5)
+    records, servo, _ = run_loop(cfg, plant, 200, real=False)
+    assert servo.locked
+    assert abs(servo.d - plant.true_delay()) < ns(3)
+    # a plain average of every exchange would carry the drift of the first ones
+    samples = [(r.meas.ms + r.meas.sm) / 2 for r in records if r.meas.sm_fresh]
+    assert max(abs(value - plant.true_delay()) for value in samples[:3]) > ns(1000)
+
+
+def test_targets_in_the_model():
+    """Targets 2, 3 and 4 with the plant at logSyncInterval -16 and the tuned defaults."""
+    for ppm in (50, -50):
+        plant = Plant(ppm=ppm, master_start_ns=3000, delay_ms_ns=400, delay_sm_ns=400, log_interval=-16)
+        records, _, _ = run_loop(ServoCfg(), plant, 200, real=False)
+        assert max(abs(r.offset) for r in records[64:]) < ns(2), ppm
+    for seed in (1, 2):
+        plant = Plant(ppm=50, master_start_ns=3000, delay_ms_ns=400, delay_sm_ns=400, var_ms_ns=8, var_sm_ns=8,
+                      log_interval=-16, seed=seed)
+        records, servo, shadow = run_loop(ServoCfg(), plant, 384)
+        tail = [r.offset / 65536 for r in records[128:]]
+        assert math.sqrt(sum(v * v for v in tail) / len(tail)) < 1.5
+        freq_fixed = freq_real = None
+        for record in records:
+            if record.result.upd is None:
+                continue
+            assert record.real.upd is not None
+            assert abs(record.result.upd[0] - record.real.upd[0]) < ns(0.25)
+            if freq_fixed is not None:
+                fixed = phase_correction_ns(freq_fixed, record.result.upd[1], -16)
+                real = phase_correction_ns(freq_real, record.real.upd[1], -16)
+                assert abs(fixed - real) < 0.25
+            freq_fixed, freq_real = record.result.upd[1], record.real.upd[1]
+
+
+def test_plant_offsets():
+    plant = Plant(ppm=0, master_start_ns=1000, slave_start_ns=0, delay_ms_ns=100, delay_sm_ns=100, log_interval=-10)
+    event = plant.sync()
+    assert event.meas.ms == plant.offset_at(event.arrival) + ns(100)
+    plant.apply_step(event.cycle + 10, ns(1000))
+    assert abs(plant.offset_at((event.cycle + 20) * CYCLE_UNITS)) <= 1
+    second = plant.sync()
+    assert second.meas.sm_fresh == 1 and second.meas.epoch == 1
+    assert second.meas.ms + second.meas.sm == 2 * ns(100)
+    # a step between the Delay_Req and the next Sync: the exchange is not fresh
+    plant.apply_step((second.arrival + plant.interval * 3 // 4) // CYCLE_UNITS, ns(50))
+    third = plant.sync()
+    assert third.meas.sm_fresh == 0 and third.meas.epoch == 2

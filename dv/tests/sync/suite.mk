@@ -1,0 +1,23 @@
+# The closed-loop target runs are long, so each gets a suite (one simulation per seed) of its own
+SUITES += sync sync_var sync_reset
+sync_DIR     := dv/tests/sync
+sync_TOP     := tb_lh_tsu
+sync_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
+sync_MODULES := test_target2
+sync_DUT     := lh_tsu
+sync_SEEDS   := 1 2
+sync_var_DIR     := dv/tests/sync
+sync_var_TOP     := tb_lh_tsu
+sync_var_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
+sync_var_MODULES := test_target3
+sync_var_DUT     := lh_tsu
+sync_var_SEEDS   := 1 2
+sync_reset_DIR     := dv/tests/sync
+sync_reset_TOP     := tb_lh_tsu
+sync_reset_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
+sync_reset_MODULES := test_reset_locked
+sync_reset_DUT     := lh_tsu
+sync_reset_SEEDS   := 1 2
+sync_TIMEOUT := 2400
+sync_var_TIMEOUT := 2400
+sync_reset_TIMEOUT := 2400
