@@ -98,10 +98,12 @@ As in the receive unit, the stamper registers ``i_tod`` on entry, so the bus tim
 
    stamp = entry SOF time + ((end offset x byte time + 128) >> 8)
 
-in 2\ :sup:`-16` ns, exact and normalized. The end offset arrives late in cycle *a*, so there it only selects five
-radix-8 partial products from multiples of the byte time that the stamper keeps in registers, and the products are
-summed in cycle *a* + 1. The multiples follow ``i_byte_time`` two cycles behind, so an event accepted in cycle *a*
-uses the byte time on ``i_byte_time`` in cycle *a* - 2, whether or not reset came between. The stamp's epoch is the
+in 2\ :sup:`-16` ns, exact and normalized. The end offset arrives late in cycle *a*, so there it selects five
+radix-8 partial products from multiples of the byte time that the stamper keeps in registers, and three levels of
+carry-save adders reduce the products and the rounding bias to a sum word and a carry word. Cycle *a* + 1 adds the
+two words, which leaves that cycle a single 47-bit add. The multiples follow ``i_byte_time`` two cycles behind, so
+an event accepted in cycle *a* uses the byte time on ``i_byte_time`` in cycle *a* - 2, whether or not reset came
+between. The stamp's epoch is the
 entry's epoch. The decision time is the bus time of cycle *a*, and the decision epoch is the bus epoch of cycle *a*.
 
 The entry is checked as follows, and the flags ride on the stamp and the message.

@@ -123,6 +123,23 @@ hold until the next request. A read in the same cycle as a write to the same ind
 before the write. One frame may start in every cycle, and every frame is written three cycles after its own first
 beat, so the writes of different frames never meet.
 
+Pipeline
+--------
+
+Each stage holds at most one add, so that the unit keeps its timing margin at 3 ns. The lane table is built in three
+stages behind the input registers. The first forms six odd multiples of the byte time (1, 3, 5, 7, 9 and 15 times),
+each the sum or difference of two shifted copies. The second rounds every lane's product, which is one of these
+multiples shifted left, or for lanes 11 and 13 the sum of two of them (3 + 8 and 5 + 8). The third adds the negated
+receive latency. The products do not depend on the port, so synthesis builds them once for all five units.
+
+The SOF add uses the shared timestamp adder, whose first stage adds subns and ns. To keep the subns carry out of that
+stage, the capture stage works out for each of the 16 table entries whether the bus subns plus the entry's subns
+carries into ns, and the lane selects that carry together with the entry. The adder then gets the carry as both of
+its subns inputs (carry x 2\ :sup:`15` twice), so its ns sum starts from a register, and the true subns sum is
+formed beside its first stage. The bus time loads into the capture registers only at a first beat. Loaded in every
+cycle, the five units' copies would be identical, and synthesis would merge them into one register driving all five
+adders.
+
 SOF table
 ---------
 

@@ -1,9 +1,10 @@
 // Message stamper of one event lane.
-// An accepted event reads its frame's SOF entry and picks the partial products of its end offset times
-// the byte time, the next cycle sums them, and the two adder stages add the offset to the SOF time, so
-// the stamp leaves exactly four cycles after acceptance. Two more stages take the decision latency from
-// the bus time of the acceptance cycle, and the stamped message enters the 16-entry lane FIFO. Ready
-// reserves a FIFO entry for every event in flight, so an accepted event always finds room.
+// An accepted event reads its frame's SOF entry and reduces the partial products of its end offset
+// times the byte time to two words, the next cycle adds them, and the two adder stages add the offset
+// to the SOF time, so the stamp leaves exactly four cycles after acceptance. Two more stages take the
+// decision latency from the bus time of the acceptance cycle, and the stamped message enters the
+// 16-entry lane FIFO. Ready reserves a FIFO entry for every event in flight, so an accepted event
+// always finds room.
 module lh_msg_stamp
   import lh_pkg::*;
 (
@@ -37,6 +38,7 @@ module lh_msg_stamp
   localparam int DIGIT_W = 3;
   localparam int DIGITS = (OFFSET_W + DIGIT_W - 1) / DIGIT_W;
   localparam int MULTIPLE_W = BYTE_TIME_W + DIGIT_W;
+  localparam int SAVE_ADDERS = 4;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -77,7 +79,12 @@ module lh_msg_stamp
   logic                              read_valid_r;
   side_t                             read_side_r;
   logic         [DIGITS*DIGIT_W-1:0] offset_digits;
-  logic         [    MULTIPLE_W-1:0] read_part_r          [DIGITS];
+  logic         [    MULTIPLE_W-1:0] digit_multiple       [     DIGITS];
+  logic         [        PROD_W-1:0] partial              [     DIGITS];
+  logic         [        PROD_W-1:0] save_sum             [SAVE_ADDERS];
+  logic         [        PROD_W-1:0] save_carry           [SAVE_ADDERS];
+  logic         [        PROD_W-1:0] read_sum_r;
+  logic         [        PROD_W-1:0] read_carry_r;
   // The low bits of the product are rounded away
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [        PROD_W-1:0] offset_product;
@@ -195,21 +202,43 @@ module lh_msg_stamp
   assign offset_digits = (DIGITS * DIGIT_W)'(i_evt.end_off);
 
   // Stage 1 registers load in every cycle, and read_valid_r marks an accepted event. The end
-  // offset arrives late in the cycle, so here it only picks its partial products.
-  always_ff @(posedge i_clk) begin
-    read_side_r <= accept_side;
+  // offset arrives late in the cycle, so here it picks its partial products, and three levels of
+  // carry-save adders bring them and the rounding bias down to a sum and a carry word. That leaves
+  // stage 2 one plain add.
+  function automatic logic [PROD_W-1:0] majority(
+      input logic [PROD_W-1:0] a, input logic [PROD_W-1:0] b, input logic [PROD_W-1:0] c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  // The multiples are read inside the function, so its calls sit in a process that follows them
+  always_comb begin
     for (int index = 0; index < DIGITS; index++) begin
-      read_part_r[index] <= byte_time_multiple(offset_digits[index*DIGIT_W+:DIGIT_W]);
+      digit_multiple[index] = byte_time_multiple(offset_digits[index*DIGIT_W+:DIGIT_W]);
     end
   end
 
-  // Stage 2: partial products plus the rounding bias
-  always_comb begin
-    offset_product = ROUND_HALF;
-    for (int index = 0; index < DIGITS; index++) begin
-      offset_product = offset_product + (PROD_W'(read_part_r[index]) << (index * DIGIT_W));
-    end
+  for (genvar index = 0; index < DIGITS; index++) begin : g_partial
+    assign partial[index] = PROD_W'(digit_multiple[index]) << (index * DIGIT_W);
   end
+
+  // Carry-save tree: 0 and 1 take the five products and the bias, 2 and 3 reduce the four words to two
+  assign save_sum[0]   = partial[0] ^ partial[1] ^ partial[2];
+  assign save_carry[0] = majority(partial[0], partial[1], partial[2]) << 1;
+  assign save_sum[1]   = partial[3] ^ partial[4] ^ ROUND_HALF;
+  assign save_carry[1] = majority(partial[3], partial[4], ROUND_HALF) << 1;
+  assign save_sum[2]   = save_sum[0] ^ save_carry[0] ^ save_sum[1];
+  assign save_carry[2] = majority(save_sum[0], save_carry[0], save_sum[1]) << 1;
+  assign save_sum[3]   = save_sum[2] ^ save_carry[2] ^ save_carry[1];
+  assign save_carry[3] = majority(save_sum[2], save_carry[2], save_carry[1]) << 1;
+
+  always_ff @(posedge i_clk) begin
+    read_side_r  <= accept_side;
+    read_sum_r   <= save_sum[SAVE_ADDERS-1];
+    read_carry_r <= save_carry[SAVE_ADDERS-1];
+  end
+
+  // Stage 2: the product, whose top carry out is dropped because the product fits
+  assign offset_product = read_sum_r + read_carry_r;
 
   // An invalid entry gives sof_bad alone, and a valid entry of another frame gives stale alone,
   // because the rest of such an entry says nothing about this event's frame.

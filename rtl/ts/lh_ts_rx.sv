@@ -35,17 +35,34 @@ module lh_ts_rx
 );
 
   localparam int BYTE_TIME_W = 32;
-  localparam int LANE_SUM_W = LANE_W + BYTE_TIME_W + 9;
+  localparam int LATENCY_W = 32;
+  localparam int PRODUCT_W = LANE_W + BYTE_TIME_W;
   localparam int ROUND_SHIFT = 8;
   localparam int IVAL_W = 64;
-  localparam int LANE_HALF_W = LANE_W / 2;
-  localparam int LANE_PARTS = 1 << LANE_HALF_W;
   localparam int LANES = 1 << LANE_W;
-  localparam int LANE_IVAL_W = LANE_SUM_W - ROUND_SHIFT;
-  localparam logic signed [LANE_SUM_W-1:0] ROUND_HALF = LANE_SUM_W'(128);
+  localparam int MULTIPLES = 6;
+  localparam int MULTIPLE_OF[MULTIPLES] = '{1, 3, 5, 7, 9, 15};
+  localparam logic [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(128);
+  localparam int ROUND_W = PRODUCT_W - ROUND_SHIFT;
+  localparam int LANE_IVAL_W = LATENCY_W + 5;
+  localparam int SEC_W = 48;
+  localparam int NS_W = 32;
   // Table loads held off after reset, until the stages in front of it hold values taken after the reset
   localparam int FILL_CYCLES = 3;
   localparam int FILL_W = $clog2(FILL_CYCLES + 1);
+
+  function automatic int multiple_index(input int odd);
+    for (int index = 0; index < MULTIPLES; index++) begin
+      if (MULTIPLE_OF[index] == odd) begin
+        return index;
+      end
+    end
+    return 0;
+  endfunction
+
+  localparam int ONE = multiple_index(1);
+  localparam int THREE = multiple_index(3);
+  localparam int FIVE = multiple_index(5);
 
   // Local copy of the time bus and configuration. The second edge and step marks are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -54,15 +71,14 @@ module lh_ts_rx
   logic                       tod_live_r;
   logic     [     FILL_W-1:0] fill_r;
   logic     [BYTE_TIME_W-1:0] byte_time_in_r;
-  logic     [           31:0] rx_latency_in_r;
-  logic     [BYTE_TIME_W-1:0] byte_time_r;
-  logic     [BYTE_TIME_W+1:0] byte_time_3_r;
-  logic     [ LANE_SUM_W-1:0] lane_bias_r;
+  logic     [  LATENCY_W-1:0] rx_latency_in_r;
+  logic     [    LATENCY_W:0] latency_neg_r;
+  logic     [    LATENCY_W:0] latency_neg_2_r;
 
-  // Lane offsets: multiples of the byte time for the low and high lane bits, then the table
-  logic     [ LANE_SUM_W-1:0] low_term_r           [LANE_PARTS];
-  logic     [ LANE_SUM_W-1:0] high_term_r          [LANE_PARTS];
-  logic     [LANE_IVAL_W-1:0] lane_table_r         [     LANES];
+  // Lane offsets: odd multiples of the byte time, every lane's rounded product, then the table
+  logic     [  PRODUCT_W-1:0] odd_multiple_r       [MULTIPLES];
+  logic     [    ROUND_W-1:0] lane_round_r         [    LANES];
+  logic     [LANE_IVAL_W-1:0] lane_table_r         [    LANES];
 
   // Frame framing
   logic                       in_frame_r;
@@ -76,15 +92,28 @@ module lh_ts_rx
   ival_t                      lane_interval;
 
   // Capture stage, one cycle after the first beat
+  logic     [    SUBNS_W-1:0] bus_subns;
+  logic     [      LANES-1:0] lane_carry;
   logic                       cap_valid_r;
-  ts_t                        cap_time_r;
+  logic     [      SEC_W-1:0] cap_sec_r;
+  logic     [       NS_W-1:0] cap_ns_r;
+  logic     [    SUBNS_W-1:0] cap_subns_r;
+  logic                       cap_carry_r;
   logic     [            3:0] cap_epoch_r;
   ival_t                      cap_interval_r;
   logic                       cap_ok_r;
   logic     [      TAG_W-1:0] cap_tag_r;
   logic     [      TAG_W-1:0] next_tag_r;
 
-  // Side data beside the adder
+  // Adder inputs and the side data beside it
+  ts_t                        add_time;
+  ival_t                      add_interval;
+  // The adder's subns result is replaced
+  /* verilator lint_off UNUSEDSIGNAL */
+  ts_t                        add_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [    SUBNS_W-1:0] add_subns_1_r;
+  logic     [    SUBNS_W-1:0] add_subns_2_r;
   logic     [            3:0] add_epoch_1_r;
   logic                       add_ok_1_r;
   logic     [      TAG_W-1:0] add_tag_1_r;
@@ -113,9 +142,8 @@ module lh_ts_rx
     tod_r <= i_tod;
     byte_time_in_r <= i_byte_time;
     rx_latency_in_r <= i_cfg.rx_latency;
-    byte_time_r <= byte_time_in_r;
-    byte_time_3_r <= (BYTE_TIME_W + 2)'(byte_time_in_r) + (BYTE_TIME_W + 2)'({byte_time_in_r, 1'b0});
-    lane_bias_r <= ROUND_HALF - LANE_SUM_W'({rx_latency_in_r, 8'd0});
+    latency_neg_r <= -(LATENCY_W + 1)'(rx_latency_in_r);
+    latency_neg_2_r <= latency_neg_r;
   end
 
   // The bus copy still holds the time from before a reset in the cycle after it, so that cycle
@@ -130,17 +158,44 @@ module lh_ts_rx
 
   // The sideband arrives late in the cycle, so the lane offset minus the receive latency is held
   // in a 16-entry table, one entry per lane, and the first beat only selects its entry. The table
-  // follows the configuration four cycles behind. Each lane product is split as lane[1:0] x byte
-  // time plus lane[3:2] x 4 x byte time, and the rounding bias and the latency ride on the low part.
-  always_ff @(posedge i_clk) begin
-    low_term_r[0]  <= lane_bias_r;
-    low_term_r[1]  <= LANE_SUM_W'(byte_time_r) + lane_bias_r;
-    low_term_r[2]  <= LANE_SUM_W'({byte_time_r, 1'b0}) + lane_bias_r;
-    low_term_r[3]  <= LANE_SUM_W'(byte_time_3_r) + lane_bias_r;
-    high_term_r[0] <= '0;
-    high_term_r[1] <= LANE_SUM_W'({byte_time_r, 2'b0});
-    high_term_r[2] <= LANE_SUM_W'({byte_time_r, 3'b0});
-    high_term_r[3] <= LANE_SUM_W'({byte_time_3_r, 2'b0});
+  // follows the configuration four cycles behind, with one add in each stage. The first forms six
+  // odd multiples of the byte time, each of two shifted terms. The second rounds every lane's
+  // product, which is one of them shifted, or for lanes 11 and 13 the sum of two. The third takes
+  // the latency off. We form the products once for all lanes, rather than as two parts per lane,
+  // because synthesis shares the byte time registers with the other units and a part per lane would
+  // load each bit with 16 adders.
+  for (genvar index = 0; index < MULTIPLES; index++) begin : g_odd_multiple
+    always_ff @(posedge i_clk) begin
+      odd_multiple_r[index] <= PRODUCT_W'(MULTIPLE_OF[index]) * PRODUCT_W'(byte_time_in_r);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_round
+    if (lane == 0) begin : g_zero
+      assign lane_round_r[lane] = '0;
+    end else begin : g_product
+      localparam int SHIFT = $clog2(lane & -lane);
+      localparam int ODD = lane >> SHIFT;
+      // The bits below the rounding bit are dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [PRODUCT_W-1:0] product;
+      logic [PRODUCT_W-1:0] rounded;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      if (ODD == 11) begin : g_eleven
+        assign product = odd_multiple_r[THREE] + (odd_multiple_r[ONE] << 3);
+      end else if (ODD == 13) begin : g_thirteen
+        assign product = odd_multiple_r[FIVE] + (odd_multiple_r[ONE] << 3);
+      end else begin : g_shifted
+        assign product = odd_multiple_r[multiple_index(ODD)] << SHIFT;
+      end
+
+      assign rounded = product + ROUND_HALF;
+
+      always_ff @(posedge i_clk) begin
+        lane_round_r[lane] <= rounded[PRODUCT_W-1:ROUND_SHIFT];
+      end
+    end
   end
 
   // Reset loads the table for the register block's reset values, and the stages in front of it,
@@ -155,20 +210,16 @@ module lh_ts_rx
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_table
-    // The low bits of the sums are rounded away
-    /* verilator lint_off UNUSEDSIGNAL */
-    localparam logic [LANE_SUM_W-1:0] RESET_SUM = LANE_SUM_W'(lane) * LANE_SUM_W'(BYTE_TIME_DEFAULT) +
-        ROUND_HALF;
-    logic [LANE_SUM_W-1:0] lane_sum;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign lane_sum = low_term_r[lane%LANE_PARTS] + high_term_r[lane/LANE_PARTS];
+    localparam logic [PRODUCT_W-1:0] RESET_PRODUCT = PRODUCT_W'(lane) * PRODUCT_W'(BYTE_TIME_DEFAULT);
+    localparam logic [LANE_IVAL_W-1:0] RESET_ENTRY = LANE_IVAL_W'(RESET_PRODUCT[PRODUCT_W-1:ROUND_SHIFT]) +
+        LANE_IVAL_W'(RESET_PRODUCT[ROUND_SHIFT-1]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        lane_table_r[lane] <= RESET_SUM[LANE_SUM_W-1:ROUND_SHIFT];
+        lane_table_r[lane] <= RESET_ENTRY;
       end else if (fill_r == '0) begin
-        lane_table_r[lane] <= lane_sum[LANE_SUM_W-1:ROUND_SHIFT];
+        lane_table_r[lane] <= LANE_IVAL_W'(lane_round_r[lane]) +
+            {{(LANE_IVAL_W - LATENCY_W - 1) {latency_neg_2_r[LATENCY_W]}}, latency_neg_2_r};
       end
     end
   end
@@ -193,12 +244,33 @@ module lh_ts_rx
     {(IVAL_W - LANE_IVAL_W) {lane_table_r[lane_used][LANE_IVAL_W-1]}}, lane_table_r[lane_used]
   };
 
-  // Capture in every cycle. Only cap_valid_r says that a frame started, which keeps the stream
-  // inputs off the enables of these flops.
+  // The bus time loads at a first beat only. Loaded in every cycle, the copies in the five units
+  // are equal, and synthesis merges them into one register that drives all five adders.
   always_ff @(posedge i_clk) begin
-    cap_time_r <= tod_live_r ? tod_r.now : '0;
-    cap_epoch_r <= tod_live_r ? tod_r.epoch : '0;
+    if (first_beat) begin
+      cap_sec_r   <= tod_live_r ? tod_r.now.sec : '0;
+      cap_ns_r    <= tod_live_r ? tod_r.now.ns : '0;
+      cap_subns_r <= bus_subns;
+      cap_epoch_r <= tod_live_r ? tod_r.epoch : '0;
+    end
+  end
+
+  // The carry out of the subns sum is found here for every lane entry, and the lane selects one,
+  // so the adder's first stage starts its ns add with the carry in a register. The subns sum itself
+  // is formed beside that stage. The lane entry loads in every cycle, which keeps the late sideband
+  // off a load enable. Only cap_valid_r says that a frame started.
+  assign bus_subns = tod_live_r ? tod_r.now.subns : '0;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_carry
+    logic [SUBNS_W:0] lane_subns_sum;
+
+    assign lane_subns_sum   = {1'b0, bus_subns} + {1'b0, lane_table_r[lane][SUBNS_W-1:0]};
+    assign lane_carry[lane] = lane_subns_sum[SUBNS_W];
+  end
+
+  always_ff @(posedge i_clk) begin
     cap_interval_r <= lane_interval;
+    cap_carry_r <= lane_carry[lane_used];
     cap_ok_r <= i_sof_valid;
   end
 
@@ -216,19 +288,28 @@ module lh_ts_rx
     end
   end
 
-  // SOF time
+  // SOF time. The adder's subns inputs are both the registered carry in bit 15, so their sum
+  // carries exactly when the true subns sum does, and its subns result, always 0, is replaced by
+  // the true sum formed beside it. Seconds, ns and the interval above the subns go in unchanged.
+  assign add_time = {cap_sec_r, cap_ns_r, cap_carry_r, (SUBNS_W - 1)'(0)};
+  assign add_interval = {cap_interval_r[IVAL_W-1:SUBNS_W], cap_carry_r, (SUBNS_W - 1)'(0)};
+
   lh_ts_add u_sof_add (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(cap_valid_r),
-      .i_ts   (cap_time_r),
-      .i_ival (cap_interval_r),
+      .i_ts   (add_time),
+      .i_ival (add_interval),
       .o_valid(sof_valid),
-      .o_ts   (sof_time),
+      .o_ts   (add_sum),
       .o_err  (sof_err)
   );
 
+  assign sof_time = {add_sum.sec, add_sum.ns, add_subns_2_r};
+
   always_ff @(posedge i_clk) begin
+    add_subns_1_r <= cap_subns_r + cap_interval_r[SUBNS_W-1:0];
+    add_subns_2_r <= add_subns_1_r;
     add_epoch_1_r <= cap_epoch_r;
     add_ok_1_r <= cap_ok_r;
     add_tag_1_r <= cap_tag_r;
@@ -358,6 +439,10 @@ module lh_ts_rx
   ) && sof_valid |-> $past(
       first_beat, 3
   ));
+
+  // The adder's own subns sum is 0, so its carry was the registered one
+  a_subns_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_valid |-> add_sum.subns == '0);
 
   // Tags count up from zero, one per frame
   a_tag_step :
