@@ -5,8 +5,9 @@
                                    folders DIR under ROOT when given
   mutate.py table IN OUT SEED      reads drawn 'class file line' rows, picks each fault, appends rows to OUT
   mutate.py apply FILE LINE        replaces line LINE of FILE (a copy of the tree) by the text in $NEW_TEXT
-  mutate.py relocate TABLE         moves a row whose line has moved to the one line of its file that still holds
-                                   its old text, and lists the rows whose old text is gone or no longer unique
+  mutate.py relocate TABLE         moves a row whose line has moved to the one line of its file (or, when a module
+                                   was split, of its folder) that still holds its old text, and lists the rows
+                                   whose old text is gone or no longer unique
 """
 
 import os
@@ -131,10 +132,15 @@ def relocate(table):
         if line <= len(lines) and lines[line - 1] == old:
             out.append(row)
             continue
-        hits = [number for number, text in enumerate(lines, start=1) if text == old]
+        hits = [(file, number) for number, text in enumerate(lines, start=1) if text == old]
+        if not hits:
+            # A line that moved to another file of the same folder when a module was split
+            for other in sorted(Path(file).parent.glob("*.sv")):
+                other_lines = other.read_text().split("\n")
+                hits += [(str(other), number) for number, text in enumerate(other_lines, start=1) if text == old]
         if len(hits) == 1:
-            fields[2] = str(hits[0])
-            print(f"{fields[0]}: {file} line {line} moved to {hits[0]}")
+            fields[1], fields[2] = hits[0][0], str(hits[0][1])
+            print(f"{fields[0]}: {file} line {line} moved to {hits[0][0]} line {hits[0][1]}")
         else:
             print(f"{fields[0]}: {file} line {line} has {len(hits)} copies of its old text, left as it is")
         out.append("\t".join(fields))
