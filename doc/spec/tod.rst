@@ -13,7 +13,13 @@ lane, and the lanes are re-aligned before the bus register. The bus never shows 
 half-stepped value. Steps and sets go through a short pipeline of their own, off the counter's path, and
 reach every lane in the same cycle. Seconds are added in two 24-bit halves wherever they are summed (the
 counter, the offset, the step check and the UTC seconds), with the carry between the halves taken from a
-register, because a 48-bit ripple add does not fit in one cycle. None of this shows in the timing below.
+register, because a 48-bit ripple add does not fit in one cycle. The same reason shapes the slew logic. The
+64-bit negates of the slew amount and of the remaining amount skip their carry from byte to byte (a new
+amount is registered together with its byte carries), the lesser of the slew rate and the limit is
+registered ahead of the countdown, and the step joins the increment through a carry-select add whose upper
+half is formed for both carries. Each ns lane tests its wrap at 10^9 with a single add, because the addend's
+and the offset's ns are also held in registers with 10^9 already taken off. None of this shows in the timing
+below.
 
 Ports
 -----

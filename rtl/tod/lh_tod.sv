@@ -24,6 +24,8 @@ module lh_tod
   localparam int EFF_W = ADDEND_W + 1;
   localparam int EFF_NS_W = EFF_W - FRAC_W;
   localparam int RATE_W = 32;
+  // The increment's frac half is added in two halves, the upper one for either carry
+  localparam int FRAC_HALF_W = FRAC_W / 2;
   // The slew step is held to 1/512 of the addend, so a frame's SOF times never fall behind the byte times
   // inside the frame before (frames up to 10,000 bytes) and stamps of one port stay in order.
   localparam int SLEW_LIMIT_SHIFT = 9;
@@ -38,6 +40,9 @@ module lh_tod
   localparam int HALF_W = SEC_W / 2;
   // Stepped flag: a step shows on the bus four cycles after the offset changes, a set two after the load
   localparam int STEP_SHOW_DEPTH = 4;
+  // Byte chunks of the 64-bit negates
+  localparam int NEG_CHUNK_W = 8;
+  localparam int NEG_CHUNKS = IVAL_W / NEG_CHUNK_W;
 
   // 2.9 ns and 3.1 ns, rounded to 2^-32 ns
   localparam logic [ADDEND_W-1:0] ADDEND_MIN_RESET = 40'h2_E666_6666;
@@ -65,14 +70,14 @@ module lh_tod
 
   // Slew
   logic signed [       IVAL_W-1:0] slew_amt_r;
+  logic        [   NEG_CHUNKS-1:0] slew_amt_carry_r;
   logic                            slew_load_r;
-  logic        [       RATE_W-1:0] rate_r;
+  logic        [       IVAL_W-1:0] slew_amt_neg;
   logic        [       IVAL_W-1:0] slew_amt_abs;
   logic        [      LIMIT_W-1:0] limit_nxt;
   logic                            rate_above_limit;
-  logic                            rate_above_limit_r;
-  logic        [       RATE_W-1:0] limit_wide;
-  logic        [       RATE_W-1:0] step_amount;
+  logic        [       RATE_W-1:0] step_amount_nxt;
+  logic        [       RATE_W-1:0] step_amount_r;
   logic        [       RATE_W-1:0] mag_lo;
   logic        [     MAG_HI_W-1:0] mag_hi;
   logic                            mag_hi_zero;
@@ -82,12 +87,18 @@ module lh_tod
   logic        [     MAG_HI_W-1:0] mag_hi_less_one;
   logic        [        MAG_W-1:0] mag_r;
   logic                            slew_neg_r;
-  logic        [      LIMIT_W-1:0] slew_step_r;
-  logic        [         FRAC_W:0] eff_frac_sum;
-  logic        [         FRAC_W:0] eff_frac_diff;
+  logic                            slew_neg_nxt;
+  logic        [       FRAC_W-1:0] slew_step_nxt;
+  logic        [       FRAC_W-1:0] slew_term_r;
+  logic        [    FRAC_HALF_W:0] eff_frac_lo;
+  logic        [    FRAC_HALF_W:0] eff_frac_hi;
+  logic        [    FRAC_HALF_W:0] eff_frac_hi_carry;
+  logic        [       FRAC_W-1:0] eff_frac;
+  logic                            eff_frac_carry;
   logic        [     EFF_NS_W-1:0] addend_ns;
   logic        [        EFF_W-1:0] eff_r;
   logic signed [       IVAL_W-1:0] slew_remain_abs;
+  logic        [       IVAL_W-1:0] slew_remain_neg;
   logic signed [       IVAL_W-1:0] slew_remain_r;
   logic                            slew_active_r;
 
@@ -126,6 +137,31 @@ module lh_tod
   logic                            snap_valid_r;
   logic                            evt_snap_r;
 
+  // Two's complement of a 64-bit value. Synthesis builds a plain negate as one carry ripple through all 64
+  // bits, which does not fit in the cycle, so the carry skips across bytes and only ripples inside a byte.
+  // A byte takes the carry when every byte below it is zero.
+  function automatic logic [NEG_CHUNKS-1:0] byte_carries(input logic [IVAL_W-1:0] value);
+    logic [NEG_CHUNKS-1:0] chunk_zero;
+    logic [NEG_CHUNKS-1:0] carries;
+    for (int chunk = 0; chunk < NEG_CHUNKS; chunk++) begin
+      chunk_zero[chunk] = value[chunk*NEG_CHUNK_W+:NEG_CHUNK_W] == '0;
+    end
+    for (int chunk = 0; chunk < NEG_CHUNKS; chunk++) begin
+      carries[chunk] = (chunk_zero & NEG_CHUNKS'((1 << chunk) - 1)) == NEG_CHUNKS'((1 << chunk) - 1);
+    end
+    return carries;
+  endfunction
+
+  function automatic logic [IVAL_W-1:0] negate_bytes(input logic [IVAL_W-1:0] value,
+                                                     input logic [NEG_CHUNKS-1:0] carries);
+    logic [IVAL_W-1:0] result;
+    for (int chunk = 0; chunk < NEG_CHUNKS; chunk++) begin
+      result[chunk*NEG_CHUNK_W+:NEG_CHUNK_W] = ~value[chunk*NEG_CHUNK_W+:NEG_CHUNK_W] +
+          NEG_CHUNK_W'(carries[chunk]);
+    end
+    return result;
+  endfunction
+
   // Command capture. The servo's commands count only while it owns the counter, and then the register
   // addend write is refused.
   assign srv_addend_wr  = i_servo.own && i_servo.addend_wr;
@@ -135,13 +171,13 @@ module lh_tod
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      addend_req_r <= ADDEND_NOMINAL;
-      addend_min_r <= ADDEND_MIN_RESET;
-      addend_max_r <= ADDEND_MAX_RESET;
-      addend_upd_r <= 1'b0;
-      slew_amt_r   <= '0;
-      slew_load_r  <= 1'b0;
-      rate_r       <= '0;
+      addend_req_r     <= ADDEND_NOMINAL;
+      addend_min_r     <= ADDEND_MIN_RESET;
+      addend_max_r     <= ADDEND_MAX_RESET;
+      addend_upd_r     <= 1'b0;
+      slew_amt_r       <= '0;
+      slew_amt_carry_r <= '1;
+      slew_load_r      <= 1'b0;
     end else begin
       if (srv_addend_wr) begin
         addend_req_r <= i_servo.addend;
@@ -154,10 +190,10 @@ module lh_tod
       end
       addend_upd_r <= srv_addend_wr || reg_addend_wr || i_cfg.clamp_wr;
       if (i_cfg.slew_wr) begin
-        slew_amt_r <= i_cfg.slew_amt;
+        slew_amt_r       <= i_cfg.slew_amt;
+        slew_amt_carry_r <= byte_carries(i_cfg.slew_amt);
       end
       slew_load_r <= i_cfg.slew_wr;
-      rate_r      <= i_cfg.slew_rate;
     end
   end
 
@@ -213,11 +249,12 @@ module lh_tod
     end
   end
 
-  // Slew countdown: the step is the least of the remaining amount, the rate and the limit. Whether the
-  // limit or the rate applies is registered, from the values that rate_r and limit_r are about to take, so
+  // Slew countdown: the step is the least of the remaining amount, the rate and the limit. The lesser of
+  // the rate and the limit is registered, from the rate of this cycle and the limit about to be in use, so
   // the subtract and the compare that ends the slew start from registers. The high half only ever loses
   // one, formed in quarters. The step never exceeds the limit, so it fits LIMIT_W bits.
-  assign slew_amt_abs = slew_amt_r[IVAL_W-1] ? IVAL_W'(-slew_amt_r) : IVAL_W'(slew_amt_r);
+  assign slew_amt_neg = negate_bytes(slew_amt_r, slew_amt_carry_r);
+  assign slew_amt_abs = slew_amt_r[IVAL_W-1] ? slew_amt_neg : IVAL_W'(slew_amt_r);
   assign limit_nxt = addend_upd_r ? limit_clamped : limit_r;
 
   lh_tod_less #(
@@ -228,20 +265,20 @@ module lh_tod
       .o_less(rate_above_limit)
   );
 
+  assign step_amount_nxt = rate_above_limit ? RATE_W'(limit_nxt) : i_cfg.slew_rate;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rate_above_limit_r <= 1'b0;
+      step_amount_r <= '0;
     end else begin
-      rate_above_limit_r <= rate_above_limit;
+      step_amount_r <= step_amount_nxt;
     end
   end
 
-  assign limit_wide = RATE_W'(limit_r);
-  assign step_amount = rate_above_limit_r ? limit_wide : rate_r;
   assign mag_lo = mag_r[RATE_W-1:0];
   assign mag_hi = mag_r[MAG_W-1:RATE_W];
   assign mag_hi_zero = mag_hi == '0;
-  assign mag_lo_less_step = mag_lo - step_amount;
+  assign mag_lo_less_step = mag_lo - step_amount_r;
   assign mag_hi_less_one[MAG_QUARTER_W-1:0] = mag_hi[MAG_QUARTER_W-1:0] - 1'b1;
   assign mag_hi_less_one[MAG_HI_W-1:MAG_QUARTER_W] = mag_hi[MAG_HI_W-1:MAG_QUARTER_W] -
       (MAG_HI_W - MAG_QUARTER_W)'(mag_hi[MAG_QUARTER_W-1:0] == '0);
@@ -250,61 +287,85 @@ module lh_tod
       .WIDTH(RATE_W)
   ) u_below_step (
       .i_a   (mag_lo),
-      .i_b   (step_amount),
+      .i_b   (step_amount_r),
       .o_less(mag_lo_borrow)
   );
 
   assign mag_exhausted = mag_hi_zero && mag_lo_borrow;
 
+  // The step is kept as the term that the increment adds: inverted while the slew is negative, so that the
+  // add with the sign as carry in takes it off.
+  always_comb begin
+    slew_neg_nxt = slew_neg_r;
+    if (apply_set) begin
+      slew_step_nxt = '0;
+    end else if (slew_load_r) begin
+      slew_neg_nxt  = slew_amt_r[IVAL_W-1];
+      slew_step_nxt = '0;
+    end else if (mag_exhausted) begin
+      slew_step_nxt = FRAC_W'(mag_lo[LIMIT_W-1:0]);
+    end else begin
+      slew_step_nxt = FRAC_W'(step_amount_r[LIMIT_W-1:0]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mag_r       <= '0;
       slew_neg_r  <= 1'b0;
-      slew_step_r <= '0;
-    end else if (apply_set) begin
-      mag_r       <= '0;
-      slew_step_r <= '0;
-    end else if (slew_load_r) begin
-      mag_r       <= {slew_amt_abs, {(FRAC_W - SUBNS_W) {1'b0}}};
-      slew_neg_r  <= slew_amt_r[IVAL_W-1];
-      slew_step_r <= '0;
-    end else if (mag_exhausted) begin
-      mag_r       <= '0;
-      slew_step_r <= LIMIT_W'(mag_lo);
+      slew_term_r <= '0;
     end else begin
-      mag_r[MAG_W-1:RATE_W] <= mag_lo_borrow ? mag_hi_less_one : mag_hi;
-      mag_r[RATE_W-1:0]     <= mag_lo_less_step;
-      slew_step_r           <= LIMIT_W'(step_amount);
+      slew_neg_r  <= slew_neg_nxt;
+      slew_term_r <= slew_neg_nxt ? ~slew_step_nxt : slew_step_nxt;
+      if (apply_set) begin
+        mag_r <= '0;
+      end else if (slew_load_r) begin
+        mag_r <= {slew_amt_abs, {(FRAC_W - SUBNS_W) {1'b0}}};
+      end else if (mag_exhausted) begin
+        mag_r <= '0;
+      end else begin
+        mag_r[MAG_W-1:RATE_W] <= mag_lo_borrow ? mag_hi_less_one : mag_hi;
+        mag_r[RATE_W-1:0]     <= mag_lo_less_step;
+      end
     end
   end
 
   // Increment of the cycle. The step only reaches the frac half, so the ns part takes the addend's ns, one
-  // up or one down, from registers. A set drops the slew step already computed.
+  // up or one down, from registers. The frac half is a carry select: the upper half is summed for both
+  // carries out of the lower one. A set drops the slew step already computed.
   assign addend_ns = EFF_NS_W'(addend_d1_r[ADDEND_W-1:FRAC_W]);
-  assign eff_frac_sum = {1'b0, addend_d1_r[FRAC_W-1:0]} + (FRAC_W + 1)'(slew_step_r);
-  assign eff_frac_diff = {1'b0, addend_d1_r[FRAC_W-1:0]} - (FRAC_W + 1)'(slew_step_r);
+  assign eff_frac_lo = {1'b0, addend_d1_r[FRAC_HALF_W-1:0]} + {1'b0, slew_term_r[FRAC_HALF_W-1:0]} +
+      (FRAC_HALF_W + 1)'(slew_neg_r);
+  assign eff_frac_hi = {1'b0, addend_d1_r[FRAC_W-1:FRAC_HALF_W]} + {1'b0, slew_term_r[FRAC_W-1:FRAC_HALF_W]};
+  assign eff_frac_hi_carry = {1'b0, addend_d1_r[FRAC_W-1:FRAC_HALF_W]} +
+      {1'b0, slew_term_r[FRAC_W-1:FRAC_HALF_W]} + (FRAC_HALF_W + 1)'(1);
+  assign eff_frac[FRAC_HALF_W-1:0] = eff_frac_lo[FRAC_HALF_W-1:0];
+  assign {eff_frac_carry, eff_frac[FRAC_W-1:FRAC_HALF_W]} = eff_frac_lo[FRAC_HALF_W] ? eff_frac_hi_carry :
+      eff_frac_hi;
 
+  // A carry out means an overflow while the slew is positive, and no borrow while it is negative
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eff_r <= EFF_W'(ADDEND_NOMINAL);
     end else if (apply_set) begin
       eff_r <= EFF_W'(addend_d1_r);
     end else if (slew_neg_r) begin
-      eff_r <= {eff_frac_diff[FRAC_W] ? addend_ns_down_r : addend_ns, eff_frac_diff[FRAC_W-1:0]};
+      eff_r <= {eff_frac_carry ? addend_ns : addend_ns_down_r, eff_frac};
     end else begin
-      eff_r <= {eff_frac_sum[FRAC_W] ? addend_ns_up_r : addend_ns, eff_frac_sum[FRAC_W-1:0]};
+      eff_r <= {eff_frac_carry ? addend_ns_up_r : addend_ns, eff_frac};
     end
   end
 
   // Slew status, one cycle behind the countdown
   assign slew_remain_abs = $signed(mag_r[MAG_W-1-:IVAL_W]);
+  assign slew_remain_neg = negate_bytes(slew_remain_abs, byte_carries(slew_remain_abs));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slew_remain_r <= '0;
       slew_active_r <= 1'b0;
     end else begin
-      slew_remain_r <= slew_neg_r ? -slew_remain_abs : slew_remain_abs;
+      slew_remain_r <= slew_neg_r ? slew_remain_neg : slew_remain_abs;
       slew_active_r <= mag_r != '0;
     end
   end
@@ -503,14 +564,22 @@ module lh_tod
   ) |-> o_tod.stepped);
 
   // The slew step stays within the limit of the addend it rides on
+  logic [FRAC_W-1:0] slew_step_seen;
+  assign slew_step_seen = slew_neg_r ? ~slew_term_r : slew_term_r;
+
   a_slew_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ADDEND_W'(slew_step_r) <= (addend_d1_r >> SLEW_LIMIT_SHIFT));
+      ADDEND_W'(slew_step_seen) <= (addend_d1_r >> SLEW_LIMIT_SHIFT));
 
-  // The registered choice between rate and limit matches the registers it stands for
+  // The registered lesser of rate and limit matches the rate of the cycle before and the limit in use
   a_rate_choice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rate_above_limit_r == (rate_r > RATE_W'(limit_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> step_amount_r == (($past(
+      i_cfg.slew_rate
+  ) > RATE_W'(limit_r)) ? RATE_W'(limit_r) : $past(
+      i_cfg.slew_rate
+  )));
 
   // utc_sec follows the bus seconds less the offset in force
   a_utc_aligned :

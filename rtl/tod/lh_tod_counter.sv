@@ -38,6 +38,7 @@ module lh_tod_counter
   logic [   FRAC_W-1:0] frac_r;
   logic                 frac_carry_r;
   logic [ ADD_NS_W-1:0] add_ns_r;
+  logic [NS_DIFF_W-1:0] add_ns_less_r;
   logic [     NS_W-1:0] acc_ns_sum;
   logic [NS_DIFF_W-1:0] acc_ns_wrapped;
   logic                 acc_ns_wrap;
@@ -48,6 +49,7 @@ module lh_tod_counter
 
   // Offset delayed per lane
   logic [     NS_W-1:0] off_ns_d1_r;
+  logic [NS_DIFF_W-1:0] off_ns_less_d1_r;
   logic [    SEC_W-1:0] off_sec_d1_r;
 
   // Counter plus offset seconds, in halves
@@ -79,10 +81,10 @@ module lh_tod_counter
   // Frac lane
   assign frac_sum = {1'b0, frac_r} + {1'b0, i_addend[FRAC_W-1:0]};
 
-  // ns lane, wrapped against 10^9 in parallel with the plain sum
+  // ns lane, wrapped against 10^9 in parallel with the plain sum. The addend and the offset come with 10^9
+  // already taken off in a register of their own, so the wrapped sum is one add like the plain one.
   assign acc_ns_sum = acc_ns_r + NS_W'(add_ns_r) + NS_W'(frac_carry_r);
-  assign acc_ns_wrapped = NS_DIFF_W'(acc_ns_r) + NS_DIFF_W'(add_ns_r) + NS_DIFF_W'(frac_carry_r) -
-      NS_PER_SEC_WIDE;
+  assign acc_ns_wrapped = NS_DIFF_W'(acc_ns_r) + add_ns_less_r + NS_DIFF_W'(frac_carry_r);
   assign acc_ns_wrap = !acc_ns_wrapped[NS_DIFF_W-1];
 
   // Offset adder, subns lane
@@ -90,8 +92,7 @@ module lh_tod_counter
 
   // Offset adder, ns lane
   assign pub_ns_sum = acc_ns_r + off_ns_d1_r + NS_W'(pub_subns_carry_r);
-  assign pub_ns_wrapped = NS_DIFF_W'(acc_ns_r) + NS_DIFF_W'(off_ns_d1_r) +
-      NS_DIFF_W'(pub_subns_carry_r) - NS_PER_SEC_WIDE;
+  assign pub_ns_wrapped = NS_DIFF_W'(acc_ns_r) + off_ns_less_d1_r + NS_DIFF_W'(pub_subns_carry_r);
   assign pub_ns_wrap = !pub_ns_wrapped[NS_DIFF_W-1];
 
   // Seconds lane. sum_sec holds acc_sec_r plus the offset as delayed for that lane, with the carry out of
@@ -109,10 +110,12 @@ module lh_tod_counter
       frac_r            <= '0;
       frac_carry_r      <= 1'b0;
       add_ns_r          <= '0;
+      add_ns_less_r     <= -NS_PER_SEC_WIDE;
       acc_ns_r          <= '0;
       acc_ns_carry_r    <= 1'b0;
       acc_sec_r         <= '0;
       off_ns_d1_r       <= '0;
+      off_ns_less_d1_r  <= -NS_PER_SEC_WIDE;
       off_sec_d1_r      <= '0;
       sum_sec_lo_r      <= '0;
       sum_sec_carry_r   <= 1'b0;
@@ -138,10 +141,12 @@ module lh_tod_counter
         frac_r            <= {i_load_time.subns, {(FRAC_W - SUBNS_W) {1'b0}}};
         frac_carry_r      <= 1'b0;
         add_ns_r          <= '0;
+        add_ns_less_r     <= -NS_PER_SEC_WIDE;
         acc_ns_r          <= i_load_time.ns;
         acc_ns_carry_r    <= 1'b0;
         acc_sec_r         <= i_load_time.sec;
         off_ns_d1_r       <= '0;
+        off_ns_less_d1_r  <= -NS_PER_SEC_WIDE;
         off_sec_d1_r      <= '0;
         sum_sec_lo_r      <= i_load_time.sec[HALF_W-1:0];
         sum_sec_carry_r   <= 1'b0;
@@ -155,12 +160,14 @@ module lh_tod_counter
         frac_r <= frac_sum[FRAC_W-1:0];
         frac_carry_r <= frac_sum[FRAC_W];
         add_ns_r <= i_addend[ADDEND_W-1:FRAC_W];
+        add_ns_less_r <= NS_DIFF_W'(i_addend[ADDEND_W-1:FRAC_W]) - NS_PER_SEC_WIDE;
         acc_ns_r <= acc_ns_wrap ? acc_ns_wrapped[NS_W-1:0] : acc_ns_sum;
         acc_ns_carry_r <= acc_ns_wrap;
         acc_sec_r[HALF_W-1:0] <= acc_sec_r[HALF_W-1:0] + HALF_W'(acc_ns_carry_r);
         acc_sec_r[SEC_W-1:HALF_W] <= acc_sec_r[SEC_W-1:HALF_W] +
             HALF_W'(acc_ns_carry_r && acc_sec_lo_ones);
         off_ns_d1_r <= i_off_ns;
+        off_ns_less_d1_r <= NS_DIFF_W'(i_off_ns) - NS_PER_SEC_WIDE;
         off_sec_d1_r <= i_off_sec;
         sum_sec_lo_r <= sum_sec_lo[HALF_W-1:0];
         sum_sec_carry_r <= sum_sec_lo[HALF_W];
@@ -188,6 +195,12 @@ module lh_tod_counter
 
   a_off_ns_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) off_ns_d1_r < NS_PER_SEC);
+
+  // The copies with 10^9 taken off follow the registers they stand for
+  a_less_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      add_ns_less_r == NS_DIFF_W'(add_ns_r) - NS_PER_SEC_WIDE &&
+      off_ns_less_d1_r == NS_DIFF_W'(off_ns_d1_r) - NS_PER_SEC_WIDE);
 `endif
 
 endmodule

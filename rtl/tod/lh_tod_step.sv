@@ -54,6 +54,10 @@ module lh_tod_step
 
   // Up to two register commands, the addend write, the servo step and one check at once
   localparam int REFUSED_W = 3;
+  // The refusal counter adds a cycle's refusals to a low part wide enough for any sum of them
+  localparam int TOTAL_W = REFUSED_W + 1;
+  localparam int CNT_LO_W = TOTAL_W;
+  localparam int CNT_HI_W = CNT_W - CNT_LO_W;
 
   // Capture stage
   logic                        busy;
@@ -124,6 +128,11 @@ module lh_tod_step
   logic                        evt_refused_r;
   logic                        evt_servo_taken_r;
   logic                        evt_servo_refused_r;
+
+  // Refusal count
+  logic        [  TOTAL_W-1:0] refused_total;
+  logic        [   CNT_LO_W:0] cnt_refused_lo_sum;
+  logic        [ CNT_HI_W-1:0] cnt_refused_hi_up;
 
   // Capture
   assign busy = busy_cnt_r != '0;
@@ -255,6 +264,12 @@ module lh_tod_step
   assign refused_reg = refused_busy + REFUSED_W'(i_addend_refused) + REFUSED_W'(refused_chk && !chk_srv_r);
   assign refused_srv = REFUSED_W'(refused_srv_busy) + REFUSED_W'(refused_chk && chk_srv_r);
 
+  // The refusals arrive late in the cycle, so only the low part of the counter adds them, and its carry
+  // picks the upper part or the upper part plus one, formed from the register alone.
+  assign refused_total = TOTAL_W'(refused_reg) + TOTAL_W'(refused_srv);
+  assign cnt_refused_lo_sum = {1'b0, cnt_refused_r[CNT_LO_W-1:0]} + (CNT_LO_W + 1)'(refused_total);
+  assign cnt_refused_hi_up = cnt_refused_r[CNT_W-1:CNT_LO_W] + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       off_sec_r           <= '0;
@@ -282,8 +297,10 @@ module lh_tod_step
       if (o_apply_set) begin
         cnt_set_r <= cnt_set_r + 1'b1;
       end
-      if (refused_reg != '0 || refused_srv != '0) begin
-        cnt_refused_r <= cnt_refused_r + CNT_W'(refused_reg) + CNT_W'(refused_srv);
+      if (refused_total != '0) begin
+        cnt_refused_r[CNT_W-1:CNT_LO_W] <= cnt_refused_lo_sum[CNT_LO_W] ? cnt_refused_hi_up :
+            cnt_refused_r[CNT_W-1:CNT_LO_W];
+        cnt_refused_r[CNT_LO_W-1:0] <= cnt_refused_lo_sum[CNT_LO_W-1:0];
       end
       evt_refused_r <= refused_reg != '0;
       evt_servo_taken_r <= o_apply_step && chk_srv_r;

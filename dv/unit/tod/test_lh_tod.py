@@ -316,6 +316,33 @@ async def test_addend_write_during_slew(dut):
 
 
 @cocotb.test()
+async def test_slew_amount_bytes(dut):
+    """Slew amounts whose magnitude has runs of zero or one bytes, up to the most negative, each replaced
+    by the next while it runs, and a small slew run to its end after every large one."""
+    rng = random.Random(SEED * 101 + 12)
+    env = await start(dut)
+    amounts = [-(1 << 63), (1 << 63) - 1, -1, 1]
+    for shift in range(8, 64, 8):
+        for offset in (-1, 0, 1):
+            amounts += [(1 << shift) + offset, -(1 << shift) - offset]
+    amounts += [rng.randint(-(1 << 63), (1 << 63) - 1) for _ in range(8)]
+    amounts += [-(rng.randint(1, 255) << rng.choice(range(8, 64, 8))) for _ in range(8)]
+    for index, amount in enumerate(amounts):
+        env.rate = rng.choice([0xFFFF_FFFF, rng.randint(1, 0x0100_0000)])
+        await env.tick(slew_wr=1, slew_amt=amount)
+        outs = await env.idle(12)
+        if abs(amount) >= 1 << 16:
+            assert outs[-1]["slew_active"] == 1
+            assert (outs[-1]["slew_remain"] < 0) == (amount < 0)
+        if index % 4 == 3:
+            env.rate = 0xFFFF_FFFF
+            await env.tick(slew_wr=1, slew_amt=-rng.randint(1, SUBNS_ONE))
+            outs = await env.idle(300)
+            assert outs[-1]["slew_active"] == 0
+    assert env.checked > 12 * len(amounts)
+
+
+@cocotb.test()
 async def test_addend_outside_clamp(dut):
     """Addends above and below the range are clamped and counted; a new range re-clamps the requested addend."""
     env = await start(dut)
