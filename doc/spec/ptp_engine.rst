@@ -382,6 +382,10 @@ state, the due and armed bits, whether an exchange is pending, the 22 counters (
 when any discard counter moves (``DOMAIN`` to ``OVERFLOW`` in the table below), and ``evt_dreq_lost`` when
 ``DREQ_LOST`` or ``DREQ_ABANDONED`` moves.
 
+Every status field comes from a flop. The master in use and the master-known bit are registered copies, so they
+change in the same cycle as the learned identity and show a change of ``learn`` or ``master_port`` one cycle
+after it reaches ``i_cfg``. The decisions use the configuration of their own compare cycle.
+
 Registers
 ---------
 

@@ -246,7 +246,7 @@ module lh_ptp_engine
     end else begin
       for (int index = 0; index < N_ECNT; index++) begin
         if (cnt_pulse[index]) begin
-          cnt_r[index] <= cnt_r[index] + CNT_W'(1);
+          cnt_r[index] <= cnt_r[index] + 1'b1;
         end
       end
       evt_discard_r   <= |(cnt_pulse & ECNT_DISCARDS);

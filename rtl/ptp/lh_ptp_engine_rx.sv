@@ -87,6 +87,10 @@ module lh_ptp_engine_rx
   logic        [PORT_ID_W-1:0] learned_port_r;
   logic        [PORT_ID_W-1:0] master_use;
   logic                        master_known;
+  logic                        learned_next;
+  logic        [PORT_ID_W-1:0] learned_port_next;
+  logic                        sts_known_r;
+  logic        [PORT_ID_W-1:0] sts_port_r;
   logic                        sync_hist_valid_r;
   logic        [PTP_SEQ_W-1:0] sync_hist_r;
   logic                        fup_hist_valid_r;
@@ -295,19 +299,38 @@ module lh_ptp_engine_rx
   end
 
   // Master learning
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      learned_r <= 1'b0;
+  always_comb begin
+    learned_next = learned_r;
+    learned_port_next = learned_port_r;
+    if (i_clear) begin
+      learned_next = 1'b0;
+      learned_port_next = '0;
     end else if (deciding && learn_now) begin
-      learned_r <= 1'b1;
+      learned_next = 1'b1;
+      learned_port_next = msg_r.src_port;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
+      learned_r <= 1'b0;
       learned_port_r <= '0;
-    end else if (deciding && learn_now) begin
-      learned_port_r <= msg_r.src_port;
+    end else begin
+      learned_r <= learned_next;
+      learned_port_r <= learned_port_next;
+    end
+  end
+
+  // Status copy of the master in use
+  // It is built from the next learned state, so it changes in the same cycle as learned_r and follows a
+  // change of learn or master_port one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sts_known_r <= 1'b0;
+      sts_port_r  <= '0;
+    end else begin
+      sts_known_r <= !i_learn || learned_next;
+      sts_port_r  <= i_learn ? learned_port_next : i_master_port;
     end
   end
 
@@ -386,9 +409,9 @@ module lh_ptp_engine_rx
   assign o_resp_accept = deciding && resp_ok;
 
   // Status
-  assign o_master_known = master_known;
+  assign o_master_known = sts_known_r;
   assign o_master_learned = learned_r;
-  assign o_master_port = master_use;
+  assign o_master_port = sts_port_r;
   assign o_sync_pending = pend_valid_r;
 
 `ifndef SYNTHESIS
@@ -400,6 +423,16 @@ module lh_ptp_engine_rx
   a_compare_decide :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       phase_r == PHASE_COMPARE && !i_clear |=> phase_r == PHASE_DECIDE);
+
+  // The status copy equals the master in use once the configuration has held for a cycle
+  a_status_master :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $stable(
+      i_learn
+  ) && $stable(
+      i_master_port
+  ) |-> o_master_known == master_known && o_master_port == master_use);
 
   // An accepted Delay_Resp only ever meets a request waiting for it
   a_resp_timed :

@@ -57,6 +57,11 @@ module lh_ts_tx_csum #(
   if (LATENCY < 3 || N_TERMS < 2) begin : g_bad_size
     $error("lh_ts_tx_csum needs at least two words");
   end
+
+  // Two folds leave no carry only while the carry bits fit in one word
+  if (CARRY_W > WORD_W) begin : g_bad_fold
+    $error("lh_ts_tx_csum has too many words for two end-around folds");
+  end
 `endif
 
 endmodule

@@ -160,7 +160,8 @@ module lh_ts_tx_frame
     end
   end
 
-  assign o_ready = settle_r == '0 && wait_r == '0;
+  // The request values change in the cycle of i_start, one cycle before the wait count is loaded
+  assign o_ready = settle_r == '0 && wait_r == '0 && !i_start;
 
   // IPv4 header checksum, from registers only
   assign ip4_words[0] = {4'h4, 4'h5, cfg_r.dscp, 2'b00};
@@ -368,5 +369,49 @@ module lh_ts_tx_frame
       end
     endcase
   end
+
+`ifndef SYNTHESIS
+  // Checksums recomputed from the image
+  localparam int IP_OFFSET = MAC_BYTES + 2;
+
+  logic [31:0] check_total;
+  logic [15:0] ip4_check;
+  logic [15:0] udp6_check;
+
+  function automatic logic [31:0] image_words(input logic [FRAME_BYTES*8-1:0] image,
+                                              input int first, input int bytes);
+    logic [31:0] total;
+    total = '0;
+    for (int index = first; index < first + bytes; index += 2) begin
+      total = total + {16'h0, image[index*8+:8], image[(index+1)*8+:8]};
+    end
+    return total;
+  endfunction
+
+  function automatic logic [15:0] fold(input logic [31:0] total);
+    logic [31:0] folded;
+    folded = {16'h0, total[15:0]} + {16'h0, total[31:16]};
+    folded = {16'h0, folded[15:0]} + {16'h0, folded[31:16]};
+    return folded[15:0];
+  endfunction
+
+  always_comb begin
+    ip4_check = fold(image_words(o_image, IP_OFFSET + (cfg_r.vlan_en ? TAG_BYTES : 0), IP4_BYTES));
+    check_total = image_words(o_image, IP_OFFSET + (cfg_r.vlan_en ? TAG_BYTES : 0) + 8, 32) +
+        image_words(o_image, IP_OFFSET + (cfg_r.vlan_en ? TAG_BYTES : 0) + IP6_BYTES,
+                    UDP_BYTES + PTP_BYTES) + 32'(UDP_LENGTH) + 32'(IP_UDP);
+    udp6_check = fold(check_total);
+  end
+
+  // A ready image holds checksums that verify
+  a_ip4_checksum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready && is_ip4 |-> ip4_check == 16'hFFFF);
+  a_udp6_checksum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready && is_ip6 |-> udp6_check == 16'hFFFF);
+
+  // A register change takes the image out of ready in the cycle the copy shows it
+  a_change_unready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_changed |=> !o_ready);
+`endif
 
 endmodule
