@@ -141,15 +141,24 @@ Reset sets these values with ``fbase`` = ``favg`` = 3.0 ns (the counter's reset 
 and ``enable`` going from 0 to 1, set them again with the addend in use at that cycle. Both abandon an update
 in progress without committing it. Counters are cleared by reset only.
 
+The addend in use is ``i_tod_sts.addend`` of the cycle of the pulse (or of the rising ``enable``), r. An addend
+write of the servo's own on ``o_cmd`` in cycles r - 1 to r + 1 has not reached it yet, so the servo then starts
+from the addend before that write while the counter runs on the written one. The difference (one update's
+change) is left in ``fbase`` for the tracking integrator to take up.
+
 While ``enable`` is 0 the servo ignores measurements and bus steps, counts nothing, issues no command and
 holds ``o_cmd.own`` low, so register writes own the addend. The servo acts on ``enable`` and on a restart
 pulse one cycle after they change, in the cycle ``own`` follows ``enable``. So a measurement in cycle a is
 taken only when ``enable`` is 1 in cycles a - 1 and a and no restart pulse comes in cycle a, and the
-re-initialization of a rising ``enable`` or of a restart pulse in cycle r shows in cycle r + 2. Reset
-initializes the servo too, so an ``enable`` that is already 1 in the last reset cycle is not a rising edge,
-and a measurement in the first cycle after reset is taken. If ``enable`` goes low in the cycle an update
-commits, the update's state changes and counts are kept, but its commands are not sent because ``own`` is
-already low when they would go out.
+re-initialization of a rising ``enable`` or of a restart pulse in cycle r shows in cycle r + 2. The same
+holds for bus steps and for the counter's answers to a step: the servo sees one in cycle b only when
+``enable`` is 1 in cycles b - 1 and b and no restart pulse comes in cycle b. In the cycle of a restart pulse
+or of a rising ``enable`` the re-initialization takes the place of a bus step (which is then not counted in
+``cnt_extern_step``) and of a refusal (not counted in ``cnt_step_refused``), as it takes the place of a
+measurement. Reset initializes the servo too, so an ``enable`` that is already 1 in the last reset cycle is
+not a rising edge, and a measurement in the first cycle after reset is taken. If ``enable`` goes low in the
+cycle an update commits, the update's state changes and counts are kept, but its commands are not sent
+because ``own`` is already low when they would go out.
 
 Update
 ------
@@ -250,9 +259,9 @@ A register step or set changes the bus epoch too. Every ``stepped`` cycle on the
 that ends a ``step_wait`` is such a step. It puts the servo in START with ``integ`` = 0, ``locked`` = 0,
 ``lock_cnt`` = 0, ``out_cnt`` = 0, ``dev`` = 0 and ``holdover`` = 0, keeps ``fbase``, ``favg``, ``d`` and
 ``after_step``, and counts in ``cnt_extern_step``. No addend is written. An update in progress at that
-time is not committed and its measurement counts in ``cnt_drop_epoch`` instead of ``cnt_update``, because
-its epoch is no longer the bus epoch. The datapath still counts as busy until that update's commit cycle
-would have come.
+time (but not a holdover entry, see Holdover) is not committed and its measurement counts in
+``cnt_drop_epoch`` instead of ``cnt_update``, because its epoch is no longer the bus epoch. The datapath
+still counts as busy until that update's commit cycle would have come.
 
 Holdover
 --------
@@ -263,6 +272,13 @@ holdover: ``fbase`` = ``favg``, ``integ`` = 0, ``locked`` = 0, clamp(favg) >> 16
 ``holdover`` = 1, the state becomes HOLDOVER, and ``cnt_holdover`` and ``evt_holdover`` are raised. The
 counter then runs on the averaged frequency with no phase correction. The next accepted measurement leaves
 holdover through step 5, with a step only if the offset is beyond ``step_thresh``.
+
+The entry is a short run of the datapath (see Timing), and what happens during it follows the ideal order,
+in which the entry takes place at once when the timer expires. A bus step that the servo did not command
+still finds the entry made: it is completed, with its addend, ``cnt_holdover`` and ``evt_holdover``, and the
+bus step then puts the servo in START as above, so ``holdover`` ends at 0 and ``fbase`` keeps the value
+``favg`` gave it. A restart or ``enable`` going low abandons the entry instead, and nothing of it is written
+or counted.
 
 Timing
 ------
@@ -280,6 +296,18 @@ cycle a + ``holdover_timeout``·1024 + 16. A measurement that arrives in those 1
 is dropped as busy. One that arrives in the cycle before the start is accepted, and holdover does not
 start. With Sync intervals of at least 2^-16 s (5,086 cycles) two measurements come closer than 160 cycles
 only in a burst.
+
+With start the cycle in which holdover starts, a bus step in cycle start - 1 comes first, leaves the servo in
+START and so prevents the entry. A bus step from cycle start on is seen after the entry, which still shows
+in cycle start + 16. A restart pulse, or ``enable`` low, in any cycle from start - 1 to start + 14 abandons
+the entry. A restart pulse from start + 15 on comes after the entry, and ``enable`` low in start + 15
+keeps the entry but not its addend write, as for an update (see State).
+
+A restart pulse or ``enable`` going low abandons the update or holdover entry in progress, and the busy time
+ends with it. A measurement that State lets through (from cycle r + 1 after a restart pulse in cycle r) is
+accepted however soon it follows the last accepted one. A bus step that the servo did not command is
+different: the update it discards keeps the datapath busy until its commit cycle (see Bus steps that the
+servo did not command).
 
 ``o_cmd`` and ``o_sts`` are registers. ``o_cmd.own`` follows ``enable`` one cycle later. The pulses
 ``addend_wr`` and ``step_wr`` last one cycle, and their data fields hold their last values between pulses.

@@ -111,7 +111,7 @@ module lh_servo
   logic [31:0] dev;
 
   // The datapath stays busy for the cycle after a commit, so the next measurement is taken 160 cycles
-  // after the last one at the earliest
+  // after the last one at the earliest. A restart in the commit cycle ends the run there.
   logic busy;
   logic commit_seen_r;
 
@@ -119,7 +119,7 @@ module lh_servo
     if (!i_rst_n) begin
       commit_seen_r <= 1'b0;
     end else begin
-      commit_seen_r <= commit_due;
+      commit_seen_r <= commit_due && !init;
     end
   end
 

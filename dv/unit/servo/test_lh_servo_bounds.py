@@ -1,0 +1,146 @@
+"""Unit tests of lh_servo at the exact boundary of each offset comparison, one LSB (2^-16 ns) either side."""
+
+import cocotb
+
+from lh_model.servo import DELAY, FREQ, START, Meas, ServoCfg
+from test_lh_servo import LATENCY, bench, ns
+
+LOG_INTERVAL = -8
+# Delay of the hand-made exchanges, and the offset of the anchor and frequency samples
+BASE = ns(300)
+ANCHOR = ns(20)
+
+
+async def send_spaced(env, **fields):
+    """One measurement as soon as the datapath takes it, in the bus epoch of its cycle."""
+    if env.last_accept is not None:
+        await env.until(env.last_accept + LATENCY)
+    return await env.send(Meas(log_interval=LOG_INTERVAL, epoch=env.epoch, **fields))
+
+
+async def enter_track(env, offset):
+    """Restart, anchor and estimate without drift, then set the delay to BASE with a first tracking update
+    whose offset is exactly offset. Returns its result and the next sequence number."""
+    await env.restart()
+    seq = 100
+    await send_spaced(env, ms=ANCHOR, seq_id=seq)
+    assert env.model.state == FREQ
+    await send_spaced(env, ms=ANCHOR, seq_id=seq + 1)
+    assert env.model.state == DELAY
+    result = await send_spaced(env, ms=BASE + offset, sm=BASE - offset, sm_fresh=1, sm_seq_id=seq + 2,
+                               seq_id=seq + 2)
+    assert env.model.d == BASE and env.model.last_offset == offset
+    return result, seq + 3
+
+
+async def track(env, seq, offset):
+    result = await send_spaced(env, ms=BASE + offset, seq_id=seq)
+    assert env.model.last_offset == offset
+    return result, seq + 1
+
+
+@cocotb.test()
+async def test_step_threshold_at_start(dut):
+    """The first sample after a restart steps only when its offset is beyond step_thresh: at the threshold and
+    one LSB inside it the sample anchors, one LSB beyond it steps, for either sign."""
+    cfg = ServoCfg(step_thresh=400)
+    env = await bench(dut, cfg)
+    limit = cfg.step_thresh << 16
+    cases = [limit - 1, limit, limit + 1, -(limit - 1), -limit, -(limit + 1)]
+    for seq, offset in enumerate(cases, start=10):
+        await env.restart()
+        result = await send_spaced(env, ms=offset, seq_id=seq)
+        stepped = abs(offset) > limit
+        assert bool(result.steps) == stepped, (offset, result.steps)
+        assert env.model.state == (START if stepped else FREQ)
+        await env.settle()
+    assert env.model.cnt_step == 2
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_step_threshold_in_track(dut):
+    """While tracking and not locked, an offset at step_thresh is tracked and one LSB beyond it steps."""
+    cfg = ServoCfg(step_thresh=400, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    limit = cfg.step_thresh << 16
+    for sign in (1, -1):
+        result, seq = await enter_track(env, sign * (limit - 1))
+        assert result.upd is not None and not result.steps
+        result, seq = await track(env, seq, sign * limit)
+        assert result.upd is not None and not result.steps, (sign, result)
+        result, seq = await track(env, seq, sign * (limit + 1))
+        assert result.steps and result.upd is None, (sign, result)
+        assert env.model.state == START
+        await env.settle()
+    assert env.model.cnt_step == 2
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_lock_window(dut):
+    """With lock_count 2, offsets one LSB outside, at and one LSB inside lock_window: the first leaves the count
+    at zero, the next two count and the second of them takes the lock, for either sign."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=2)
+    env = await bench(dut, cfg)
+    window = cfg.lock_window << 16
+    for sign in (1, -1):
+        result, seq = await enter_track(env, sign * (window + 1))
+        assert env.model.lock_cnt == 0 and not env.model.locked
+        result, seq = await track(env, seq, -sign * window)
+        assert env.model.lock_cnt == 1 and not env.model.locked, sign
+        result, seq = await track(env, seq, sign * (window - 1))
+        assert result.evt_lock and env.model.locked, sign
+        await env.settle()
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_outlier_floor(dut):
+    """Locked with a small deviation, so only outlier_floor decides: one LSB inside and at the floor the sample is
+    tracked, one LSB beyond it is an outlier, for either sign."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=1, outlier_mult=0x40, outlier_floor=50)
+    env = await bench(dut, cfg)
+    floor = cfg.outlier_floor << 16
+    for sign in (1, -1):
+        result, seq = await enter_track(env, 0)
+        assert env.model.locked and env.model.dev == 0
+        for offset in (floor - 1, floor):
+            # the deviation test alone would call it an outlier
+            assert offset * 16 > env.model.dev * cfg.outlier_mult
+            result, seq = await track(env, seq, sign * offset)
+            assert not result.outlier and result.upd is not None, (sign, offset)
+        assert (floor + 1) * 16 > env.model.dev * cfg.outlier_mult
+        result, seq = await track(env, seq, sign * (floor + 1))
+        assert result.outlier and env.model.out_cnt == 1, sign
+        await env.settle()
+    assert env.model.cnt_outlier == 2
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_outlier_deviation(dut):
+    """Locked with a deviation built up before the lock and a floor of 1 ns, so only outlier_mult decides: the
+    largest offset whose 16 times is not above the deviation times the multiple is tracked, one LSB more is an
+    outlier. With 0x40 that edge lies exactly on the product, and 0x41 makes the comparison drop the low bits of
+    the product."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=200, lock_count=3, outlier_mult=0x40, outlier_floor=1)
+    env = await bench(dut, cfg)
+    for sign, mult in ((1, 0x40), (-1, 0x40), (1, 0x41), (-1, 0x41)):
+        env.cfg.outlier_mult = mult
+        env.model.cfg.outlier_mult = mult
+        env.drive_cfg()
+        result, seq = await enter_track(env, sign * ns(150))
+        for _ in range(2):
+            result, seq = await track(env, seq, sign * ns(150))
+        assert env.model.locked and env.model.dev > 0
+        edge = env.model.dev * mult // 16
+        assert edge > cfg.outlier_floor << 16
+        result, seq = await track(env, seq, sign * edge)
+        assert not result.outlier and result.upd is not None, (sign, mult, edge)
+        edge = env.model.dev * mult // 16
+        result, seq = await track(env, seq, sign * (edge + 1))
+        assert result.outlier and result.upd is None, (sign, mult, edge)
+        await env.settle()
+    assert env.model.cnt_outlier == 4
+    env.model_check_end()
