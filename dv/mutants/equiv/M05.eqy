@@ -20,9 +20,8 @@ gold-nomatch *rerr_resp
 gold-nomatch *o_rerr_resp
 gold-nomatch *error_go
 
-[strategy simple]
-use sat
-depth 5
+[collect *]
+join *
 
 [strategy sby]
 use sby

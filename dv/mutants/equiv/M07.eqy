@@ -24,10 +24,6 @@ gold-nomatch *write
 gold-nomatch *read_bin_r
 gold-nomatch *read_bank_r
 
-[strategy simple]
-use sat
-depth 5
-
 [strategy sby]
 use sby
 depth 4

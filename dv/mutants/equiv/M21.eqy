@@ -18,9 +18,8 @@ gold-nomatch cap_valid_r
 gold-nomatch chk_refuse
 gold-nomatch refused_chk
 
-[strategy simple]
-use sat
-depth 5
+[collect *]
+join *
 
 [strategy sby]
 use sby

@@ -11,10 +11,6 @@ prep -flatten -top lh_rec_dma
 memory_map
 async2sync
 
-[strategy simple]
-use sat
-depth 5
-
 [strategy sby]
 use sby
 depth 4

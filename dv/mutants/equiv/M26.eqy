@@ -11,9 +11,8 @@ prep -flatten -top lh_rec_dma_cpl
 memory_map
 async2sync
 
-[strategy simple]
-use sat
-depth 5
+[collect *]
+join *
 
 [strategy sby]
 use sby
