@@ -50,9 +50,9 @@ Targets
    * - ``make tool-versions``
      - prints the versions of the four tools in ``tools/``
 
-CI runs ``.ci/run``, which installs its packages, then runs ``make lint``, ``make test``, ``make elab`` and
-``make mutants-ci`` and fails if any of them fails. ``make synth``, ``make coverage`` and ``make formal`` run
-outside CI.
+CI runs ``.ci/run``, which installs its packages, then runs ``make lint`` and ``make elab``, and then ``make test``,
+``make mutants-ci``, ``make formal`` and ``make coverage`` side by side, each into its own log under ``build/ci``.
+It prints the end of each log and fails if any of them fails. ``make synth`` runs outside CI.
 
 A missing file in a file list fails lint, elab and synth. A suite that produces no results, a simulator
 that stops with an error, a failed assertion and a wall-clock time-out are all failures of ``make test``.

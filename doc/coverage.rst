@@ -4,7 +4,7 @@ Line and branch coverage
 We measure line and branch coverage with Verilator, because the simulator that runs ``make test`` counts
 neither. ``make coverage`` builds every registered cocotb suite (unit and top level) a second time in Verilator,
 runs it at seed 1, merges the counts of all suites and prints a table by RTL unit folder. The same test modules
-run unchanged. The target sits outside the per-landing CI for now.
+run unchanged. CI runs the target beside the tests.
 
 What is counted
 ---------------

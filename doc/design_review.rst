@@ -35,8 +35,11 @@ Each row gives the failing case, its severity, the fix, and the test that covers
    * - DR-04
      - One lost Delay_Resp left its Delay_Req outstanding for good, and the servo stayed in holdover.
      - serious
-     - The outstanding Delay_Req expires at the next due time or a timeout. The PTP units are not built yet.
-     - not built yet, in the test plan
+     - The outstanding Delay_Req expires at the next due time or a timeout, counted. The transmitter reports every
+       request it abandons for want of a transmit sideband.
+     - ``ptp:test_engine.test_unanswered_delay_req_expires`` (a Delay_Resp dropped, the next request sent and
+       answered), ``ptp:test_engine.test_missing_transmit_sideband`` (a sideband withheld, the request abandoned and
+       the next one completing)
    * - DR-05
      - A flush swept the table for 4,096 cycles with events held, so held events found their SOF entries overwritten.
      - serious
@@ -70,8 +73,9 @@ Each row gives the failing case, its severity, the fix, and the test that covers
    * - DR-11
      - The frequency estimate assumed one Sync interval even when a Sync was lost.
      - minor
-     - The estimate scales by the spacing taken from the sequenceIds. The servo is not built yet.
-     - not built yet, in the test plan
+     - The estimate scales by the spacing taken from the sequenceIds, through a table of reciprocals for spacings
+       of 1 to 16.
+     - ``servo:test_lh_servo.test_dr11_lost_sync``
    * - DR-12
      - A pending entry's 8-bit seconds could not be rebuilt across a large step.
      - minor
@@ -81,7 +85,9 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - A step in whole ns rounds by up to 0.5 ns, above the servo tracking target.
      - minor
      - Steps carry 16 bits of subns.
-     - the counter side by ``tod:test_lh_tod.test_random_mix`` (steps with subns); the servo tracking test is not built yet
+     - the counter side by ``tod:test_lh_tod.test_random_mix`` (steps with subns), the servo's steps by
+       ``servo:test_lh_servo.test_dr13_step_subns``, and tracking of the floating-point servo through the lock from a
+       step by the target 4 figures of ``sync:test_target2``
    * - DR-14
      - 40-bit bins updated every cycle wrap after 55 minutes.
      - minor
@@ -106,8 +112,8 @@ Each row gives the failing case, its severity, the fix, and the test that covers
        hides this.
      - serious
      - The servo takes its first frequency estimate from differences of the master-to-slave offset alone and starts
-       the delay average with the first measurement made entirely after that correction. The servo is not built yet.
-     - not built yet, in the test plan
+       the delay average with the first measurement made entirely after that correction.
+     - ``servo:test_lh_servo.test_dr17_one_second``
    * - DR-18
      - A feed that lost line B made its scrubber retire aged entries at 0.94 per cycle while the other feed ran at
        line rate, overflowing the 16-entry record FIFO although the entries could have waited.

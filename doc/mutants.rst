@@ -1,17 +1,19 @@
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line test bugs in the RTL. Each one is
-applied to a copy of the tree under ``build/``, never to the product files, and the copy is run against the
-unit suite that the row names. A mutant is killed when a test fails, an assertion fails or the testbench's
-cycle watchdog fires. A build error or a wall-clock time-out is not a kill. The table measures the tests, so a
-mutant that survives means a test is missing, unless the change cannot be seen at any port.
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate one-line test bugs in the RTL. Each one is applied to
+a copy of the tree under ``build/``, never to the product files, and the copy is run against the unit suite that
+the row names. A mutant is killed when a test fails, an assertion fails or the testbench's cycle watchdog fires. A
+build error or a wall-clock time-out is not a kill. The table measures the tests, so a mutant that survives means a
+test is missing, unless the change cannot be seen at any port.
 
 How the table was drawn
 -----------------------
 
-``dv/mutants/draw.sh`` drew the 30 lines once, before any run, and the table is not edited afterwards except for
-its ``status`` column. The script lists every candidate line of ``rtl/**/*.sv`` outside the packages, the
+``dv/mutants/draw.sh`` drew the first 30 lines once, before any run, over the units built then (seed 1982). When the
+timing-path units were built, a second draw added 14 rows on their folders alone (``--under rtl/ptp --under
+rtl/servo --under rtl/pps``, seed 2026), M31 to M44, committed before any of them ran. Rows are not edited afterwards
+except for their ``status`` column and, where the RTL moved, their place. The script lists every candidate line of ``rtl/**/*.sv`` outside the packages, the
 assertion blocks and the reset tests, splits the lines into control lines (conditions, handshakes, state,
 counters and comparisons) and datapath lines, and draws 15 from each with ``shuf`` fed by a fixed random
 stream. Each line then gets the first fault from a fixed operator list that applies to it (``==`` and ``!=``
@@ -23,12 +25,11 @@ directed test that the mutant fails, or showed with eqy (Yosys's equivalence che
 can see the change. A proof has one ``.eqy`` file per row in ``dv/mutants/equiv``, and
 ``dv/mutants/equiv/run.sh`` builds the unchanged RTL and a mutated copy side by side and runs eqy on them::
 
-   dv/mutants/equiv/run.sh --table dv/mutants/mutants.tsv --ids 'M05 M21 M24 M26' --out build/equiv
+   dv/mutants/equiv/run.sh --table dv/mutants/mutants.tsv --ids 'M05 M21 M26 M40 M42' --out build/equiv
 
 Yosys reads both copies through its slang front end with ``SYNTHESIS`` defined, so the units' own assertions
 are left out, and the register file macros are black boxes compared at their pins. eqy cuts the two designs at
-every pair of signals with the same name and proves each piece on its own, first by temporal induction in
-Yosys and then with SymbiYosys. Where the mutated register itself differs in states that no port can see, the
+every pair of signals with the same name and proves each piece on its own with SymbiYosys's PDR engine. Where the mutated register itself differs in states that no port can see, the
 ``.eqy`` file keeps that register and the signals that qualify it out of the matching, so the piece that
 contains it is proved over time. As a check that such a proof can fail, the M21 setup run against a mutant of
 the neighbouring ``chk_valid_r`` reset value reported two pieces not equivalent.
@@ -37,7 +38,7 @@ Outcomes
 --------
 
 "Killed" names the first test that failed in the run of ``make mutants-ci``. Rows M20, M22 and M28 are killed
-by tests added after the first run.
+by tests added after the first run of the first draw, and M39 by a test added after the first run of the second.
 
 .. list-table::
    :header-rows: 1
@@ -49,12 +50,13 @@ by tests added after the first run.
      - Evidence
    * - M01
      - ``lh_tsu``: timing transmit valid tied high
-     - killed
-     - top-level assertion on the timing transmit stream
+     - left the table
+     - killed while the transmit stream was tied off; the line went when the transmitter was wired in
    * - M02
      - ``lh_tod_step``: a step alone counted as refused
-     - killed
-     - ``test_lh_tod.test_step_and_set_at_rollover``
+     - left the table
+     - killed by ``test_lh_tod.test_step_and_set_at_rollover``; the line went when servo steps joined the refusal
+       count
    * - M03
      - ``lh_csr_axil``: a held write address never released
      - killed
@@ -174,6 +176,62 @@ by tests added after the first run.
      - ``lh_ts_rx``: missing-sideband flag reset high
      - killed
      - ``test_lh_ts.test_random_traffic``
+   * - M31
+     - ``lh_servo_seq``: an update run ends only on an initialization and an abandon together
+     - killed
+     - ``test_lh_servo.test_restart_and_enable``
+   * - M32
+     - ``lh_servo``: a step command sent whenever the servo is enabled
+     - killed
+     - ``test_lh_servo.test_dr17_one_second``
+   * - M33
+     - ``lh_pps``: the seconds-are-zero flag inverted
+     - killed
+     - the unit's own assertion, in ``test_lh_pps``
+   * - M34
+     - ``lh_ptp_engine_arith``: stage 2 valid reset high
+     - killed
+     - ``test_lh_ptp_engine.test_one_step``
+   * - M35
+     - ``lh_servo_seq``: a multiply step ends without waiting for the product
+     - killed
+     - the multiplier's assertion, in ``test_lh_servo``
+   * - M36
+     - ``lh_servo_core``: lock taken whenever the servo is not locked
+     - killed
+     - ``test_lh_servo.test_dr17_one_second``
+   * - M37
+     - ``lh_ptp_engine_rx``: Delay_Req delay slot test inverted
+     - killed
+     - ``test_lh_ptp_engine.test_request_delay``
+   * - M38
+     - ``lh_ptp_engine_arith``: correction sum carries a one into bit 32
+     - killed
+     - ``test_lh_ptp_engine.test_one_step``
+   * - M39
+     - ``lh_servo_operands``: outlier floor compare off by one LSB
+     - killed
+     - ``test_lh_servo_bounds.test_outlier_floor``, added for it, which sends offsets one LSB inside, at and one LSB beyond every compare's boundary
+   * - M40
+     - ``lh_servo_seq``: ``hold_run_r`` reset high
+     - equivalent
+     - ``M40.eqy`` on ``lh_servo``. Every read of ``hold_run_r`` is qualified by ``running_r``, which resets low and is set only in the cycle that loads ``hold_run_r``.
+   * - M41
+     - ``lh_ts_tx``: the sideband window armed in reset
+     - killed
+     - the unit's own assertion, in ``test_lh_ts_tx``
+   * - M42
+     - ``lh_pps``: ``lock_gate_r`` reset high
+     - equivalent
+     - ``M42.eqy`` on ``lh_pps``. The gate is read only together with ``enable_r``, which resets low and loads from the settings in the same cycle.
+   * - M43
+     - ``lh_pps``: the pulse register reset high
+     - killed
+     - ``test_lh_pps.test_pulse_position_nominal``
+   * - M44
+     - ``lh_ptp_parse``: the frame age counter stuck
+     - killed
+     - ``test_lh_ptp_parse.test_format_matrix``
 
 Waivers
 -------
@@ -200,5 +258,16 @@ because a run of forwards to one bin whose writes are masked by a dump clear kee
 Rows proved equivalent have the status ``equivalent`` in the table, and waived rows the status ``waived``.
 ``dv/mutants/run.sh`` skips waived rows and proves the equivalent rows again with eqy on the current tree instead
 of simulating them, so a change to the RTL that makes one of them visible fails ``make mutants-ci``. The lines of
-M17 and M30 moved when the receive unit and the stamper were reworked for short resets. Their text is unchanged,
-and their line numbers in the table were updated to where that text now stands.
+M17 and M30 moved when the receive unit and the stamper were reworked for short resets, and many rows moved again
+when units were pipelined for timing margin. ``mutate.py relocate`` moves a row to the one line of its file, or of
+its folder when a module was split, that still holds its old text. Three rows follow a line whose operands were
+renamed by that work, with the same operator fault on the renamed text: M18 (``step_amount`` became
+``step_amount_r``), M35 (``mul_done`` became the port ``i_mul_done`` when the servo's sequencer was split out) and
+M39 (``alu_cin`` became the port ``o_alu_cin`` of the operand module). M01 and M02 left the table because their
+lines are gone, so the table holds 42 rows, 28 from the first draw and 14 from the second.
+
+The equivalence proofs use SymbiYosys's PDR engine alone. The ``.eqy`` files first also had a ``sat`` strategy,
+which eqy runs as a temporal induction whose base cases, with the options it passes on this machine's Yosys, are
+never checked: it reported a visible reset-value fault of the pulse-per-second unit as equivalent, where the
+SymbiYosys strategy found the difference. That strategy was removed from every file, each proof now joins the bits
+of a signal into one piece, and M05, M21, M26, M40 and M42 were proved again without it.

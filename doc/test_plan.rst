@@ -6,9 +6,11 @@ modules under test, with the assertions in the RTL enabled. A test fails on a wr
 on its cycle watchdog. Expected values come from the Python model in ``dv/model`` or, in a unit testbench, from that
 unit's own model, both written from the specification.
 
-We test at two levels. The hard units (the counter, the matcher and the record writer) and the smaller ones each have
-a testbench of their own under ``dv/unit``, which checks every output cycle by cycle. The top-level suites under
-``dv/tests`` drive the block through its ports only, as the MACs, the feed handler, the memory and software would.
+We test at two levels. The hard units (the counter, the matcher, the record writer and the servo) and the smaller
+ones each have a testbench of their own under ``dv/unit``, which checks every output cycle by cycle. The top-level
+suites under ``dv/tests`` drive the block through its ports only, as the MACs, the feed handler, the memory, the
+grandmaster and software would. The grandmaster model builds PTP frames as raw payloads under scapy's layers, and
+every Delay_Req the block sends is decoded by tshark's PTP dissector in the suites that see it (``ts_tx``, ``ptp``).
 
 Invariants
 ----------
@@ -22,10 +24,12 @@ The three invariants of the block are checked wherever a test can see them.
      - Where it is checked
    * - Time never goes backward except on a commanded step or set.
      - The counter's own assertion, the counter testbench against its model every cycle, the stamp scoreboard of the
-       top suite (per port, within one epoch), and successive full-time register reads.
+       top suite (per port, within one epoch), successive full-time register reads, and the system test, which
+       watches the time bus in every cycle while the servo steers it.
    * - Each message gets exactly one stamp and at most one pairing record.
      - The top-level stamp scoreboard (one stamp per accepted event, 4 cycles later, in order), the matcher
-       testbench's per-message record count, and the record suite's comparison with the matcher model.
+       testbench's per-message record count, the record suite's comparison with the matcher model, and the system
+       test.
    * - No record disappears without a counted loss record.
      - Every record-writer test, unit and top level, checks that records produced equal records delivered plus the
        drops reported in delivered loss records plus the lost counters, per source.
@@ -38,42 +42,64 @@ Cases
 
    * - Case
      - Test
-   * - phase step and negative slew across the second rollover
+   * - a phase step while a Follow_Up is in flight
+     - ``ptp:test_engine.test_phase_step_while_follow_up_in_flight``
+   * - a negative slew across the nanosecond-to-second rollover
      - ``tod:test_lh_tod.test_negative_slew_across_rollover``, ``top:test_stamp.test_stamp_negative_slew_across_rollover``,
        ``top:test_stamp.test_stamp_phase_step_mid_traffic``
    * - sequence wrap with line B arriving after age-out
      - ``rec:test_match.test_wrap_with_b_after_age_out``, ``match:test_lh_ab_match.test_age_out_across_wrap``
+   * - a Delay_Resp addressed to another port identity
+     - ``ptp:test_engine.test_delay_resp_to_another_port``
    * - a full record ring in the same cycle as a histogram snapshot
-     - ``rec:test_dma.test_full_ring_with_snapshot`` (the snapshot is requested once drops are seen, so the cycle is
-       not exact), ``dma:test_lh_rec_dma.test_hist_while_stopped``
+     - ``rec:test_ring_snapshot.test_snapshot_around_fill`` (the snapshot request swept from three cycles before to
+       three after the cycle in which the ring fills) and ``rec:test_ring_snapshot.test_cover_snapshot_in_fill_cycle``
+       (the cover point of the exact coincidence), ``dma:test_lh_rec_dma.test_hist_while_stopped``
+   * - real line skew: B trails A by 40 us (every message pairs) and by 50 us (late one-sided records, counted)
+     - ``rec:test_line_skew.test_skew_40us_pairs``, ``rec:test_line_skew.test_skew_50us_late``
+   * - the snapshot time in histogram dump headers
+     - ``rec:test_snap_time.test_snapshot_times``, ``hist:test_lh_hist.test_short_reset_snapshot_time``
+   * - the PTP parser's formats and discards (L2, IPv4 at IHL 5, 6 and 15, IPv6, 0 to 2 VLAN tags of both TPIDs,
+       fragments, truncation at every field boundary, bad version, the MAC error flag, back-to-back minimum frames)
+     - ``ptp:test_parse`` at the top, ``ptp_parse:test_lh_ptp_parse`` in the parser's testbench
+   * - the PTP engine's exchanges and discards, restart, and a block reset in mid-exchange
+     - ``ptp:test_engine``
+   * - every Delay_Req decoded by tshark, in every transport, with backpressure and a missing sideband
+     - ``ts_tx:test_lh_ts_tx``, ``ptp:test_engine``
+   * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
+       frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
+       locked) against the bit-exact model
+     - ``servo:test_lh_servo``, ``servo:test_lh_servo_bounds``
+   * - targets 2, 3 and 4 through real PTP frames at a Sync interval of 2^-16 s
+     - ``sync:test_target2`` (both signs of 50 ppm, with the target 4 comparison), ``sync_var:test_target3``,
+       ``sync_reset:test_reset_while_locked``
+   * - the servo's commands meeting register commands on the counter
+     - ``tod:test_lh_tod`` (the servo tests of that testbench)
+   * - the pulse per second and event capture
+     - ``pps:test_lh_pps``, ``top:test_pps.test_pps_position_gating_steps``, ``top:test_pps.test_event_capture``
+   * - every register of the timing path through the header's offsets, and interrupt bits 8 to 15
+     - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``
    * - each reset alone, in mid-traffic, and an access in the first cycle after it ends
-     - ``top:test_reset`` (hard reset), ``stress_short:test_short_reset`` and the ``test_short_resets`` tests of the
-       receive, register and counter testbenches (hard resets of one and two cycles), ``rec:test_match.test_flush_and_resync_mid_traffic`` (matcher flush and
-       resync), ``rec:test_dma.test_ring_reset_mid_traffic`` (ring reset), and the unit testbenches' reset tests
+     - ``top:test_reset`` (hard reset), ``stress_short:test_short_reset`` and the ``test_short_reset*`` tests of the
+       receive, register, counter, matcher, histogram and record writer testbenches (hard resets of one and two
+       cycles), ``rec:test_match.test_flush_and_resync_mid_traffic`` (matcher flush and resync),
+       ``rec:test_dma.test_ring_reset_mid_traffic`` (ring reset), ``ptp:test_engine.test_restart_in_mid_exchange``
+       (PTP restart), ``ptp:test_engine.test_block_reset_in_mid_exchange``, ``sync_reset:test_reset_while_locked``,
+       and the unit testbenches' reset tests
    * - line rate with 1 us memory latency (target 1)
      - ``rec:test_target1.test_target1_line_rate``
-   * - everything at once, with the three invariants checked and records compared with the models
+   * - the whole block: the servo locks from 50 ppm while all four feed ports run at line rate with 1 us memory
+       latency, with the invariants checked
+     - ``system:test_system.test_servo_lock_under_line_rate``
+   * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
      - the last column of the design review table
-
-Cases for the units not built yet
----------------------------------
-
-These are written down now so that the timing-path units land with them.
-
-* A phase step while a Follow_Up is in flight: the measurement is discarded and counted, and the next one is used.
-* A Delay_Resp addressed to another port identity: discarded and counted, and the outstanding Delay_Req still
-  completes or expires.
-* One lost Delay_Resp and one missing transmit sideband: the next measurement completes (DR-04).
-* A lost Sync during acquisition: the frequency estimate still meets the lock target (DR-11).
-* A 1 s Sync interval, 50 ppm error and a Delay_Req half an interval after its Sync, run in the servo model and in a
-  servo unit test with the real interval: the offset is within 2 ns after 64 intervals (DR-17).
-* Every Delay_Req the block sends decodes in tshark's PTP dissector.
-* Targets 2, 3 and 4 (lock from 50 ppm, RMS offset under +-8 ns delay variation, tracking the floating-point servo).
 
 Cover points
 ------------
 
 Line and branch coverage is measured in Verilator by ``make coverage`` (see the coverage page). The cover points of
-this plan are the cases above, each of which is a named test, so a passing ``make test`` run hits all of them.
+this plan are the cases above, each of which is a named test, so a passing ``make test`` run hits all of them. The
+exact coincidence of a full ring and a snapshot request is a counted cover point inside its test, which fails if it
+was not hit.
