@@ -127,11 +127,15 @@ module lh_rec_dma_burst
   logic wb_pick;
   logic issue_wb;
   logic issue_data;
+  logic data_ready;
   logic full_close;
   logic timeout_close;
   logic stop_close;
   logic [BEAT_W-1:0] seg_next;
   logic [SEG_INDEX_W:0] seg_index_next;
+  logic [AXI_ADDR_W-1:0] open_addr_step;
+  logic [AXI_ADDR_W-1:0] open_addr_aw_ready;
+  logic [AXI_ADDR_W-1:0] open_addr_aw_stall;
   logic discard_mode;
 
   wcmd_t wcmd_in;
@@ -167,8 +171,8 @@ module lh_rec_dma_burst
   assign aw_free = !aw_valid_r || i_axi_awready;
   assign wb_pick = i_wb_valid && (wb_out_r < 3'(MAX_WB_BURSTS));
   assign issue_wb = wb_pick && aw_free && wcmd_ready;
-  assign issue_data = want && !issue_wb && aw_free && wcmd_ready
-      && (data_out_r < 6'(MAX_DATA_BURSTS));
+  assign data_ready = want && !wb_pick && wcmd_ready && (data_out_r < 6'(MAX_DATA_BURSTS));
+  assign issue_data = data_ready && aw_free;
   assign o_wb_issue = issue_wb;
   assign o_issue_valid = issue_data;
   assign o_issue_slot = open_slot_r;
@@ -198,27 +202,47 @@ module lh_rec_dma_burst
     end
   end
 
+  // The segment carry increments the address bits up to bit 31 only. A buffer is shorter than 4 GB,
+  // so it crosses a 4 GB line at most once, and the upper half then takes the value formed when the
+  // buffer was taken.
+  always_comb begin
+    open_addr_step = open_addr_r;
+    if (seg_next == FULL_BURST) begin
+      open_addr_step[31:8] = seg_index_next[SEG_INDEX_W-1:0];
+      open_addr_step[7:0]  = '0;
+      if (seg_index_next[SEG_INDEX_W]) begin
+        open_addr_step[AXI_ADDR_W-1:32] = open_hi_plus_r;
+      end
+    end else begin
+      open_addr_step[7:BEAT_SHIFT] = seg_next[2:0];
+    end
+  end
+
+  // The AW ready port arrives late in the cycle, so both next addresses are formed from registers
+  // and the port only selects between them at the flop. A take never meets an issue, because a
+  // burst needs an open buffer.
+  always_comb begin
+    if (take) begin
+      open_addr_aw_ready = i_head_addr;
+      open_addr_aw_stall = i_head_addr;
+    end else begin
+      open_addr_aw_ready = data_ready ? open_addr_step : open_addr_r;
+      open_addr_aw_stall = (data_ready && !aw_valid_r) ? open_addr_step : open_addr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    open_addr_r <= i_axi_awready ? open_addr_aw_ready : open_addr_aw_stall;
+  end
+
   always_ff @(posedge i_clk) begin
     if (take) begin
       open_slot_r <= i_alloc_slot;
-      open_addr_r <= i_head_addr;
       open_hi_plus_r <= i_head_addr[AXI_ADDR_W-1:32] + 1'b1;
       open_left_r <= i_head_length[31:BEAT_SHIFT];
       open_used_r <= 1'b0;
       open_timer_r <= '0;
     end else if (issue_data) begin
-      // The segment carry increments the address bits up to bit 31 only. A buffer is shorter than
-      // 4 GB, so it crosses a 4 GB line at most once, and the upper half then takes the value formed
-      // when the buffer was taken.
-      if (seg_next == FULL_BURST) begin
-        open_addr_r[31:8] <= seg_index_next[SEG_INDEX_W-1:0];
-        open_addr_r[7:0]  <= '0;
-        if (seg_index_next[SEG_INDEX_W]) begin
-          open_addr_r[AXI_ADDR_W-1:32] <= open_hi_plus_r;
-        end
-      end else begin
-        open_addr_r[7:BEAT_SHIFT] <= seg_next[2:0];
-      end
       open_left_r  <= open_left_r - LEFT_W'(len);
       open_used_r  <= 1'b1;
       open_timer_r <= '0;
@@ -427,6 +451,10 @@ module lh_rec_dma_burst
   // The queued command is of the kind that issued
   a_wcmd_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wcmd_push |-> (wcmd_in.wb == issue_wb));
+
+  // A buffer is never taken while a burst is ready
+  a_take_no_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !data_ready);
 
   // Outstanding limits
   a_data_limit :
