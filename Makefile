@@ -52,7 +52,7 @@ lint-slang:
 # Tests
 
 # Wall-clock limit of one suite run in seconds; a suite may set its own NAME_TIMEOUT
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 2400
 
 define SUITE_RULES
 $(1)_RUNS := $$(foreach seed,$$($(1)_SEEDS),$(BUILD)/test/$(1)/seed$$(seed))

@@ -16,10 +16,10 @@ Checks not run
 
 * Place and route, equivalence of the routed netlist, the gate-level test and the check that the netlist leaves reset
   with every control output known (``make pnr``) are not written. They belong to a release.
-* ``make coverage`` and ``make formal`` run outside CI, because CI adds them once every unit runs at the top level.
-* Timing has been checked by synthesis only. The last ``make synth`` run leaves 4 ps in the record writer, 20 ps in
-  the matchers and 19 ps by the synthesis tool's own layout estimate, and the figures move by tens of ps from one
-  run to the next. These margins may not hold after layout.
+* Timing has been checked by synthesis only. The last ``make synth`` run leaves at least 255 ps in every unit, but
+  the synthesis tool's own layout estimate leaves 3 ps, on a path from the reset input to an AXI4-Lite ready
+  output, and the figures of a unit move by up to about 170 ps between runs in which its own text did not change.
+  Whether the margins hold after layout is not known until ``make pnr`` exists and runs.
 
 Weaknesses
 ----------

@@ -52,13 +52,13 @@ Cases
    * - a Delay_Resp addressed to another port identity
      - ``ptp:test_engine.test_delay_resp_to_another_port``
    * - a full record ring in the same cycle as a histogram snapshot
-     - ``rec:test_ring_snapshot.test_snapshot_around_fill`` (the snapshot request swept from three cycles before to
-       three after the cycle in which the ring fills) and ``rec:test_ring_snapshot.test_cover_snapshot_in_fill_cycle``
+     - ``rec_long:test_ring_snapshot.test_snapshot_around_fill`` (the snapshot request swept from three cycles before to
+       three after the cycle in which the ring fills) and ``rec_long:test_ring_snapshot.test_cover_snapshot_in_fill_cycle``
        (the cover point of the exact coincidence), ``dma:test_lh_rec_dma.test_hist_while_stopped``
    * - real line skew: B trails A by 40 us (every message pairs) and by 50 us (late one-sided records, counted)
-     - ``rec:test_line_skew.test_skew_40us_pairs``, ``rec:test_line_skew.test_skew_50us_late``
+     - ``rec_long:test_line_skew.test_skew_40us_pairs``, ``rec_long:test_line_skew.test_skew_50us_late``
    * - the snapshot time in histogram dump headers
-     - ``rec:test_snap_time.test_snapshot_times``, ``hist:test_lh_hist.test_short_reset_snapshot_time``
+     - ``rec_long:test_snap_time.test_snapshot_times``, ``hist:test_lh_hist.test_short_reset_snapshot_time``
    * - the PTP parser's formats and discards (L2, IPv4 at IHL 5, 6 and 15, IPv6, 0 to 2 VLAN tags of both TPIDs,
        fragments, truncation at every field boundary, bad version, the MAC error flag, back-to-back minimum frames)
      - ``ptp:test_parse`` at the top, ``ptp_parse:test_lh_ptp_parse`` in the parser's testbench
