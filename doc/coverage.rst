@@ -103,8 +103,10 @@ package, the same-second arm of ``stamp_older`` in ``lh_ab_match.sv`` and the ei
 Results
 -------
 
-Measured by ``make -j4 coverage`` at seed 1 over every registered suite. All 124 tests passed in Verilator. The
-Verilator builds took 823 s and the runs 258 s, summed over the suites.
+Measured by ``make -j4 coverage`` at seed 1 over every registered suite, on the tree before the last timing changes
+of the counter, the receive units, the stampers and the record writer and before the servo was split into three
+modules. All 219 tests passed in Verilator. The Verilator builds took 1,886 s and the runs 3,112 s, summed over the
+suites. CI runs the target on every landing, so the current figures are in its log.
 
 .. list-table::
    :header-rows: 1
@@ -120,52 +122,68 @@ Verilator builds took 823 s and the runs 258 s, summed over the suites.
      - 62 / 62
      - 100.0%
    * - csr
-     - 456 / 456
+     - 885 / 885
      - 100.0%
-     - 252 / 252
+     - 510 / 510
      - 100.0%
    * - dma
-     - 502 / 510
-     - 98.4%
-     - 206 / 214
-     - 96.3%
+     - 551 / 557
+     - 98.9%
+     - 236 / 243
+     - 97.1%
    * - hist
-     - 240 / 240
+     - 241 / 241
      - 100.0%
      - 84 / 86
      - 97.7%
    * - match
-     - 422 / 422
+     - 428 / 428
      - 100.0%
-     - 124 / 124
+     - 126 / 126
      - 100.0%
    * - pkg
      - 19 / 19
      - 100.0%
      - 4 / 4
      - 100.0%
-   * - tod
-     - 316 / 316
+   * - pps
+     - 135 / 135
      - 100.0%
-     - 94 / 94
+     - 39 / 39
+     - 100.0%
+   * - ptp
+     - 989 / 1001
+     - 98.8%
+     - 330 / 333
+     - 99.1%
+   * - servo
+     - 636 / 661
+     - 96.2%
+     - 271 / 297
+     - 91.2%
+   * - tod
+     - 336 / 336
+     - 100.0%
+     - 96 / 96
      - 100.0%
    * - ts
-     - 182 / 182
+     - 192 / 192
      - 100.0%
-     - 70 / 70
+     - 77 / 77
      - 100.0%
    * - total
-     - 2268 / 2276
-     - 99.6%
-     - 896 / 906
-     - 98.9%
+     - 4543 / 4586
+     - 99.1%
+     - 1835 / 1873
+     - 98.0%
 
 The total meets the 90% target.
 
 Not yet hit
 -----------
 
-These arms were not taken by any suite in the run above, and each one needs a test:
+These arms were not taken by any suite in the earlier run of the feed-path units, and each one needs a test. The
+arms left in the timing-path units (about 40 in the servo and the PTP units) have not been listed one by one yet:
 
 - record writer: a ring size of one entry (``ring_log2`` of 0) and the clamp at 16 bits, a ring reset while
   stopped, loss records of two feeds in one cycle, the saturation of the open-buffer and flush timers, and an
