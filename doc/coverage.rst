@@ -103,10 +103,9 @@ package, the same-second arm of ``stamp_older`` in ``lh_ab_match.sv`` and the ei
 Results
 -------
 
-Measured by ``make -j4 coverage`` at seed 1 over every registered suite, on the tree before the last timing changes
-of the counter, the receive units, the stampers and the record writer and before the servo was split into three
-modules. All 219 tests passed in Verilator. The Verilator builds took 1,886 s and the runs 3,112 s, summed over the
-suites. CI runs the target on every landing, so the current figures are in its log.
+Measured by ``make coverage`` at seed 1 over every registered suite, in the CI run of the tree that added the
+timing path. All 239 tests passed in Verilator. The Verilator builds took 4,255 s and the runs 4,216 s, summed over
+the suites.
 
 .. list-table::
    :header-rows: 1
@@ -127,10 +126,10 @@ suites. CI runs the target on every landing, so the current figures are in its l
      - 510 / 510
      - 100.0%
    * - dma
-     - 551 / 557
+     - 561 / 567
      - 98.9%
-     - 236 / 243
-     - 97.1%
+     - 244 / 251
+     - 97.2%
    * - hist
      - 241 / 241
      - 100.0%
@@ -152,19 +151,19 @@ suites. CI runs the target on every landing, so the current figures are in its l
      - 39 / 39
      - 100.0%
    * - ptp
-     - 989 / 1001
+     - 1002 / 1014
      - 98.8%
-     - 330 / 333
+     - 333 / 336
      - 99.1%
    * - servo
-     - 636 / 661
-     - 96.2%
-     - 271 / 297
-     - 91.2%
+     - 659 / 665
+     - 99.1%
+     - 291 / 301
+     - 96.7%
    * - tod
-     - 336 / 336
+     - 369 / 369
      - 100.0%
-     - 96 / 96
+     - 107 / 107
      - 100.0%
    * - ts
      - 192 / 192
@@ -172,10 +171,10 @@ suites. CI runs the target on every landing, so the current figures are in its l
      - 77 / 77
      - 100.0%
    * - total
-     - 4543 / 4586
-     - 99.1%
-     - 1835 / 1873
-     - 98.0%
+     - 4622 / 4646
+     - 99.5%
+     - 1877 / 1899
+     - 98.8%
 
 The total meets the 90% target.
 
