@@ -21,6 +21,10 @@ Checks not run
   output, and the figures of a unit move by up to about 170 ps between runs in which its own text did not change.
   Whether the margins hold after layout is not known until ``make pnr`` exists and runs.
 
+* CI aims at half an hour. Its last full run (``bash .ci/run``) took 36 minutes on this machine, with the tests,
+  mutants, formal proofs and coverage running side by side. The closed-loop target runs and the system test set the
+  length.
+
 Weaknesses
 ----------
 
