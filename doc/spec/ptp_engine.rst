@@ -308,9 +308,18 @@ the request in state ASKED.
    * - TIMED
      - an accepted Delay_Resp, to IDLE
 
-In every state other than IDLE, the next due time and the timeout both end the request as lost. The timeout
-counts from the request pulse: a request in cycle q with ``dreq_timeout`` = T is lost in cycle q + T. Transmitter
+In every state other than IDLE, the next due time and the timeout both end the request as lost. Transmitter
 reports that do not match the outstanding request in its state are ignored.
+
+The timeout works on the age of the request, which is c - q in cycle c for a request pulse in cycle q. The age
+stops at 2^32 - 1 instead of wrapping. The request is lost in the first cycle in which ``dreq_timeout`` (as it
+reaches ``i_cfg`` in that cycle) is not 0 and the age is equal to it or greater. With T held constant, a request
+in cycle q is lost in cycle q + T. When T is lowered to a value at or below the age of the outstanding request, the
+request is lost in the first cycle in which the new value reaches ``i_cfg``. For a write of ``DREQ_TIMEOUT`` whose
+later handshake is in cycle h, that is cycle h + 2, the cycle in which ``BVALID`` rises, and the ``DREQ_LOST``
+counter in ``o_sts`` moves in cycle h + 4. For example, a request made in cycle 100 with T = 0 and a write that
+lowers T to 20 reaching ``i_cfg`` in cycle 150 is lost in cycle 150. A new value above the age ends the request
+when its age reaches that value.
 
 Where two events meet
 ---------------------

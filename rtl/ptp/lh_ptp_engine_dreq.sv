@@ -128,7 +128,8 @@ module lh_ptp_engine_dreq
   assign done_match = i_dreq_done_valid && (state_r == DREQ_SENT) && (i_dreq_done.seq_id == seq_r);
   assign abandon = done_match && !i_dreq_done.ok;
   assign timed = done_match && i_dreq_done.ok;
-  assign timeout_hit = (i_timeout != '0) && (age_r == i_timeout);
+  // Compared with at-least, so a timeout lowered below the age of the outstanding request ends it at once
+  assign timeout_hit = (i_timeout != '0) && (age_r >= i_timeout);
   assign expire = (timer_out || timeout_hit) && (state_r != DREQ_IDLE) && !i_resp_accept && !abandon;
 
   always_ff @(posedge i_clk) begin
@@ -146,12 +147,14 @@ module lh_ptp_engine_dreq
   end
 
   // Age of the outstanding request, 1 in the cycle after the request pulse
+  // It holds at all-ones rather than wrapping, because a request can stay outstanding for longer than 2^32
+  // cycles when the timeout is 0, and a timeout written later must still find it old.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       age_r <= '0;
     end else if (request) begin
       age_r <= 32'd1;
-    end else if (state_r != DREQ_IDLE) begin
+    end else if (state_r != DREQ_IDLE && age_r != '1) begin
       age_r <= age_r + 32'd1;
     end
   end

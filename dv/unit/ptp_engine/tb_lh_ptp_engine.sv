@@ -100,6 +100,15 @@ module tb_lh_ptp_engine;
     dreq_req_q <= dreq_req;
   end
 
+  // Cycle of the last expiry, for the timeout test
+  int unsigned expire_cycle;
+
+  initial expire_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_dreq.expire) expire_cycle <= cycles;
+  end
+
   // Cycle watchdog over the whole run
   initial cycles = 0;
   always @(posedge clk) begin

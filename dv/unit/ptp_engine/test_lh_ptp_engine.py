@@ -674,3 +674,54 @@ async def test_resp_meets_due(dut):
     await env.tick(delay_resp(1, (0, 100)))
     await env.settle()
     assert_counts(env, DELAY_RESP=1, DREQ_LOST=1, DREQ=3, RESP_UNKNOWN=1)
+
+
+@cocotb.test()
+async def test_timeout_lowered(dut):
+    """A timeout lowered to the age of the outstanding request or below ends it in the first cycle the engine
+    sees the new value, and one lowered to a value above the age ends it when the age reaches that value."""
+    env = await start(dut, dreq_seed=1)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = None
+
+    async def one_request(seq):
+        env.tx_busy_until = -1
+        env.cfg["dreq_timeout"] = 0
+        lost = env.count("DREQ_LOST")
+        await env.send(sync(seq, (0, 0), (0, 0, 0)))
+        await env.idle(8)
+        assert env.requests and env.sts["dreq_state"] == 2 and env.count("DREQ_LOST") == lost
+        return env.requests[-1], lost
+
+    async def lower_at(request, age, timeout):
+        """Write the timeout in the cycle the request is age cycles old, and return the harness cycle then."""
+        await env.idle(request + age - env.cycle)
+        env.cfg["dreq_timeout"] = timeout
+        written = int(dut.cycles.value)
+        await env.tick()
+        return written
+
+    # Below the age: lost in the cycle of the write
+    request, lost = await one_request(1)
+    written = await lower_at(request, 50, 20)
+    assert int(dut.expire_cycle.value) == written, (int(dut.expire_cycle.value), written)
+    await env.tick()
+    assert env.sts["dreq_state"] == 0
+    await env.idle(2)
+    assert_counts(env, DREQ_LOST=lost + 1, DREQ_ABANDONED=0)
+
+    # Equal to the age
+    request, lost = await one_request(2)
+    written = await lower_at(request, 30, 30)
+    assert int(dut.expire_cycle.value) == written
+    await env.idle(3)
+    assert_counts(env, DREQ_LOST=lost + 1)
+
+    # Above the age: lost at request + 40
+    request, lost = await one_request(3)
+    written = await lower_at(request, 10, 40)
+    await env.idle(45)
+    assert int(dut.expire_cycle.value) == written + 30, (int(dut.expire_cycle.value), written)
+    assert_counts(env, DREQ_LOST=lost + 1)
+    assert env.sts["dreq_state"] == 0
