@@ -100,13 +100,34 @@ module tb_lh_ptp_engine;
     dreq_req_q <= dreq_req;
   end
 
-  // Cycle of the last expiry, for the timeout test
+  // Probes of the same-cycle meetings and of the expiry cycle
+  // The directed tests read these counts, so that a test whose timing drifts fails instead of missing its
+  // meeting. The compare with 2'd2 is the decision phase of the message unit.
+  int unsigned meet_restart_decide;
+  int unsigned meet_resp_due;
+  int unsigned meet_resp_timeout;
+  int unsigned meet_done_due;
+  int unsigned meet_done_timeout;
   int unsigned expire_cycle;
 
-  initial expire_cycle = 0;
+  initial begin
+    meet_restart_decide = 0;
+    meet_resp_due = 0;
+    meet_resp_timeout = 0;
+    meet_done_due = 0;
+    meet_done_timeout = 0;
+    expire_cycle = 0;
+  end
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_dreq.expire) expire_cycle <= cycles;
+    if (rst_n) begin
+      if (dut.clear && dut.u_rx.phase_r == 2'd2) meet_restart_decide <= meet_restart_decide + 1;
+      if (dut.u_dreq.i_resp_accept && dut.u_dreq.timer_out) meet_resp_due <= meet_resp_due + 1;
+      if (dut.u_dreq.i_resp_accept && dut.u_dreq.timeout_hit) meet_resp_timeout <= meet_resp_timeout + 1;
+      if (dut.u_dreq.done_match && dut.u_dreq.timer_out) meet_done_due <= meet_done_due + 1;
+      if (dut.u_dreq.done_match && dut.u_dreq.timeout_hit) meet_done_timeout <= meet_done_timeout + 1;
+      if (dut.u_dreq.expire) expire_cycle <= cycles;
+    end
   end
 
   // Cycle watchdog over the whole run

@@ -656,11 +656,13 @@ async def test_resp_meets_due(dut):
 
     # Sync in cycle s is decided in s + 3 and the request falls due in s + 4 + D; a message in cycle r is
     # decided in r + 3
+    before = meetings(dut)
     start_cycle = env.cycle
     await env.tick(sync(2, (0, 0), (0, 10, 0)))
     await env.idle(start_cycle + 1 + delays[1] - env.cycle)
     await env.tick(delay_resp(0, (0, 100)))
     await env.settle()
+    assert_met(dut, before, meet_resp_due=1)
     assert_counts(env, DELAY_RESP=1, DREQ_LOST=0, DREQ=2, RESP_UNKNOWN=0)
     assert env.sts["exchange_pending"] == 1
     # The request pulse follows the due cycle, which is the response's decision cycle
@@ -674,6 +676,22 @@ async def test_resp_meets_due(dut):
     await env.tick(delay_resp(1, (0, 100)))
     await env.settle()
     assert_counts(env, DELAY_RESP=1, DREQ_LOST=1, DREQ=3, RESP_UNKNOWN=1)
+    assert_met(dut, before, meet_resp_due=1)
+
+
+MEETINGS = ("meet_restart_decide", "meet_resp_due", "meet_resp_timeout", "meet_done_due", "meet_done_timeout")
+
+
+def meetings(dut):
+    return {name: int(getattr(dut, name).value) for name in MEETINGS}
+
+
+def assert_met(dut, before, **expected):
+    """The harness probes saw exactly the named meetings since before, each in one cycle."""
+    after = meetings(dut)
+    got = {name: after[name] - before[name] for name in MEETINGS}
+    want = {name: expected.get(name, 0) for name in MEETINGS}
+    assert got == want, f"meetings {got}, expected {want}"
 
 
 @cocotb.test()
@@ -725,3 +743,125 @@ async def test_timeout_lowered(dut):
     assert int(dut.expire_cycle.value) == written + 30, (int(dut.expire_cycle.value), written)
     assert_counts(env, DREQ_LOST=lost + 1)
     assert env.sts["dreq_state"] == 0
+
+
+@cocotb.test()
+async def test_restart_meets_decision(dut):
+    """A restart in the cycle a Sync is decided wins: the Sync leaves no count, no master, no measurement and
+    no timer, and the same Sync afterwards is accepted as the first one."""
+    env = await start(dut, learn=1, dreq_seed=0x30)
+    await env.tick(restart=True)
+    await env.idle(2)
+    before = meetings(dut)
+    # A message in cycle m is decided in m + 3
+    await env.tick(sync(1, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.idle(2)
+    await env.tick(restart=True)
+    await env.settle()
+    assert_met(dut, before, meet_restart_decide=1)
+    assert_only(env)
+    assert env.meas == [] and env.requests == []
+    assert (env.sts["master_learned"], env.sts["dreq_armed"], env.sts["dreq_due"]) == (0, 0, 0)
+
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.settle()
+    assert_met(dut, before, meet_restart_decide=1)
+    assert_only(env, SYNC=1, MEAS=1)
+    assert env.sts["master_port"] == MASTER and env.sts["dreq_armed"] == 1
+
+
+@cocotb.test()
+async def test_resp_meets_timeout(dut):
+    """A Delay_Resp decided in the cycle the timeout ends its request completes it, and nothing is lost."""
+    timeout = 40
+    env = await start(dut, dreq_seed=0x10, dreq_timeout=timeout)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = 3
+    env.tx_t3 = (0, 50, 0)
+    before = meetings(dut)
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + 8)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 3
+    request = env.requests[0]
+    # Decided in r + 3 = request + timeout
+    await env.idle(request + timeout - 3 - env.cycle)
+    await env.tick(delay_resp(0, (0, 100)))
+    await env.settle()
+    assert_met(dut, before, meet_resp_timeout=1)
+    assert_counts(env, DELAY_RESP=1, DREQ_LOST=0, DREQ=1, RESP_UNKNOWN=0)
+    assert env.sts["exchange_pending"] == 1 and env.sts["dreq_state"] == 0
+
+
+async def done_at_timeout(dut, ok):
+    timeout = 40
+    env = await start(dut, dreq_seed=0x10, dreq_timeout=timeout)
+    await env.tick(restart=True)
+    await env.idle(2)
+    # The report comes tx_delay cycles after the cycle that follows the request
+    env.tx_delay = timeout - 1
+    env.tx_ok = ok
+    before = meetings(dut)
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + timeout + 10)
+    assert len(env.requests) == 1
+    assert_met(dut, before, meet_done_timeout=1)
+    assert env.sts["dreq_state"] == 0
+    return env
+
+
+async def done_at_due(dut, ok):
+    seed = 0x40
+    env = await start(dut, dreq_seed=seed)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = None
+    env.tx_ok = ok
+    before = meetings(dut)
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(seed + 10)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 2
+    # Sync in cycle s falls due in s + 4 + D, and the transmitter reports in that cycle
+    delay = lfsr_step(seed) & 0xFFF
+    start_cycle = env.cycle
+    env.tx_done_at = env.tx_busy_until = start_cycle + 4 + delay
+    await env.tick(sync(2, (0, 0), (0, 10, 0)))
+    await env.idle(delay + 10)
+    assert_met(dut, before, meet_done_due=1)
+    assert env.requests[1] == start_cycle + 5 + delay, (env.requests, start_cycle)
+    return env
+
+
+@cocotb.test()
+async def test_abandon_meets_timeout(dut):
+    """An abandon report in the cycle of the timeout is counted once, as abandoned."""
+    env = await done_at_timeout(dut, ok=False)
+    assert_counts(env, DREQ=1, DREQ_LOST=0, DREQ_ABANDONED=1)
+
+
+@cocotb.test()
+async def test_sent_meets_timeout(dut):
+    """A t3 report in the cycle of the timeout is too late: the request is counted lost and its response is
+    unknown."""
+    env = await done_at_timeout(dut, ok=True)
+    assert_counts(env, DREQ=1, DREQ_LOST=1, DREQ_ABANDONED=0)
+    await env.sent(delay_resp(0, (0, 100)))
+    assert_counts(env, DELAY_RESP=0, RESP_UNKNOWN=1)
+
+
+@cocotb.test()
+async def test_abandon_meets_due(dut):
+    """An abandon report in the cycle the next request falls due is counted once, as abandoned, and the new
+    request follows."""
+    env = await done_at_due(dut, ok=False)
+    assert_counts(env, DREQ=2, DREQ_LOST=0, DREQ_ABANDONED=1)
+
+
+@cocotb.test()
+async def test_sent_meets_due(dut):
+    """A t3 report in the cycle the next request falls due is counted lost, and its t3 is not used."""
+    env = await done_at_due(dut, ok=True)
+    assert_counts(env, DREQ=2, DREQ_LOST=1, DREQ_ABANDONED=0)
+    assert env.sts["dreq_state"] != 3
+    await env.sent(delay_resp(0, (0, 100)))
+    assert_counts(env, DELAY_RESP=0, RESP_UNKNOWN=1)
