@@ -56,8 +56,9 @@ module lh_servo_operands
   localparam logic [31:0] NS_MAX = 32'd999_999_999;
   localparam int RECIP_W = 25;
 
-  // Reciprocals round(2^24 / n)
-  localparam logic [RECIP_W-1:0] RECIP[1:SPACING_MAX] = '{
+  // Reciprocals round(2^24 / n) at entry n mod 16, so that the legal spacings 1 to 16 index all 16 entries
+  localparam logic [RECIP_W-1:0] RECIP[16] = '{
+      RECIP_W'(1048576),
       RECIP_W'(16777216),
       RECIP_W'(8388608),
       RECIP_W'(5592405),
@@ -72,8 +73,7 @@ module lh_servo_operands
       RECIP_W'(1398101),
       RECIP_W'(1290555),
       RECIP_W'(1198373),
-      RECIP_W'(1118481),
-      RECIP_W'(1048576)
+      RECIP_W'(1118481)
   };
 
   function automatic logic signed [47:0] sat48(input wide_t value);
@@ -288,7 +288,7 @@ module lh_servo_operands
     case (i_step)
       S_MUL_RECIP: begin
         o_mul_a = sat48(i_t0);
-        o_mul_b = 32'(RECIP[i_spacing]);
+        o_mul_b = 32'(RECIP[i_spacing[3:0]]);
         o_mul_wide = 1'b1;
       end
       S_MUL_RATE_Q: begin
@@ -318,10 +318,12 @@ module lh_servo_operands
   end
 
   // Settings and measurement fields that the rest of the servo uses
+  // The top bit of the spacing is set only for 16, whose entry 0 no other legal spacing reaches.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_fields = ^{i_cfg.enable, i_cfg.lock_count, i_cfg.outlier_max, i_cfg.holdover_timeout,
-      i_meas.coarse, i_meas.sm_fresh, i_meas.seq_id, i_meas.sm_seq_id, i_meas.log_interval, i_meas.epoch};
+      i_meas.coarse, i_meas.sm_fresh, i_meas.seq_id, i_meas.sm_seq_id, i_meas.log_interval, i_meas.epoch,
+      i_spacing[SPACING_W-1]};
 
 endmodule
