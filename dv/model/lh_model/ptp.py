@@ -447,8 +447,8 @@ DECIDE_SPACING = 2
 
 # Engine counters in register order (index i at 0x840 + 4i)
 ENGINE_COUNTERS = ("SYNC", "FOLLOW_UP", "DELAY_RESP", "MEAS", "COARSE", "DREQ", "DREQ_LOST", "DREQ_ABANDONED",
-                   "OTHER", "DOMAIN", "MASTER", "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP",
-                   "RESP_PORT", "RESP_UNKNOWN", "EPOCH_SYNC", "EPOCH_DELAY", "RANGE", "OVERFLOW")
+                   "DOMAIN", "MASTER", "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP",
+                   "RESP_PORT", "RESP_UNKNOWN", "EPOCH_SYNC", "EPOCH_DELAY", "RANGE")
 
 REQ_IDLE, REQ_ASKED, REQ_SENT, REQ_TIMED = 0, 1, 2, 3
 
@@ -698,9 +698,9 @@ class EngineModel:
 
     def _decide(self, desc, d, bus_epoch):
         msg = desc.msg
+        # the parser hands the engine these three types only
         if msg.msg_type not in (SYNC, FOLLOW_UP, DELAY_RESP):
-            self.count("OTHER")
-            return "OTHER", None
+            raise ValueError(f"message type {msg.msg_type} never reaches the engine")
         if msg.domain != self.cfg.domain:
             self.count("DOMAIN")
             return "DOMAIN", None

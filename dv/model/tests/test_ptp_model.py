@@ -182,7 +182,8 @@ def test_engine_pairs_two_step_and_one_step():
     assert engine.message(_desc(PtpMsg(SYNC, seq_id=0x8002, src_port=GM), t2), 500, 0)[0] == "STALE"
     assert engine.message(_desc(PtpMsg(SYNC, seq_id=3, domain=1, src_port=GM), t2), 600, 0)[0] == "DOMAIN"
     assert engine.message(_desc(PtpMsg(SYNC, seq_id=3, src_port=GM), t2, ok=False), 700, 0)[0] == "SOF_BAD"
-    assert engine.message(_desc(PtpMsg(ptp.ANNOUNCE, src_port=GM), None), 800, 0)[0] == "OTHER"
+    with pytest.raises(ValueError):
+        engine.message(_desc(PtpMsg(ptp.ANNOUNCE, src_port=GM), None), 800, 0)
 
 
 def test_engine_delay_exchange_and_schedule():
