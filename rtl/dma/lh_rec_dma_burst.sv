@@ -416,10 +416,19 @@ module lh_rec_dma_burst
       w_data_r[160+:32] <= wcmd_head.wb_status;
       w_data_r[128+:32] <= wcmd_head.wb_count;
       w_strb_r <= WB_STRB;
-      w_last_r <= 1'b1;
     end else if (w_load_rec) begin
       w_data_r <= i_q_data.rec;
       w_strb_r <= '1;
+    end
+  end
+
+  // WLAST is a control output, so it leaves reset known
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_last_r <= 1'b0;
+    end else if (w_load_wb) begin
+      w_last_r <= 1'b1;
+    end else if (w_load_rec) begin
       w_last_r <= w_rec_last;
     end
   end
