@@ -456,7 +456,7 @@
 
 /* PTP engine: counters */
 #define LH_ENGINE_CNT_BASE               0x0840u
-#define LH_ENGINE_CNT_COUNT              22
+#define LH_ENGINE_CNT_COUNT              20
 #define LH_ENGINE_CNT(index)             (LH_ENGINE_CNT_BASE + 4u * (index))
 #define LH_ENGINE_CNT_SYNC               0x0840u
 #define LH_ENGINE_CNT_FOLLOW_UP          0x0844u
@@ -466,20 +466,18 @@
 #define LH_ENGINE_CNT_DREQ               0x0854u
 #define LH_ENGINE_CNT_DREQ_LOST          0x0858u
 #define LH_ENGINE_CNT_DREQ_ABANDONED     0x085Cu
-#define LH_ENGINE_CNT_OTHER              0x0860u
-#define LH_ENGINE_CNT_DOMAIN             0x0864u
-#define LH_ENGINE_CNT_MASTER             0x0868u
-#define LH_ENGINE_CNT_DUPLICATE          0x086Cu
-#define LH_ENGINE_CNT_STALE              0x0870u
-#define LH_ENGINE_CNT_SOF_BAD            0x0874u
-#define LH_ENGINE_CNT_FUP_NO_SYNC        0x0878u
-#define LH_ENGINE_CNT_SYNC_NO_FUP        0x087Cu
-#define LH_ENGINE_CNT_RESP_PORT          0x0880u
-#define LH_ENGINE_CNT_RESP_UNKNOWN       0x0884u
-#define LH_ENGINE_CNT_EPOCH_SYNC         0x0888u
-#define LH_ENGINE_CNT_EPOCH_DELAY        0x088Cu
-#define LH_ENGINE_CNT_RANGE              0x0890u
-#define LH_ENGINE_CNT_OVERFLOW           0x0894u
+#define LH_ENGINE_CNT_DOMAIN             0x0860u
+#define LH_ENGINE_CNT_MASTER             0x0864u
+#define LH_ENGINE_CNT_DUPLICATE          0x0868u
+#define LH_ENGINE_CNT_STALE              0x086Cu
+#define LH_ENGINE_CNT_SOF_BAD            0x0870u
+#define LH_ENGINE_CNT_FUP_NO_SYNC        0x0874u
+#define LH_ENGINE_CNT_SYNC_NO_FUP        0x0878u
+#define LH_ENGINE_CNT_RESP_PORT          0x087Cu
+#define LH_ENGINE_CNT_RESP_UNKNOWN       0x0880u
+#define LH_ENGINE_CNT_EPOCH_SYNC         0x0884u
+#define LH_ENGINE_CNT_EPOCH_DELAY        0x0888u
+#define LH_ENGINE_CNT_RANGE              0x088Cu
 
 /* PTP engine: last measurement, latched by reading LAST_T1_NS */
 #define LH_ENGINE_LAST_T1_NS             0x0900u

@@ -38,7 +38,8 @@ Ports
      - our port identity (clockIdentity in bits 79:16, portNumber in 15:0)
    * - ``i_msg_valid``, ``i_msg``
      - in
-     - one parsed message (``ptp_msg_t``) per pulse, with no ready
+     - one parsed message (``ptp_msg_t``) per pulse, with no ready. Only Sync, Follow_Up and Delay_Resp, and
+       pulses at least four cycles apart, as the parser sends them.
    * - ``o_dreq_req``
      - out
      - one-cycle request for a Delay_Req, only in a cycle where ``i_dreq_busy`` is low
@@ -103,8 +104,10 @@ is known when ``learn`` is 0, or when ``learn`` is 1 and an identity has been le
 Message handling
 ----------------
 
-A message type other than Sync (0), Follow_Up (8) and Delay_Resp (9) is counted in ``OTHER`` and ignored. For the
-three types the rules below are tried in order, and the first that matches decides the outcome. "Last accepted" is
+The engine takes Sync (0), Follow_Up (8) and Delay_Resp (9), the only types the parser passes on. It has no
+counter for another type or for a descriptor that finds the queue full, since neither can come from the parser, and
+assertions at the input check both. For each type the rules below are tried in order, and the first that matches
+decides the outcome. "Last accepted" is
 the sequenceId of the last message of the same type that was accepted since the restart, and it has a valid bit.
 With diff = (sequenceId - last accepted) mod 2^16, a message is a duplicate when diff is 0 and stale when diff is
 0x8000 or more. Without a valid last accepted value neither test matches.
@@ -354,9 +357,6 @@ Where two events meet
      - absorbed by that request, so the due bit ends clear
    * - restart (or ``enable`` 0) and anything
      - the clear wins, and nothing else of that cycle takes effect except counting by the register block
-   * - a descriptor arrives while the queue is full
-     - dropped and counted in ``OVERFLOW``. This can only happen with descriptors closer than two cycles apart on
-       average, which the parser never produces.
 
 Restart and enable
 ------------------
@@ -386,9 +386,9 @@ Status and events
 -----------------
 
 ``o_sts`` carries the master in use and whether it is known or learned, whether a Sync is pending, the request
-state, the due and armed bits, whether an exchange is pending, the 22 counters (indices ``ECNT_*`` in
+state, the due and armed bits, whether an exchange is pending, the 20 counters (indices ``ECNT_*`` in
 ``lh_engine_pkg``, in the register order below), the last measurement, and two event pulses. ``evt_discard`` pulses
-when any discard counter moves (``DOMAIN`` to ``OVERFLOW`` in the table below), and ``evt_dreq_lost`` when
+when any discard counter moves (``DOMAIN`` to ``RANGE`` in the table below), and ``evt_dreq_lost`` when
 ``DREQ_LOST`` or ``DREQ_ABANDONED`` moves.
 
 Every status field comes from a flop. The master in use and the master-known bit are registered copies, so they
@@ -475,9 +475,9 @@ The group sits at 0x0800. Access types are as in the register reference.
      - RO
      - 0
      - i = 0 ``SYNC``, 1 ``FOLLOW_UP``, 2 ``DELAY_RESP``, 3 ``MEAS``, 4 ``COARSE``, 5 ``DREQ``, 6 ``DREQ_LOST``,
-       7 ``DREQ_ABANDONED``, 8 ``OTHER``, 9 ``DOMAIN``, 10 ``MASTER``, 11 ``DUPLICATE``, 12 ``STALE``,
-       13 ``SOF_BAD``, 14 ``FUP_NO_SYNC``, 15 ``SYNC_NO_FUP``, 16 ``RESP_PORT``, 17 ``RESP_UNKNOWN``,
-       18 ``EPOCH_SYNC``, 19 ``EPOCH_DELAY``, 20 ``RANGE``, 21 ``OVERFLOW``
+       7 ``DREQ_ABANDONED``, 8 ``DOMAIN``, 9 ``MASTER``, 10 ``DUPLICATE``, 11 ``STALE``, 12 ``SOF_BAD``,
+       13 ``FUP_NO_SYNC``, 14 ``SYNC_NO_FUP``, 15 ``RESP_PORT``, 16 ``RESP_UNKNOWN``, 17 ``EPOCH_SYNC``,
+       18 ``EPOCH_DELAY``, 19 ``RANGE``
    * - 0x900
      - ``LAST_T1_NS``
      - RO

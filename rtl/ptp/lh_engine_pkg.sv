@@ -12,25 +12,22 @@ package lh_engine_pkg;
   localparam int ECNT_DREQ = 5;
   localparam int ECNT_DREQ_LOST = 6;
   localparam int ECNT_DREQ_ABANDONED = 7;
-  localparam int ECNT_OTHER = 8;
-  localparam int ECNT_DOMAIN = 9;
-  localparam int ECNT_MASTER = 10;
-  localparam int ECNT_DUPLICATE = 11;
-  localparam int ECNT_STALE = 12;
-  localparam int ECNT_SOF_BAD = 13;
-  localparam int ECNT_FUP_NO_SYNC = 14;
-  localparam int ECNT_SYNC_NO_FUP = 15;
-  localparam int ECNT_RESP_PORT = 16;
-  localparam int ECNT_RESP_UNKNOWN = 17;
-  localparam int ECNT_EPOCH_SYNC = 18;
-  localparam int ECNT_EPOCH_DELAY = 19;
-  localparam int ECNT_RANGE = 20;
-  localparam int ECNT_OVERFLOW = 21;
-  localparam int N_ECNT = 22;
+  localparam int ECNT_DOMAIN = 8;
+  localparam int ECNT_MASTER = 9;
+  localparam int ECNT_DUPLICATE = 10;
+  localparam int ECNT_STALE = 11;
+  localparam int ECNT_SOF_BAD = 12;
+  localparam int ECNT_FUP_NO_SYNC = 13;
+  localparam int ECNT_SYNC_NO_FUP = 14;
+  localparam int ECNT_RESP_PORT = 15;
+  localparam int ECNT_RESP_UNKNOWN = 16;
+  localparam int ECNT_EPOCH_SYNC = 17;
+  localparam int ECNT_EPOCH_DELAY = 18;
+  localparam int ECNT_RANGE = 19;
+  localparam int N_ECNT = 20;
 
   // Counters whose increment is a discard, raising evt_discard
   localparam logic [N_ECNT-1:0] ECNT_DISCARDS = {
-    1'b1,  // overflow
     1'b1,  // range
     1'b1,  // epoch delay
     1'b1,  // epoch sync
@@ -43,7 +40,7 @@ package lh_engine_pkg;
     1'b1,  // duplicate
     1'b1,  // master
     1'b1,  // domain
-    9'b0
+    8'b0
   };
 
   // Delay_Req exchange state

@@ -44,7 +44,6 @@ module lh_ptp_engine
   logic                                        queue_pop;
   eng_msg_t                                    queue_head;
   logic         [QUEUE_COUNT_W-1:0]            queue_count;
-  logic                                        overflow_r;
 
   // Between the parts
   logic                                        sync_accept;
@@ -127,14 +126,6 @@ module lh_ptp_engine
       .o_data (queue_head),
       .o_count(queue_count)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      overflow_r <= 1'b0;
-    end else begin
-      overflow_r <= i_msg_valid && !queue_ready && !clear;
-    end
-  end
 
   // Decisions
   lh_ptp_engine_rx u_rx (
@@ -235,7 +226,6 @@ module lh_ptp_engine
     cnt_pulse[ECNT_COARSE] = cnt_coarse;
     cnt_pulse[ECNT_EPOCH_DELAY] = cnt_epoch_delay;
     cnt_pulse[ECNT_RANGE] = cnt_range;
-    cnt_pulse[ECNT_OVERFLOW] = overflow_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -284,7 +274,15 @@ module lh_ptp_engine
       (rx_cnt & ((N_ECNT'(1) << ECNT_DREQ) | (N_ECNT'(1) << ECNT_DREQ_LOST)
                | (N_ECNT'(1) << ECNT_DREQ_ABANDONED) | (N_ECNT'(1) << ECNT_MEAS)
                | (N_ECNT'(1) << ECNT_COARSE) | (N_ECNT'(1) << ECNT_EPOCH_DELAY)
-               | (N_ECNT'(1) << ECNT_RANGE) | (N_ECNT'(1) << ECNT_OVERFLOW))) == '0);
+               | (N_ECNT'(1) << ECNT_RANGE))) == '0);
+
+  // The parser sends only these three types, at least four cycles apart, so the queue always has room
+  a_msg_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_msg_valid |-> i_msg.msg_type inside {PTP_SYNC, PTP_FOLLOW_UP, PTP_DELAY_RESP});
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid && !clear |-> queue_ready);
 `endif
 
 endmodule

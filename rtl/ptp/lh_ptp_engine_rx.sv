@@ -232,9 +232,7 @@ module lh_ptp_engine_rx
   // Counter pulses of the decision
   always_comb begin
     cnt_next = '0;
-    if (!(flags_r.is_sync || flags_r.is_fup || flags_r.is_resp)) begin
-      cnt_next[ECNT_OTHER] = 1'b1;
-    end else if (!flags_r.domain_ok) begin
+    if (!flags_r.domain_ok) begin
       cnt_next[ECNT_DOMAIN] = 1'b1;
     end else if (flags_r.is_sync ? (flags_r.master_known && !flags_r.master_match)
                                  : (!flags_r.master_known || !flags_r.master_match)) begin

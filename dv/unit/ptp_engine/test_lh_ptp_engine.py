@@ -14,7 +14,7 @@ SUBNS = 1 << 16
 LFSR_SEED_DEFAULT = 0x1F2E3D4C
 LFSR_TAPS = 0x80200003
 
-SYNC, FOLLOW_UP, DELAY_REQ, DELAY_RESP, ANNOUNCE = 0x0, 0x8, 0x1, 0x9, 0xB
+SYNC, FOLLOW_UP, DELAY_RESP = 0x0, 0x8, 0x9
 TWO_STEP = 1 << 9
 
 # Packed layouts, most significant field first
@@ -33,9 +33,9 @@ CFG_LAYOUT = [
     ("dreq_timeout", 32), ("dreq_seed", 32),
 ]
 CNT_NAMES = [
-    "SYNC", "FOLLOW_UP", "DELAY_RESP", "MEAS", "COARSE", "DREQ", "DREQ_LOST", "DREQ_ABANDONED", "OTHER", "DOMAIN",
-    "MASTER", "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN",
-    "EPOCH_SYNC", "EPOCH_DELAY", "RANGE", "OVERFLOW",
+    "SYNC", "FOLLOW_UP", "DELAY_RESP", "MEAS", "COARSE", "DREQ", "DREQ_LOST", "DREQ_ABANDONED", "DOMAIN", "MASTER",
+    "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN", "EPOCH_SYNC",
+    "EPOCH_DELAY", "RANGE",
 ]
 TS_FIELDS = [("sec", 48), ("ns", 32), ("subns", 16)]
 LAST_LAYOUT = ([("t1_" + n, w) for n, w in TS_FIELDS] + [("t2_" + n, w) for n, w in TS_FIELDS]
@@ -369,12 +369,11 @@ async def test_discards(dut):
     await env.send(follow_up(6, (0, 0), **base))
     await env.send(follow_up(6, (0, 0), **base))
     await env.send(follow_up(6, (0, 0), src_port=OTHER_MASTER, **base))
-    await env.send(message(ANNOUNCE, 1, **base))
     await env.send(delay_resp(0, (0, 0), req_port=OTHER_MASTER, **base))
     await env.send(delay_resp(0, (0, 0), **base))
     await env.settle()
     assert_only(env, DOMAIN=1, MASTER=2, SOF_BAD=1, SYNC=2, DUPLICATE=2, STALE=2, SYNC_NO_FUP=1,
-                FUP_NO_SYNC=1, FOLLOW_UP=1, MEAS=1, OTHER=1, RESP_PORT=1, RESP_UNKNOWN=1)
+                FUP_NO_SYNC=1, FOLLOW_UP=1, MEAS=1, RESP_PORT=1, RESP_UNKNOWN=1)
     assert len(env.meas) == 1
 
 
@@ -500,29 +499,21 @@ async def test_restart_voids_queue(dut):
 
 @cocotb.test()
 async def test_line_rate(dut):
-    """Messages every four cycles never overflow the queue, and every message is counted exactly once. Faster
-    bursts overflow and are counted."""
+    """Messages every four cycles, the parser's closest spacing, are each counted exactly once. The engine's
+    assertion on its queue checks that none finds it full."""
     rng = random.Random(SEED)
     env = await start(dut, dreq_every=0)
     sent = 300
     for seq in range(sent):
-        kind = rng.choice(["sync", "other", "domain"])
-        if kind == "sync":
+        if rng.random() < 0.5:
             msg = sync(seq, (0, 0), (0, 10, 0))
-        elif kind == "other":
-            msg = message(ANNOUNCE, seq)
         else:
             msg = sync(seq, (0, 0), (0, 10, 0), domain=1)
         await env.send(msg, gap=4)
     await env.settle()
-    total = sum(env.count(name) for name in ("SYNC", "OTHER", "DOMAIN"))
-    assert total == sent and env.count("OVERFLOW") == 0
+    assert env.count("SYNC") + env.count("DOMAIN") == sent
     assert len(env.meas) == env.count("SYNC")
-    for seq in range(40):
-        await env.send(message(ANNOUNCE, seq), gap=1)
-    await env.settle()
-    assert env.count("OVERFLOW") > 0
-    assert env.count("OVERFLOW") + env.count("OTHER") + env.count("SYNC") + env.count("DOMAIN") == sent + 40
+    assert_only(env, SYNC=env.count("SYNC"), DOMAIN=env.count("DOMAIN"), MEAS=env.count("SYNC"))
 
 
 @cocotb.test()
@@ -611,12 +602,12 @@ async def test_registers(dut):
 
     # Counters and the last measurement, from the engine's status
     await env.send(sync(1, (100, 500), (100, 1200, 0x1234), correction=SUBNS))
-    await env.send(message(ANNOUNCE, 1))
+    await env.send(sync(2, (0, 0), (0, 0, 0), domain=3))
     await env.settle()
     for index, name in enumerate(CNT_NAMES):
         got = await env.read_reg(REG["CNT"] + 4 * index)
         assert got == env.count(name), f"counter {name} reads {got}, status {env.count(name)}"
-    assert env.count("SYNC") == 1 and env.count("OTHER") == 1
+    assert env.count("SYNC") == 1 and env.count("DOMAIN") == 1
     first = dict(env.meas[-1]["last"])
     words = [await env.read_reg(REG["LAST"])]
     # A newer measurement does not change the latched words
@@ -637,7 +628,7 @@ async def test_registers(dut):
     assert use == [(port >> 16) & 0xFFFFFFFF, port >> 48, port & 0xFFFF]
 
     # Words of the group that hold no register, and a word outside it
-    for address in (0x830, 0x83C, 0x898, 0x8FC, 0x958, 0x9FC, 0x0A00, 0x07FC):
+    for address in (0x830, 0x83C, 0x890, 0x894, 0x8FC, 0x958, 0x9FC, 0x0A00, 0x07FC):
         assert await env.read_reg(address) == 0, hex(address)
 
 
