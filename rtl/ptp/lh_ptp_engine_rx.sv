@@ -390,8 +390,10 @@ module lh_ptp_engine_rx
     end
   end
 
+  // The load leaves out the clear, which only op_valid_r needs. With it, the clear's wide fanout set the
+  // engine's worst path, into the enables of this register.
   always_ff @(posedge i_clk) begin
-    if (deciding && op_next_valid) begin
+    if (phase_r == PHASE_DECIDE && op_next_valid) begin
       op_r <= op_next;
     end
   end
