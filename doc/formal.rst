@@ -147,6 +147,18 @@ same table after a run.
      - cover, 8
      - pass
      - 27
+   * - ``lh_ptp_engine_dreq``
+     - ``prove``
+     - as built
+     - prove, 10
+     - pass
+     - 1
+   * - ``lh_ptp_engine_dreq``
+     - ``cover``
+     - as built
+     - cover, 16
+     - pass
+     - 3
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
 12 seconds.
@@ -235,6 +247,20 @@ sees an entry that was already replaced, each message ends up in at most one rec
 The checker also proves the invariants that tie the state flops, the SRAM copy of the write and the
 record pipeline to its own copies.
 
+Delay_Req scheduler
+~~~~~~~~~~~~~~~~~~~
+
+``lh_ptp_engine_dreq`` sends a request only when none is outstanding and only while the transmitter is not
+busy, so at most one Delay_Req is ever outstanding. The checker keeps its own copy of the outstanding
+request and its age, which is 1 in the cycle after the request and holds at all-ones. Whenever that age
+has reached a nonzero ``i_timeout``, the request ends in that cycle (expired, abandoned or answered). The
+register is free in the proof and can change in any cycle, so the bound is the register's current value.
+For example, a request of age 50 ends in the cycle the register drops to 20. A fixed register of T ends
+every request within T cycles of its request. The scheduler's state is idle exactly when no request is
+outstanding, the due bit is never set under an outstanding request, and ``age_r`` equals the checker's
+age. The covers reach an end by timeout, an end after the register was lowered below the age, an
+abandoned request and an answered one.
+
 Assumptions
 -----------
 
@@ -258,6 +284,8 @@ Assumptions
        ``tile128x64`` proves that guarantee for the wrapper at the pairing table's shape
    * - ``lh_ram_1r1w``
      - addresses stay inside the array, as the wrapper's own assertions require of its users
+   * - ``lh_ptp_engine_dreq``
+     - ``i_resp_accept`` only while the state is ``DREQ_TIMED``, as the engine's receive unit asserts
 
 Simulation
 ----------
@@ -265,8 +293,9 @@ Simulation
 Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva.sv``, bound into the same
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
-against the real RAM. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
-arbiter, a flop RAM and a macro RAM, the record intake, the lane router and a matcher, and the cocotb test
+against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
+arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher and a Delay_Req
+scheduler with a model of the transmitter, and the cocotb test
 ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
 It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
 checker followed at least ten items through, so that no assertion passed only for want of traffic.

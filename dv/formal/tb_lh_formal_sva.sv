@@ -239,4 +239,53 @@ module tb_lh_formal_sva;
       .o_sts      (match_sts)
   );
 
+  // Delay_Req scheduler
+  logic dreq_clear;
+  logic [7:0] dreq_every;
+  logic [31:0] dreq_timeout;
+  logic [31:0] dreq_seed;
+  logic sync_accept;
+  logic [31:0] sync_mask;
+  logic [PTP_SEQ_W-1:0] last_sync_seq;
+  logic resp_accept;
+  logic dreq_req;
+  logic dreq_busy;
+  logic dreq_sent_valid;
+  logic [PTP_SEQ_W-1:0] dreq_sent_seq;
+  logic dreq_done_valid;
+  logic [$bits(dreq_done_t)-1:0] dreq_done;
+  logic [1:0] dreq_state;
+  lh_engine_pkg::dreq_state_e dreq_state_s;
+
+  lh_ptp_engine_dreq u_dreq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (dreq_clear),
+      .i_every          (dreq_every),
+      .i_timeout        (dreq_timeout),
+      .i_seed           (dreq_seed),
+      .i_sync_accept    (sync_accept),
+      .i_sync_mask      (sync_mask),
+      .i_last_sync_seq  (last_sync_seq),
+      .i_resp_accept    (resp_accept),
+      .o_dreq_req       (dreq_req),
+      .i_dreq_busy      (dreq_busy),
+      .i_dreq_sent_valid(dreq_sent_valid),
+      .i_dreq_sent_seq  (dreq_sent_seq),
+      .i_dreq_done_valid(dreq_done_valid),
+      .i_dreq_done      (dreq_done_t'(dreq_done)),
+      .o_state          (dreq_state_s),
+      .o_seq            (),
+      .o_t3             (),
+      .o_t3_epoch       (),
+      .o_trigger        (),
+      .o_due            (),
+      .o_armed          (),
+      .o_cnt_dreq       (),
+      .o_cnt_lost       (),
+      .o_cnt_abandoned  ()
+  );
+
+  assign dreq_state = dreq_state_s;
+
 endmodule

@@ -63,12 +63,17 @@ class Bench:
         self.q_count = 0
         self.seq_base = 0x9000_0000
         self.arb_req = 0
+        self.tx = None
+        self.tx_seq = 0
+        self.sync_seq = 0
+        self.dreq_timeout = 40
 
     def drive_idle(self):
         dut = self.dut
         for name in ("fifo_in_valid", "fifo_out_ready", "arb_req", "arb_accept", "ram_wr_en", "ram_rd_en",
                      "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
-                     "resync", "match_valid"):
+                     "resync", "match_valid", "dreq_clear", "sync_accept", "resp_accept", "dreq_busy",
+                     "dreq_sent_valid", "dreq_done_valid"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -83,6 +88,13 @@ class Bench:
         dut.tod.value = tod_of(self.sec, self.ns)
         dut.match_msg.value = 0
         dut.match_rec_level.value = 0
+        dut.dreq_every.value = 1
+        dut.dreq_timeout.value = self.dreq_timeout
+        dut.dreq_seed.value = 0
+        dut.sync_mask.value = 0x3F
+        dut.last_sync_seq.value = 0
+        dut.dreq_sent_seq.value = 0
+        dut.dreq_done.value = 0
 
     def reset_models(self):
         self.fifo_models = [deque(), deque()]
@@ -91,6 +103,7 @@ class Bench:
         self.hrec = [None] * N_FEEDS
         self.q_count = 0
         self.arb_req = 0
+        self.tx = None
 
     # Outputs of the cycle that has just ended, sampled before its rising edge
     def sample(self, in_reset):
@@ -143,6 +156,19 @@ class Bench:
             if (hrec_ready >> feed) & 1:
                 self.hrec[feed] = None
         self.q_count += int(dut.q_push.value)
+
+        # Delay_Req transmitter: busy from the request until its outcome
+        if int(dut.dreq_req.value):
+            assert self.tx is None, "Delay_Req requested while the transmitter is busy"
+            self.tx_seq = (self.tx_seq + 1) & 0xFFFF
+            self.tx = ["wait", self.rng.randrange(1, 6), self.tx_seq]
+        elif self.tx is not None:
+            self.tx[1] -= 1
+            if self.tx[1] == 0:
+                if self.tx[0] == "wait":
+                    self.tx = ["sent", self.rng.randrange(1, 40), self.tx[2]]
+                else:
+                    self.tx = None
 
     def drive(self, rng):
         dut = self.dut
@@ -216,6 +242,29 @@ class Bench:
         dut.resync.value = int(rng.random() < 0.001)
         dut.scrub_en.value = int(rng.random() < 0.95)
 
+        # Delay_Req scheduler: a short Sync mask so that requests come often, outcomes of every kind, and
+        # the timeout register moved under outstanding requests
+        dut.dreq_clear.value = int(rng.random() < 0.0005)
+        sync = rng.random() < 0.02
+        dut.sync_accept.value = int(sync)
+        if sync:
+            self.sync_seq = (self.sync_seq + 1) & 0xFFFF
+        dut.last_sync_seq.value = self.sync_seq
+        dut.dreq_every.value = rng.choice((1, 1, 2, 3))
+        state = int(dut.dreq_state.value)
+        if rng.random() < 0.01:
+            self.dreq_timeout = rng.choice((0, 8, 20, 30, 60, 200))
+        dut.dreq_timeout.value = self.dreq_timeout
+        tx = self.tx
+        dut.dreq_busy.value = int(tx is not None)
+        dut.dreq_sent_valid.value = int(tx is not None and tx[0] == "wait" and tx[1] == 1)
+        dut.dreq_sent_seq.value = tx[2] if tx is not None else 0
+        done = tx is not None and tx[0] == "sent" and tx[1] == 1
+        dut.dreq_done_valid.value = int(done and rng.random() < 0.9)
+        ok = int(rng.random() < 0.85)
+        dut.dreq_done.value = ((tx[2] if tx is not None else 0) << (96 + 4 + 1)) | (rng.getrandbits(96) << 5) | ok
+        dut.resp_accept.value = int(state == 3 and rng.random() < 0.1)
+
 
 def counter(handle):
     return int(handle.value)
@@ -263,6 +312,8 @@ async def proof_properties_under_random_traffic(dut):
         "flop RAM reads": counter(dut.u_ram_flops.u_sva.checked_count),
         "macro RAM reads": counter(dut.u_ram_tiles.u_sva.checked_count),
         "matcher slot reads": counter(dut.u_match.u_sva.fwd_checks),
+        "Delay_Req outcomes": counter(dut.u_dreq.u_sva.requests_seen),
+        "Delay_Req timeouts": counter(dut.u_dreq.u_sva.timeouts_seen),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
