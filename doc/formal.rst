@@ -159,6 +159,18 @@ same table after a run.
      - cover, 16
      - pass
      - 3
+   * - ``lh_tod``
+     - ``prove``
+     - as built (48-bit seconds, 40-bit addend)
+     - prove, 8
+     - pass
+     - 39
+   * - ``lh_tod``
+     - ``cover``
+     - as built
+     - cover, 16
+     - pass
+     - 49
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
 12 seconds.
@@ -247,6 +259,25 @@ sees an entry that was already replaced, each message ends up in at most one rec
 The checker also proves the invariants that tie the state flops, the SRAM copy of the write and the
 record pipeline to its own copies.
 
+Time-of-day counter
+~~~~~~~~~~~~~~~~~~~
+
+``lh_tod`` is proved at full width, with the register and servo commands free. The bus time never goes
+backward from one cycle to the next, except in a cycle that shows ``stepped`` and where the seconds wrap
+from 2^48 - 1 to 0. The checker ties ``stepped`` to the commands the step unit accepted, so it is high only
+five cycles after an applied step or three cycles after an applied set, and a jump that the counter does
+not flag fails the proof. The ns field is always below 10^9.
+
+The slew is checked on the increment the counter adds each cycle (``eff_r``). Outside the cycle after a
+set, it differs from the addend it rides on by at most that addend shifted right by 9, so time moves by at
+most 1/512 of the nominal rate more or less than the addend alone would move it. A snapshot holds the bus
+time, epoch and UTC seconds of the cycle of its ``snap_req``, all from that same cycle, until the next
+request.
+
+To close the induction the checker also proves that the slew limit follows the current addend, that the
+registered step never exceeds it, that the counter's ns lanes and the step unit's offset stay below 10^9,
+and that the counter's copies less 10^9 match the registers they stand for.
+
 Delay_Req scheduler
 ~~~~~~~~~~~~~~~~~~~
 
@@ -294,8 +325,8 @@ Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
 against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
-arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher and a Delay_Req
-scheduler with a model of the transmitter, and the cocotb test
+arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher, a Delay_Req
+scheduler with a model of the transmitter and a time-of-day counter, and the cocotb test
 ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
 It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
 checker followed at least ten items through, so that no assertion passed only for want of traffic.
@@ -304,9 +335,10 @@ checker followed at least ten items through, so that no assertion passed only fo
 Not covered
 -----------
 
-These proofs do not cover the time-of-day counter, the stamper, the histogram unit, or the record
+These proofs do not cover the stamper, the histogram unit, or the record
 writer's bursts, completions and loss accounting past the intake. In the matcher they do not check the
 late and window decisions or the record contents against a reference, which the matcher's unit tests
-do.
+do. In the counter they do not check that time advances by the right amount, the slew rate register, the
+addend clamp or the UTC offset, which the counter's unit tests do.
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.

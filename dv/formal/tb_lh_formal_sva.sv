@@ -288,4 +288,54 @@ module tb_lh_formal_sva;
 
   assign dreq_state = dreq_state_s;
 
+  // Time-of-day counter
+  logic [39:0] tod_addend;
+  logic tod_addend_wr;
+  logic tod_step_wr;
+  logic [47:0] tod_step_sec;
+  logic [31:0] tod_step_ns;
+  logic tod_set_wr;
+  logic [47:0] tod_set_sec;
+  logic [31:0] tod_set_ns;
+  logic tod_slew_wr;
+  logic [63:0] tod_slew_amt;
+  logic [31:0] tod_slew_rate;
+  logic tod_utc_wr;
+  logic [15:0] tod_utc_pending;
+  logic [47:0] tod_utc_apply_sec;
+  logic snap_req;
+  tod_cfg_t tod_cfg;
+  servo_cmd_t tod_servo;
+  tod_bus_t tod_bus;
+  tod_sts_t tod_sts;
+
+  always_comb begin
+    tod_cfg               = '0;
+    tod_cfg.addend        = tod_addend;
+    tod_cfg.addend_wr     = tod_addend_wr;
+    tod_cfg.step_sec      = tod_step_sec;
+    tod_cfg.step_ns       = tod_step_ns;
+    tod_cfg.step_wr       = tod_step_wr;
+    tod_cfg.set_time.sec  = tod_set_sec;
+    tod_cfg.set_time.ns   = tod_set_ns;
+    tod_cfg.set_wr        = tod_set_wr;
+    tod_cfg.slew_amt      = tod_slew_amt;
+    tod_cfg.slew_wr       = tod_slew_wr;
+    tod_cfg.slew_rate     = tod_slew_rate;
+    tod_cfg.utc_pending   = tod_utc_pending;
+    tod_cfg.utc_apply_sec = tod_utc_apply_sec;
+    tod_cfg.utc_wr        = tod_utc_wr;
+    tod_cfg.snap_req      = snap_req;
+    tod_servo             = '0;
+  end
+
+  lh_tod u_tod (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (tod_cfg),
+      .i_servo(tod_servo),
+      .o_tod  (tod_bus),
+      .o_sts  (tod_sts)
+  );
+
 endmodule

@@ -73,7 +73,8 @@ class Bench:
         for name in ("fifo_in_valid", "fifo_out_ready", "arb_req", "arb_accept", "ram_wr_en", "ram_rd_en",
                      "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
                      "resync", "match_valid", "dreq_clear", "sync_accept", "resp_accept", "dreq_busy",
-                     "dreq_sent_valid", "dreq_done_valid"):
+                     "dreq_sent_valid", "dreq_done_valid", "tod_addend_wr", "tod_step_wr", "tod_set_wr",
+                     "tod_slew_wr", "tod_utc_wr", "snap_req"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -95,6 +96,15 @@ class Bench:
         dut.last_sync_seq.value = 0
         dut.dreq_sent_seq.value = 0
         dut.dreq_done.value = 0
+        dut.tod_addend.value = 3 << 32
+        dut.tod_step_sec.value = 0
+        dut.tod_step_ns.value = 0
+        dut.tod_set_sec.value = 0
+        dut.tod_set_ns.value = 0
+        dut.tod_slew_amt.value = 0
+        dut.tod_slew_rate.value = 0
+        dut.tod_utc_pending.value = 0
+        dut.tod_utc_apply_sec.value = 0
 
     def reset_models(self):
         self.fifo_models = [deque(), deque()]
@@ -265,6 +275,29 @@ class Bench:
         dut.dreq_done.value = ((tx[2] if tx is not None else 0) << (96 + 4 + 1)) | (rng.getrandbits(96) << 5) | ok
         dut.resp_accept.value = int(state == 3 and rng.random() < 0.1)
 
+        # Counter: addends around nominal, small steps both ways, sets just before a second or the seconds
+        # wrap, slews at rates above and below the limit, UTC changes and snapshots
+        dut.tod_addend_wr.value = int(rng.random() < 0.01)
+        dut.tod_addend.value = (3 << 32) + rng.randrange(-(1 << 30), 1 << 30)
+        step = rng.random() < 0.004
+        dut.tod_step_wr.value = int(step)
+        if rng.random() < 0.5:
+            dut.tod_step_sec.value = 0
+            dut.tod_step_ns.value = rng.randrange(0, 1000)
+        else:
+            dut.tod_step_sec.value = (1 << 48) - 1
+            dut.tod_step_ns.value = 1_000_000_000 - rng.randrange(1, 1000)
+        dut.tod_set_wr.value = int(not step and rng.random() < 0.001)
+        dut.tod_set_sec.value = rng.choice((5, (1 << 48) - 1, rng.getrandbits(48)))
+        dut.tod_set_ns.value = 1_000_000_000 - rng.randrange(1, 3000)
+        dut.tod_slew_wr.value = int(rng.random() < 0.003)
+        dut.tod_slew_amt.value = rng.randrange(-(1 << 30), 1 << 30) & ((1 << 64) - 1)
+        dut.tod_slew_rate.value = rng.choice((1 << 20, 1 << 22, 1 << 24, 0xFFFF_FFFF))
+        dut.tod_utc_wr.value = int(rng.random() < 0.002)
+        dut.tod_utc_pending.value = rng.randrange(-40, 40) & 0xFFFF
+        dut.tod_utc_apply_sec.value = int(dut.tod_bus.value) >> (96 + 6 - 48) & ((1 << 48) - 1)
+        dut.snap_req.value = int(rng.random() < 0.02)
+
 
 def counter(handle):
     return int(handle.value)
@@ -314,6 +347,9 @@ async def proof_properties_under_random_traffic(dut):
         "matcher slot reads": counter(dut.u_match.u_sva.fwd_checks),
         "Delay_Req outcomes": counter(dut.u_dreq.u_sva.requests_seen),
         "Delay_Req timeouts": counter(dut.u_dreq.u_sva.timeouts_seen),
+        "counter steps and sets": counter(dut.u_tod.u_sva.steps_seen),
+        "slew steps at the limit": counter(dut.u_tod.u_sva.slew_limit_seen),
+        "counter snapshots": counter(dut.u_tod.u_sva.snaps_seen),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
