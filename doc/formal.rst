@@ -152,28 +152,30 @@ same table after a run.
      - as built
      - prove, 10
      - pass
-     - 1
+     - 2
    * - ``lh_ptp_engine_dreq``
      - ``cover``
      - as built
      - cover, 16
      - pass
-     - 3
+     - 1
    * - ``lh_tod``
      - ``prove``
      - as built (48-bit seconds, 40-bit addend)
      - prove, 8
      - pass
-     - 39
+     - 41
    * - ``lh_tod``
      - ``cover``
      - as built
      - cover, 16
      - pass
-     - 49
+     - 11
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
-12 seconds.
+12 seconds. The ``lh_ptp_engine_dreq`` and ``lh_tod`` rows were measured later with
+``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of a
+proof run one after the other. Each cover time there is the run's time less its prove task.
 
 Properties
 ----------
