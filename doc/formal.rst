@@ -271,8 +271,8 @@ five cycles after an applied step or three cycles after an applied set, and a ju
 not flag fails the proof. The ns field is always below 10^9.
 
 The slew is checked on the increment the counter adds each cycle (``eff_r``). Outside the cycle after a
-set, it differs from the addend it rides on by at most that addend shifted right by 9, so time moves by at
-most 1/512 of the nominal rate more or less than the addend alone would move it. A snapshot holds the bus
+set, it differs from the addend it rides on by at most that addend shifted right by 9, so the slew speeds
+up or slows down the time by at most 1/512 of the addend in use. A snapshot holds the bus
 time, epoch and UTC seconds of the cycle of its ``snap_req``, all from that same cycle, until the next
 request.
 
@@ -326,9 +326,10 @@ Simulation
 Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva.sv``, bound into the same
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
-against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
-arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher, a Delay_Req
-scheduler with a model of the transmitter and a time-of-day counter, and the cocotb test
+against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness
+``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way arbiter, a flop RAM and a macro RAM,
+the record intake, the lane router, a matcher, a Delay_Req scheduler with a model of the transmitter and
+a time-of-day counter, and the cocotb test
 ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
 It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
 checker followed at least ten items through, so that no assertion passed only for want of traffic.
@@ -337,10 +338,10 @@ checker followed at least ten items through, so that no assertion passed only fo
 Not covered
 -----------
 
-These proofs do not cover the stamper, the histogram unit, or the record
-writer's bursts, completions and loss accounting past the intake. In the matcher they do not check the
-late and window decisions or the record contents against a reference, which the matcher's unit tests
-do. In the counter they do not check that time advances by the right amount, the slew rate register, the
-addend clamp or the UTC offset, which the counter's unit tests do.
+These proofs do not cover the stamper, the histogram unit, or the record writer's bursts, completions
+and loss accounting past the intake. In the matcher they do not check the late and window decisions or
+the record contents against a reference, which the matcher's unit tests do. In the counter they do not
+check that time advances by the right amount, the slew rate register, the addend clamp or the UTC
+offset, which the counter's unit tests do.
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.
