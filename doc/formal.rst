@@ -147,9 +147,35 @@ same table after a run.
      - cover, 8
      - pass
      - 27
+   * - ``lh_ptp_engine_dreq``
+     - ``prove``
+     - as built
+     - prove, 10
+     - pass
+     - 2
+   * - ``lh_ptp_engine_dreq``
+     - ``cover``
+     - as built
+     - cover, 16
+     - pass
+     - 1
+   * - ``lh_tod``
+     - ``prove``
+     - as built (48-bit seconds, 40-bit addend)
+     - prove, 8
+     - pass
+     - 41
+   * - ``lh_tod``
+     - ``cover``
+     - as built
+     - cover, 16
+     - pass
+     - 11
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
-12 seconds.
+12 seconds. The ``lh_ptp_engine_dreq`` and ``lh_tod`` rows were measured later with
+``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of a
+proof run one after the other. Each cover time there is the run's time less its prove task.
 
 Properties
 ----------
@@ -235,6 +261,39 @@ sees an entry that was already replaced, each message ends up in at most one rec
 The checker also proves the invariants that tie the state flops, the SRAM copy of the write and the
 record pipeline to its own copies.
 
+Time-of-day counter
+~~~~~~~~~~~~~~~~~~~
+
+``lh_tod`` is proved at full width, with the register and servo commands free. The bus time never goes
+backward from one cycle to the next, except in a cycle that shows ``stepped`` and where the seconds wrap
+from 2^48 - 1 to 0. The checker ties ``stepped`` to the commands the step unit accepted, so it is high only
+five cycles after an applied step or three cycles after an applied set, and a jump that the counter does
+not flag fails the proof. The ns field is always below 10^9.
+
+The slew is checked on the increment the counter adds each cycle (``eff_r``). Outside the cycle after a
+set, it differs from the addend it rides on by at most that addend shifted right by 9, so the slew speeds
+up or slows down the time by at most 1/512 of the addend in use. A snapshot holds the bus
+time, epoch and UTC seconds of the cycle of its ``snap_req``, all from that same cycle, until the next
+request.
+
+To close the induction the checker also proves that the slew limit follows the current addend, that the
+registered step never exceeds it, that the counter's ns lanes and the step unit's offset stay below 10^9,
+and that the counter's copies less 10^9 match the registers they stand for.
+
+Delay_Req scheduler
+~~~~~~~~~~~~~~~~~~~
+
+``lh_ptp_engine_dreq`` sends a request only when none is outstanding and only while the transmitter is not
+busy, so at most one Delay_Req is ever outstanding. The checker keeps its own copy of the outstanding
+request and its age, which is 1 in the cycle after the request and holds at all-ones. Whenever that age
+has reached a nonzero ``i_timeout``, the request ends in that cycle (expired, abandoned or answered). The
+register is free in the proof and can change in any cycle, so the bound is the register's current value.
+For example, a request of age 50 ends in the cycle the register drops to 20. A fixed register of T ends
+every request within T cycles of its request. The scheduler's state is idle exactly when no request is
+outstanding, the due bit is never set under an outstanding request, and ``age_r`` equals the checker's
+age. The covers reach an end by timeout, an end after the register was lowered below the age, an
+abandoned request and an answered one.
+
 Assumptions
 -----------
 
@@ -258,6 +317,8 @@ Assumptions
        ``tile128x64`` proves that guarantee for the wrapper at the pairing table's shape
    * - ``lh_ram_1r1w``
      - addresses stay inside the array, as the wrapper's own assertions require of its users
+   * - ``lh_ptp_engine_dreq``
+     - ``i_resp_accept`` only while the state is ``DREQ_TIMED``, as the engine's receive unit asserts
 
 Simulation
 ----------
@@ -265,8 +326,10 @@ Simulation
 Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva.sv``, bound into the same
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
-against the real RAM. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
-arbiter, a flop RAM and a macro RAM, the record intake, the lane router and a matcher, and the cocotb test
+against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness
+``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way arbiter, a flop RAM and a macro RAM,
+the record intake, the lane router, a matcher, a Delay_Req scheduler with a model of the transmitter and
+a time-of-day counter, and the cocotb test
 ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
 It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
 checker followed at least ten items through, so that no assertion passed only for want of traffic.
@@ -275,9 +338,10 @@ checker followed at least ten items through, so that no assertion passed only fo
 Not covered
 -----------
 
-These proofs do not cover the time-of-day counter, the stamper, the histogram unit, or the record
-writer's bursts, completions and loss accounting past the intake. In the matcher they do not check the
-late and window decisions or the record contents against a reference, which the matcher's unit tests
-do.
+These proofs do not cover the stamper, the histogram unit, or the record writer's bursts, completions
+and loss accounting past the intake. In the matcher they do not check the late and window decisions or
+the record contents against a reference, which the matcher's unit tests do. In the counter they do not
+check that time advances by the right amount, the slew rate register, the addend clamp or the UTC
+offset, which the counter's unit tests do.
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.

@@ -239,4 +239,103 @@ module tb_lh_formal_sva;
       .o_sts      (match_sts)
   );
 
+  // Delay_Req scheduler
+  logic dreq_clear;
+  logic [7:0] dreq_every;
+  logic [31:0] dreq_timeout;
+  logic [31:0] dreq_seed;
+  logic sync_accept;
+  logic [31:0] sync_mask;
+  logic [PTP_SEQ_W-1:0] last_sync_seq;
+  logic resp_accept;
+  logic dreq_req;
+  logic dreq_busy;
+  logic dreq_sent_valid;
+  logic [PTP_SEQ_W-1:0] dreq_sent_seq;
+  logic dreq_done_valid;
+  logic [$bits(dreq_done_t)-1:0] dreq_done;
+  logic [1:0] dreq_state;
+  lh_engine_pkg::dreq_state_e dreq_state_s;
+
+  lh_ptp_engine_dreq u_dreq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (dreq_clear),
+      .i_every          (dreq_every),
+      .i_timeout        (dreq_timeout),
+      .i_seed           (dreq_seed),
+      .i_sync_accept    (sync_accept),
+      .i_sync_mask      (sync_mask),
+      .i_last_sync_seq  (last_sync_seq),
+      .i_resp_accept    (resp_accept),
+      .o_dreq_req       (dreq_req),
+      .i_dreq_busy      (dreq_busy),
+      .i_dreq_sent_valid(dreq_sent_valid),
+      .i_dreq_sent_seq  (dreq_sent_seq),
+      .i_dreq_done_valid(dreq_done_valid),
+      .i_dreq_done      (dreq_done_t'(dreq_done)),
+      .o_state          (dreq_state_s),
+      .o_seq            (),
+      .o_t3             (),
+      .o_t3_epoch       (),
+      .o_trigger        (),
+      .o_due            (),
+      .o_armed          (),
+      .o_cnt_dreq       (),
+      .o_cnt_lost       (),
+      .o_cnt_abandoned  ()
+  );
+
+  assign dreq_state = dreq_state_s;
+
+  // Time-of-day counter
+  logic [39:0] tod_addend;
+  logic tod_addend_wr;
+  logic tod_step_wr;
+  logic [47:0] tod_step_sec;
+  logic [31:0] tod_step_ns;
+  logic tod_set_wr;
+  logic [47:0] tod_set_sec;
+  logic [31:0] tod_set_ns;
+  logic tod_slew_wr;
+  logic [63:0] tod_slew_amt;
+  logic [31:0] tod_slew_rate;
+  logic tod_utc_wr;
+  logic [15:0] tod_utc_pending;
+  logic [47:0] tod_utc_apply_sec;
+  logic snap_req;
+  tod_cfg_t tod_cfg;
+  servo_cmd_t tod_servo;
+  tod_bus_t tod_bus;
+  tod_sts_t tod_sts;
+
+  always_comb begin
+    tod_cfg               = '0;
+    tod_cfg.addend        = tod_addend;
+    tod_cfg.addend_wr     = tod_addend_wr;
+    tod_cfg.step_sec      = tod_step_sec;
+    tod_cfg.step_ns       = tod_step_ns;
+    tod_cfg.step_wr       = tod_step_wr;
+    tod_cfg.set_time.sec  = tod_set_sec;
+    tod_cfg.set_time.ns   = tod_set_ns;
+    tod_cfg.set_wr        = tod_set_wr;
+    tod_cfg.slew_amt      = tod_slew_amt;
+    tod_cfg.slew_wr       = tod_slew_wr;
+    tod_cfg.slew_rate     = tod_slew_rate;
+    tod_cfg.utc_pending   = tod_utc_pending;
+    tod_cfg.utc_apply_sec = tod_utc_apply_sec;
+    tod_cfg.utc_wr        = tod_utc_wr;
+    tod_cfg.snap_req      = snap_req;
+    tod_servo             = '0;
+  end
+
+  lh_tod u_tod (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (tod_cfg),
+      .i_servo(tod_servo),
+      .o_tod  (tod_bus),
+      .o_sts  (tod_sts)
+  );
+
 endmodule
