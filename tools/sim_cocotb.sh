@@ -5,11 +5,12 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --suite S --top T --dut 'M..' --seed N --modules 'm..' --dir D --out O [--timeout S] -- files.." >&2
+  echo "usage: $0 --suite S --top T --dut 'M..' --seed N --modules 'm..' --dir D --out O [--timeout S] [--netlist]" \
+    "-- files.." >&2
   exit 2
 }
 
-suite="" top="" dut="" seed="" modules="" dir="" out="" wall=900
+suite="" top="" dut="" seed="" modules="" dir="" out="" wall=900 netlist=0
 while [[ $# -gt 0 ]]; do
   case "$1" in
     --suite) suite=$2; shift 2 ;;
@@ -20,6 +21,7 @@ while [[ $# -gt 0 ]]; do
     --dir) dir=$2; shift 2 ;;
     --out) out=$2; shift 2 ;;
     --timeout) wall=$2; shift 2 ;;
+    --netlist) netlist=1; shift ;;
     --) shift; break ;;
     *) usage ;;
   esac
@@ -40,6 +42,20 @@ for item in "$@"; do
   fi
 done
 sources+=(-f dv/models/models.f)
+
+# A synthesized netlist runs on the ASAP7 cell models with their timing off. Its flops start from X, so
+# --dut is ignored and no random start is drawn. The simulator takes every core by default, so the run is held
+# to SIM_THREADS (2 unless set).
+netlist_options=()
+if [[ $netlist == 1 ]]; then
+  cells=${FLOW_HOME:?FLOW_HOME must name the flow scripts with the ASAP7 platform}/platforms/asap7/verilog/stdcell
+  for model in "$cells"/*RVT*.v "$cells"/empty.v; do
+    [[ -f $model ]] || { echo "missing cell model $model" >&2; exit 2; }
+    netlist_options+=(-v "$model")
+  done
+  netlist_options+=(-nospecify --threads "${SIM_THREADS:-2}" --build-threads "${SIM_THREADS:-2}")
+  dut=""
+fi
 
 # Random start state for the modules under test and everything below them
 random_start=()
@@ -64,7 +80,7 @@ echo "$suite seed $seed" > "$out/run.txt"
 set +e
 timeout --kill-after=30 "$wall" \
   poppy sim "${sources[@]}" --top "$top" --timescale 1ns/1ps -vpi "$vpi" --seed "$seed" \
-  "${random_start[@]}" > "$out/sim.log" 2>&1
+  "${random_start[@]}" "${netlist_options[@]}" > "$out/sim.log" 2>&1
 code=$?
 set -e
 echo "$code" > "$out/exit_code"
