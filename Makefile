@@ -27,7 +27,7 @@ include tools/tools.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk dv/tests/*/suite.mk))
 
-.PHONY: help lint lint-verilator lint-slang test elab synth mutants mutants-ci coverage tool-versions FORCE
+.PHONY: help lint lint-verilator lint-slang test elab synth gls mutants mutants-ci coverage tool-versions FORCE
 
 help:
 	@echo "make lint        Verilator -Wall and slang on $(TOP_FILES)"
@@ -37,6 +37,7 @@ help:
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
 	@echo "make coverage    line and branch coverage of every suite in Verilator at one seed (outside CI)"
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
+	@echo "make gls         gate-level test of the synthesized block, started from X (outside CI)"
 	@echo "make formal      SymbiYosys proofs and the same properties in simulation (outside CI)"
 
 # Lint
@@ -163,6 +164,28 @@ synth:
 	@mkdir -p $(SYNTH_OUT)
 	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_OUT),$(SDC),$(SYNTH_FILES)) 2>&1 | tee $(SYNTH_OUT)/synth.log
 	$(SYNTH_REPORT) $(SYNTH_OUT)/synth.log | tee $(SYNTH_OUT)/units.txt
+
+# Gate-level test of the synthesized block, started from X. GLS_NETLIST may name a netlist made elsewhere.
+
+GLS_OUT := $(BUILD)/gls
+GLS_NETLIST ?= $(GLS_OUT)/$(TOP).v
+RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f')
+include dv/tests/gls/gls.mk
+gls_RUNS := $(foreach seed,$(gls_SEEDS),$(GLS_OUT)/seed$(seed))
+
+# The netlist is copied out only once synthesis has ended well, so a failed run leaves none behind
+$(GLS_OUT)/$(TOP).v: $(RTL_SOURCES) $(SDC) tools/synth.tcl
+	@mkdir -p $(GLS_OUT)/synth
+	$(call SYNTH_CMD,$(TOP),$(GLS_OUT)/synth,$(SDC),$(TOP_FILES)) > $(GLS_OUT)/synth/synth.log 2>&1
+	cp $(GLS_OUT)/synth/$(TOP).v $@
+
+gls: $(GLS_NETLIST)
+	@for seed in $(gls_SEEDS); do \
+	  echo "run gls seed $$seed on $(GLS_NETLIST)"; \
+	  $(SIM_COCOTB) --netlist --suite gls --top $(gls_TOP) --seed $$seed --modules "$(gls_MODULES)" \
+	    --dir $(gls_DIR) --out $(GLS_OUT)/seed$$seed --timeout $(gls_TIMEOUT) -- $(gls_FILES) $(GLS_NETLIST); \
+	done
+	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(gls_RUNS)
 
 tool-versions:
 	@$(TOOL_VERSIONS)
