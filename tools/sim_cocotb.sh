@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs one cocotb suite at one seed on the simulator, from the repository root.
-# Writes results.xml, sim.log and exit_code under --out. Always exits 0 once the run has been
+# Writes results.xml, sim.log, exit_code and time.txt under --out. Always exits 0 once the run has been
 # attempted, so that make goes on to the other suites; the summary reads exit_code and results.xml.
 set -euo pipefail
 
@@ -61,10 +61,14 @@ export PYTHONDONTWRITEBYTECODE=1
 vpi=$(cocotb-config --lib-name-path vpi icarus)
 
 echo "$suite seed $seed" > "$out/run.txt"
+# Wall and CPU seconds of the run, children included, as 'wall W user U sys S'
 set +e
-timeout --kill-after=30 "$wall" \
-  poppy sim "${sources[@]}" --top "$top" --timescale 1ns/1ps -vpi "$vpi" --seed "$seed" \
-  "${random_start[@]}" > "$out/sim.log" 2>&1
+TIMEFORMAT='wall %R user %U sys %S'
+{
+  time timeout --kill-after=30 "$wall" \
+    poppy sim "${sources[@]}" --top "$top" --timescale 1ns/1ps -vpi "$vpi" --seed "$seed" \
+    "${random_start[@]}" > "$out/sim.log" 2>&1
+} 2> "$out/time.txt"
 code=$?
 set -e
 echo "$code" > "$out/exit_code"
