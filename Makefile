@@ -71,8 +71,9 @@ MODEL_RUN := $(BUILD)/test/model/seed0
 $(MODEL_RUN)/exit_code: FORCE
 	@echo "run model tests"
 	@rm -rf $(@D) && mkdir -p $(@D) && echo "model seed 0" > $(@D)/run.txt
-	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests --junitxml=$(@D)/results.xml \
-	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit_code
+	@TIMEFORMAT='wall %R user %U sys %S'; code=0; \
+	{ time $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests --junitxml=$(@D)/results.xml \
+	  > $(@D)/sim.log 2>&1; } 2> $(@D)/time.txt || code=$$?; echo $$code > $(@D)/exit_code
 
 test-model: $(MODEL_RUN)/exit_code
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(MODEL_RUN)

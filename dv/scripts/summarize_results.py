@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Summarize cocotb runs: one folder per suite and seed, each with run.txt, exit_code, results.xml, sim.log.
+"""Summarize cocotb runs: one folder per suite and seed, each with run.txt, exit_code, results.xml, sim.log
+and time.txt.
 
 A test fails if its results.xml entry failed, or if the simulator reported an error or failed assertion
 while it ran. A run with no results, or a simulator exit code that no test accounts for, is a failure of the
@@ -99,6 +100,39 @@ def read_run(folder):
         yield f"{suite}:(run)", "fail", f"{label}: simulator exit code {exit_code}"
 
 
+def read_time(folder):
+    """(wall, cpu) seconds from time.txt ('wall W user U sys S'), or None when the run recorded none."""
+    path = Path(folder) / "time.txt"
+    if not path.exists():
+        return None
+    fields = path.read_text().split()
+    try:
+        values = dict(zip(fields[0::2], map(float, fields[1::2])))
+        return values["wall"], values["user"] + values["sys"]
+    except (KeyError, ValueError):
+        return None
+
+
+def print_times(runs):
+    """One line per run, longest CPU time first, then the total."""
+    timed = []
+    untimed = []
+    for folder in runs:
+        seconds = read_time(folder)
+        if seconds is None:
+            untimed.append(str(folder))
+        else:
+            timed.append((seconds[1], seconds[0], str(folder)))
+    timed.sort(reverse=True)
+    for cpu, wall, folder in timed:
+        print(f"time {folder}: {wall:.0f} s wall, {cpu:.0f} s CPU")
+    for folder in untimed:
+        print(f"time {folder}: not recorded")
+    if timed:
+        total = sum(cpu for cpu, _, _ in timed)
+        print(f"total CPU of {len(timed)} runs: {total:.0f} s ({total / 60:.1f} min)")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", help="known-issues file")
@@ -127,6 +161,7 @@ def main():
                     print(f"FAIL {test_id} ({detail})")
                     unexpected.append(test_id)
 
+    print_times(args.runs)
     if unexpected:
         print(f"{len(unexpected)} unexpected failure(s)")
     closing = f"{passed} passed, {failed} failed"
