@@ -27,7 +27,7 @@ include tools/tools.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk dv/tests/*/suite.mk))
 
-.PHONY: help lint lint-verilator lint-slang test elab synth mutants mutants-ci coverage tool-versions FORCE
+.PHONY: help lint lint-verilator lint-slang test test-order elab synth mutants mutants-ci coverage tool-versions FORCE
 
 help:
 	@echo "make lint        Verilator -Wall and slang on $(TOP_FILES)"
@@ -78,10 +78,21 @@ $(MODEL_RUN)/exit_code: FORCE
 test-model: $(MODEL_RUN)/exit_code
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(MODEL_RUN)
 
-ALL_RUNS := $(foreach suite,$(SUITES),$($(suite)_RUNS)) $(MODEL_RUN)
+# Longest runs first, because make starts prerequisites in the order given and the last long run to start sets
+# the end of a parallel run. Suites with a wall-clock limit of their own (the closed-loop runs) go first, then
+# the other suites of the whole design, then the unit suites.
+LONG_SUITES := $(foreach suite,$(SUITES),$(if $($(suite)_TIMEOUT),$(suite)))
+DESIGN_SUITES := $(foreach suite,$(SUITES),$(if $(filter $(TOP_FILES),$($(suite)_FILES)),$(suite)))
+ORDERED_SUITES := $(LONG_SUITES) $(filter-out $(LONG_SUITES),$(DESIGN_SUITES)) \
+  $(filter-out $(LONG_SUITES) $(DESIGN_SUITES),$(SUITES))
+
+ALL_RUNS := $(foreach suite,$(ORDERED_SUITES),$($(suite)_RUNS)) $(MODEL_RUN)
 
 test: $(addsuffix /exit_code,$(ALL_RUNS))
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(ALL_RUNS)
+
+test-order:
+	@echo $(ALL_RUNS)
 
 # Synthesis lint of the whole design
 
@@ -108,7 +119,7 @@ COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_UNSUPPORTED := dv/coverage/unsupported.txt
 COVERAGE_SKIPPED := $(shell sed -e 's/#.*//' -e 's/[[:space:]].*//' $(wildcard $(COVERAGE_UNSUPPORTED)))
-COVERAGE_SUITES := $(filter-out $(COVERAGE_SKIPPED),$(SUITES))
+COVERAGE_SUITES := $(filter-out $(COVERAGE_SKIPPED),$(ORDERED_SUITES))
 
 define COVERAGE_RULES
 $(COVERAGE_OUT)/$(1)/exit_code: FORCE
