@@ -16,6 +16,10 @@ SIM_COCOTB := tools/sim_cocotb.sh
 ELAB_CMD = $(SYN_TOOL) lint --top $(1) --rules chip --no-latches \
   $(foreach model,$(MACRO_MODELS),--blackbox $(basename $(notdir $(model))) --ours $(model)) -f $(2)
 
+# Fails on every warning or error of the structural check that tools/elab_waivers.txt does not waive
+# $(ELAB_CHECK) log
+ELAB_CHECK = $(PYTHON) tools/elab_check.py --waivers tools/elab_waivers.txt
+
 # Synthesis at the slow corner with the register file macros' Liberty views.
 # $(call SYNTH_CMD,top,output folder,sdc,file list)
 SYNTH_CMD = $(SYN_TOOL) tools/synth.tcl $(1) $(2) $(3) $(4)
