@@ -33,7 +33,7 @@ help:
 	@echo "make lint        Verilator -Wall and slang on $(TOP_FILES)"
 	@echo "make test        every registered suite at each seed, closing with 'N passed, N failed'"
 	@echo "make test-NAME   one suite ($(SUITES))"
-	@echo "make elab        synthesis lint of the whole design (latches, loops, undriven, multiple drivers)"
+	@echo "make elab        synthesis lint of the whole design, failing on any warning not waived"
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
 	@echo "make coverage    line and branch coverage of every suite in Verilator at one seed (outside CI)"
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
@@ -99,6 +99,7 @@ test-order:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_CMD,$(TOP),$(TOP_FILES)) 2>&1 | tee $(BUILD)/elab/elab.log
+	@$(ELAB_CHECK) $(BUILD)/elab/elab.log
 
 # Mutants (deliberate one-line test bugs, applied to copies under build/)
 
