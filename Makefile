@@ -54,12 +54,19 @@ lint-slang:
 # Wall-clock limit of one suite run in seconds; a suite may set its own NAME_TIMEOUT
 TEST_TIMEOUT ?= 2400
 
+# One test of a suite at chosen seeds, as the mutant runner uses it: make test-NAME TEST=module.test SEEDS=1
+TEST ?=
+SEEDS ?=
+TEST_MODULE = $(firstword $(subst ., ,$(TEST)))
+TEST_FILTER = $(if $(TEST),^$(subst .,\.,$(TEST))$$)
+
 define SUITE_RULES
-$(1)_RUNS := $$(foreach seed,$$($(1)_SEEDS),$(BUILD)/test/$(1)/seed$$(seed))
+$(1)_RUNS := $$(foreach seed,$$(or $$(SEEDS),$$($(1)_SEEDS)),$(BUILD)/test/$(1)/seed$$(seed))
 $(BUILD)/test/$(1)/seed%/exit_code: FORCE
-	@echo "run $(1) seed $$*"
-	@$(SIM_COCOTB) --suite $(1) --top $$($(1)_TOP) --dut "$$($(1)_DUT)" --seed $$* \
-	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
+	@echo "run $(1) seed $$*$$(if $$(TEST), $$(TEST))"
+	@COCOTB_TEST_FILTER='$$(TEST_FILTER)' $(SIM_COCOTB) --suite $(1) --top $$($(1)_TOP) --dut "$$($(1)_DUT)" \
+	  --seed $$* --modules "$$(or $$(TEST_MODULE),$$($(1)_MODULES))" --dir $$($(1)_DIR) --out $$(@D) \
+	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
 
 test-$(1): $$(addsuffix /exit_code,$$($(1)_RUNS))
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $$($(1)_RUNS)
