@@ -110,14 +110,12 @@ elab:
 
 # Mutants (deliberate one-line test bugs, applied to copies under build/)
 
-MUTANT_JOBS ?= 4
-
+# The runner takes its job slots from this make's -j, so the mutant rows share them with everything else
 mutants:
-	dv/mutants/run.sh --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --out $(BUILD)/mutants
 
 mutants-ci:
-	dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS)
+	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants
 
 # Line and branch coverage in Verilator (outside CI): every suite at one seed, merged and summarized by unit
 

@@ -36,7 +36,7 @@ OPERATORS = [
 CONTROL = re.compile(r"\bif \(|\bcase\b|\?|valid|ready|state|_en\b|full|empty|count|ptr|gnt|req|pending|busy|"
                      r"flush|rst|&&|\|\||==|!=")
 NOTE = "# Deliberate one-line test bugs, applied only to copies of the tree by dv/mutants/run.sh"
-HEADER = "id\tfile\tline\told\tnew\tunit\tsuite\tstatus"
+HEADER = "id\tfile\tline\told\tnew\tunit\tsuite\tstatus\ttest"
 RESET_TEST = re.compile(r"\bif \(!i_rst_n\)")
 SKIP = re.compile(r"^\s*(//|logic\b|localparam\b|parameter\b|input\b|output\b|typedef\b|import\b|module\b|"
                   r"function\b|`|assert\b|a_\w+\s*:)")
@@ -107,7 +107,7 @@ def table(drawn, out, seed):
             continue
         new = mutated + ("//" + comment if comment else "")
         unit, suite = units_of(file)
-        rows.append(f"M{next_id:02d}\t{file}\t{line}\t{text}\t{new}\t{unit}\t{suite}\tdrawn")
+        rows.append(f"M{next_id:02d}\t{file}\t{line}\t{text}\t{new}\t{unit}\t{suite}\tdrawn\t-")
         taken.add((file, line))
         next_id += 1
     out.write_text("\n".join(notes + rows) + "\n")
