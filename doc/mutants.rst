@@ -37,7 +37,13 @@ the neighbouring ``chk_valid_r`` reset value reported two pieces not equivalent.
 Outcomes
 --------
 
-"Killed" names the first test that failed in the run of ``make mutants-ci``. Rows M20, M22 and M28 are killed
+Each drawn row now runs against one test at seed 1, the one its ``test`` column names, instead of its whole
+suite at both seeds. The column holds the shortest test that killed the row when the row ran against its whole
+suite at seed 1 (``run.sh --find``), measured by that test's time in the unchanged run, and ``make mutants``
+confirms on every run that this test alone still kills it. A row whose column holds ``-`` runs its whole suite at
+every seed as before. The build page gives the commands.
+
+"Killed" below names the first test that failed in the run of ``make mutants-ci`` with whole suites. Rows M20, M22 and M28 are killed
 by tests added after the first run of the first draw, and M39 by a test added after the first run of the second.
 
 .. list-table::
