@@ -120,19 +120,35 @@ mutants-ci:
 # Line and branch coverage in Verilator (outside CI): every suite at one seed, merged and summarized by unit
 
 COVERAGE_SEED ?= 1
-COVERAGE_JOBS ?= 4
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_UNSUPPORTED := dv/coverage/unsupported.txt
 COVERAGE_SKIPPED := $(shell sed -e 's/#.*//' -e 's/[[:space:]].*//' $(wildcard $(COVERAGE_UNSUPPORTED)))
 COVERAGE_SUITES := $(filter-out $(COVERAGE_SKIPPED),$(ORDERED_SUITES))
 
+# Suites with the same top and files share one build, named after the first of them. The C++ compile takes
+# its jobs from -j (or COVERAGE_BUILD_JOBS outside a parallel make).
+COVERAGE_BUILD_JOBS ?= 2
+coverage_key = $($(1)_TOP) $($(1)_FILES)
+same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
+coverage_build = $(firstword $(foreach other,$(COVERAGE_SUITES),$(if \
+  $(call same_text,$(call coverage_key,$(other)),$(call coverage_key,$(1))),$(other))))
+COVERAGE_BUILDS := $(sort $(foreach suite,$(COVERAGE_SUITES),$(call coverage_build,$(suite))))
+
+define COVERAGE_BUILD_RULES
+$(COVERAGE_OUT)/build/$(1)/status: FORCE
+	@echo "coverage build $$($(1)_TOP) for $$(strip $$(foreach suite,$(COVERAGE_SUITES),$$(if \
+	  $$(filter $(1),$$(call coverage_build,$$(suite))),$$(suite))))"
+	+@dv/scripts/coverage_suite.sh build --top $$($(1)_TOP) --out $$(@D) --jobs $(COVERAGE_BUILD_JOBS) -- $$($(1)_FILES)
+endef
+$(foreach build,$(COVERAGE_BUILDS),$(eval $(call COVERAGE_BUILD_RULES,$(build))))
+
 define COVERAGE_RULES
-$(COVERAGE_OUT)/$(1)/exit_code: FORCE
-	@echo "coverage build and run $(1) seed $(COVERAGE_SEED)"
-	@dv/scripts/coverage_suite.sh --suite $(1) --top $$($(1)_TOP) --seed $(COVERAGE_SEED) \
-	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --jobs $(COVERAGE_JOBS) \
-	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
+$(COVERAGE_OUT)/$(1)/exit_code: $(COVERAGE_OUT)/build/$(call coverage_build,$(1))/status
+	@echo "coverage run $(1) seed $(COVERAGE_SEED)"
+	@dv/scripts/coverage_suite.sh run --suite $(1) --top $$($(1)_TOP) --build $$(<D) --seed $(COVERAGE_SEED) \
+	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) \
+	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT))
 endef
 $(foreach suite,$(COVERAGE_SUITES),$(eval $(call COVERAGE_RULES,$(suite))))
 

@@ -3,7 +3,7 @@ Line and branch coverage
 
 We measure line and branch coverage with Verilator, because the simulator that runs ``make test`` counts
 neither. ``make coverage`` builds every registered cocotb suite (unit and top level) a second time in Verilator,
-runs it at seed 1, merges the counts of all suites and prints a table by RTL unit folder. The same test modules
+once for each distinct harness and file list, runs each suite at seed 1, merges the counts of all suites and prints a table by RTL unit folder. The same test modules
 run unchanged. CI runs the target beside the tests.
 
 What is counted
@@ -39,13 +39,18 @@ Only files under ``rtl/`` are counted. Harnesses, the register file models and t
 How a suite runs
 ----------------
 
-``dv/scripts/coverage_suite.sh`` builds one suite with the installed cocotb's Verilator main and VPI library,
+``dv/scripts/coverage_suite.sh build`` makes one model with the installed cocotb's Verilator main and VPI library,
 with ``--timing`` for the clock generators, ``--assert`` so that every concurrent assertion is checked, and
 ``--x-assign unique --x-initial unique``. The model then starts with every variable randomized from the run's seed
 (``+verilator+rand+reset+2``). Note that this randomizes the harness as well as the design, where the simulator
 randomizes only the modules under test. The build defines ``LH_EXTERNAL_CLOCK``, which a harness can use to leave
 its clock to the test. Verilator shows cocotb the values after the edge of a clock made inside the model, so a
 driver that samples ``ready`` at the rising edge sees each handshake one cycle late.
+
+Suites whose harness and file list are the same share that model, and ``coverage_suite.sh run`` runs each of them
+from it into a folder of its own. The ten top-level suites thus share one build of the whole design, where each
+used to build its own. The C++ compile of a build takes its jobs from the make that runs the target, so
+``make -j2 coverage`` never runs more than two compilers and simulations together.
 
 A failed assertion stops a Verilator run. The tests not yet run are then reported as failed, and the counts up to
 that point are still written.
@@ -71,8 +76,11 @@ run in Verilator at all may be listed in ``dv/coverage/unsupported.txt`` with it
      - merged counts in Verilator's format and in lcov format, before exclusions
    * - ``annotated/``
      - sources annotated with their counts by ``verilator_coverage``
+   * - ``build/<suite>/``
+     - one Verilator build, shared by every suite with the same harness and files and named after the first of
+       them (``build/sync`` holds the whole-design harness of the ten top-level suites)
    * - ``<suite>/``
-     - the Verilator build, ``sim.log``, ``results.xml`` and the suite's own counts
+     - ``sim.log``, ``results.xml``, ``time.txt`` and the suite's own counts
 
 Exclusions
 ----------

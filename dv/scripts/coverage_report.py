@@ -24,6 +24,13 @@ RTL_ROOT = "rtl/"
 TOP_FILE_LIST = "rtl/lh_tsu.f"
 
 
+def cpu_seconds(path):
+    """User and system seconds from a time.txt ('wall W user U sys S'), 0 when there is none."""
+    fields = path.read_text().split() if path.exists() else []
+    values = dict(zip(fields[0::2], fields[1::2]))
+    return float(values.get("user", 0)) + float(values.get("sys", 0))
+
+
 def read_unsupported(path):
     unsupported = {}
     if path and Path(path).exists():
@@ -195,7 +202,8 @@ def main():
     data = []
 
     # Builds, runs and test outcomes
-    build_seconds = run_seconds = 0
+    builds = set()
+    run_seconds = 0
     passed = failed = 0
     for suite in args.suites.split():
         if suite in unsupported:
@@ -206,12 +214,12 @@ def main():
         if not code_file.exists():
             problems.append(f"{suite}: no run found in {folder}")
             continue
-        times = (folder / "times.txt").read_text().split() if (folder / "times.txt").exists() else []
-        if len(times) == 4:
-            build_seconds += int(times[1])
-            run_seconds += int(times[3])
+        run_seconds += cpu_seconds(folder / "time.txt")
+        if (folder / "build.txt").exists():
+            builds.add(Path((folder / "build.txt").read_text().strip()))
         if code_file.read_text().strip() == "build":
-            log = (folder / "build.log").read_text(errors="replace").splitlines()
+            build_log = Path((folder / "build.txt").read_text().strip()) / "build.log"
+            log = build_log.read_text(errors="replace").splitlines() if build_log.exists() else []
             first_error = next((line for line in log if "%Error" in line or "error:" in line), "see build.log")
             problems.append(f"{suite}: Verilator build failed: {first_error.strip()}")
             continue
@@ -236,6 +244,8 @@ def main():
             data.append(str(folder / "coverage.dat"))
         else:
             problems.append(f"{suite}: no coverage data written")
+
+    build_seconds = sum(cpu_seconds(build / "time.txt") for build in builds)
 
     if not data:
         problems.append("no coverage data from any suite")
@@ -334,8 +344,8 @@ def main():
 
     summary = table + [
         "",
-        f"{passed} tests passed, {failed} failed; Verilator build {build_seconds} s, run {run_seconds} s "
-        "(summed over suites)",
+        f"{passed} tests passed, {failed} failed; CPU time {build_seconds:.0f} s in {len(builds)} Verilator builds, "
+        f"{run_seconds:.0f} s in runs",
         f"exclusions ({args.exclusions}), points dropped by each rule:"]
     summary += [f"  {count:>5}  {' | '.join(rule[:4])}" for rule, count in zip(rules, dropped)]
     summary += [

@@ -1,21 +1,28 @@
 #!/usr/bin/env bash
-# Builds one cocotb suite in Verilator with line coverage and runs it at one seed, from the repository root.
-# Writes build.log, sim.log, results.xml, coverage.dat, times.txt and exit_code under --out. Exits 0 once the
-# build or the run has been attempted so that make goes on to the other suites. exit_code holds the
-# simulation's exit code, or "build" when Verilator or the C++ compiler failed.
+# Verilator line coverage of the cocotb suites, from the repository root, in two steps:
+#   coverage_suite.sh build --top T --out B [--jobs J] -- files..
+#   coverage_suite.sh run --suite S --top T --build B --seed N --modules 'm..' --dir D --out O [--timeout S]
+# A build is shared by every suite with the same top and files. It leaves build.log, time.txt and status
+# (0, or "build" when Verilator or the C++ compiler failed) under B. A run leaves sim.log, results.xml,
+# coverage.dat, time.txt, build.txt (B) and exit_code (the simulation's exit code, or "build") under O. Both exit 0 once
+# they have been attempted, so that make goes on to the other suites.
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --suite S --top T --seed N --modules 'm..' --dir D --out O" \
-    "[--jobs J] [--timeout S] -- files.." >&2
+  echo "usage: $0 build --top T --out B [--jobs J] -- files.." >&2
+  echo "       $0 run --suite S --top T --build B --seed N --modules 'm..' --dir D --out O [--timeout S]" >&2
   exit 2
 }
 
-suite="" top="" seed="" modules="" dir="" out="" jobs=4 wall=1800
+[[ $# -gt 0 ]] || usage
+mode=$1
+shift
+suite="" top="" build="" seed="" modules="" dir="" out="" jobs=2 wall=1800
 while [[ $# -gt 0 ]]; do
   case "$1" in
     --suite) suite=$2; shift 2 ;;
     --top) top=$2; shift 2 ;;
+    --build) build=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
     --modules) modules=$2; shift 2 ;;
     --dir) dir=$2; shift 2 ;;
@@ -26,67 +33,89 @@ while [[ $# -gt 0 ]]; do
     *) usage ;;
   esac
 done
-[[ -n $suite && -n $top && -n $seed && -n $modules && -n $dir && -n $out ]] || usage
 
 root=$(pwd)
-rm -rf "$out"
-mkdir -p "$out"
-echo "$suite seed $seed" > "$out/run.txt"
+TIMEFORMAT='wall %R user %U sys %S'
 
-# File list as the simulator gets it, each .f once
-sources=()
-declare -A listed=()
-for item in "$@" dv/models/models.f; do
-  [[ -n ${listed[$item]:-} ]] && continue
-  listed[$item]=1
-  if [[ $item == *.f ]]; then
-    sources+=(-f "$item")
+build_model() {
+  [[ -n $top && -n $out ]] || usage
+  rm -rf "$out"
+  mkdir -p "$out"
+
+  # File list as the simulator gets it, each .f once
+  local sources=() item
+  declare -A listed=()
+  for item in "$@" dv/models/models.f; do
+    [[ -n ${listed[$item]:-} ]] && continue
+    listed[$item]=1
+    if [[ $item == *.f ]]; then
+      sources+=(-f "$item")
+    else
+      sources+=("$item")
+    fi
+  done
+
+  local lib_dir main_cpp
+  lib_dir=$(python -m cocotb_tools.config --lib-dir)
+  main_cpp=$(python -m cocotb_tools.config --share)/lib/verilator/verilator.cpp
+
+  # Under a parent make the C++ compile joins its job slots, so it takes no -j of its own
+  local parallel=(-j "$jobs")
+  [[ ${MAKEFLAGS:-} == *jobserver* ]] && parallel=()
+
+  # Line coverage (blocks and branch arms) and SVA cover statements, assertions on, every variable randomized
+  # at start from the run's seed. A harness may leave its clock to the test under LH_EXTERNAL_CLOCK, because
+  # Verilator shows cocotb the values after the edge of a clock made inside the model.
+  local code=0
+  {
+    time {
+      verilator --cc --exe -Mdir "$out/obj" --top-module "$top" --prefix Vtop -o Vtop \
+        --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique \
+        --timescale 1ns/1ps --vpi --public-flat-rw -Wno-fatal +define+LH_EXTERNAL_CLOCK \
+        -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
+        "${sources[@]}" "$main_cpp" &&
+      make --no-print-directory "${parallel[@]}" -C "$out/obj" -f Vtop.mk Vtop
+    } > "$out/build.log" 2>&1
+  } 2> "$out/time.txt" || code=$?
+  if [[ $code -ne 0 || ! -x $out/obj/Vtop ]]; then
+    echo "build" > "$out/status"
   else
-    sources+=("$item")
+    echo 0 > "$out/status"
   fi
-done
+}
 
-lib_dir=$(python -m cocotb_tools.config --lib-dir)
-main_cpp=$(python -m cocotb_tools.config --share)/lib/verilator/verilator.cpp
+run_model() {
+  [[ -n $suite && -n $top && -n $build && -n $seed && -n $modules && -n $dir && -n $out ]] || usage
+  rm -rf "$out"
+  mkdir -p "$out"
+  echo "$suite seed $seed" > "$out/run.txt"
+  echo "$build" > "$out/build.txt"
+  if [[ $(cat "$build/status" 2> /dev/null) != 0 ]]; then
+    echo "build" > "$out/exit_code"
+    return
+  fi
 
-# Build: line coverage (blocks and branch arms) and SVA cover statements, assertions on, every variable
-# randomized at start from the run's seed. A harness may leave its clock to the test under LH_EXTERNAL_CLOCK,
-# because Verilator shows cocotb the values after the edge of a clock made inside the model.
-started=$SECONDS
-set +e
-{
-  verilator --cc --exe --build -j "$jobs" -Mdir "$out/obj" --top-module "$top" --prefix Vtop -o Vtop \
-    --timing --assert --coverage-line --coverage-user --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps --vpi --public-flat-rw -Wno-fatal +define+LH_EXTERNAL_CLOCK \
-    -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
-    "${sources[@]}" "$main_cpp"
-} > "$out/build.log" 2>&1
-build_code=$?
-set -e
-build_seconds=$((SECONDS - started))
-if [[ $build_code -ne 0 || ! -x $out/obj/Vtop ]]; then
-  echo "build" > "$out/exit_code"
-  echo "build $build_seconds run 0" > "$out/times.txt"
-  exit 0
-fi
+  export COCOTB_TEST_MODULES=${modules// /,}
+  export COCOTB_TOPLEVEL=$top
+  export COCOTB_RESULTS_FILE=$root/$out/results.xml
+  export COCOTB_RANDOM_SEED=$seed
+  export PYGPI_PYTHON_BIN=$(command -v python)
+  export GPI_USERS="$(python -m cocotb_tools.config --libpython);$(python -m cocotb_tools.config --pygpi-entry-point)"
+  export PYTHONPATH=$root/$dir:$root/dv/model:$root/dv${PYTHONPATH:+:$PYTHONPATH}
+  export PYTHONDONTWRITEBYTECODE=1
 
-export COCOTB_TEST_MODULES=${modules// /,}
-export COCOTB_TOPLEVEL=$top
-export COCOTB_RESULTS_FILE=$root/$out/results.xml
-export COCOTB_RANDOM_SEED=$seed
-export PYGPI_PYTHON_BIN=$(command -v python)
-export GPI_USERS="$(python -m cocotb_tools.config --libpython);$(python -m cocotb_tools.config --pygpi-entry-point)"
-export PYTHONPATH=$root/$dir:$root/dv/model:$root/dv${PYTHONPATH:+:$PYTHONPATH}
-export PYTHONDONTWRITEBYTECODE=1
+  local code=0
+  {
+    time timeout --kill-after=30 "$wall" \
+      "$build/obj/Vtop" "+verilator+seed+$seed" +verilator+rand+reset+2 \
+      "+verilator+coverage+file+$out/coverage.dat" > "$out/sim.log" 2>&1
+  } 2> "$out/time.txt" || code=$?
+  echo "$code" > "$out/exit_code"
+}
 
-# Run
-started=$SECONDS
-set +e
-timeout --kill-after=30 "$wall" \
-  "$out/obj/Vtop" "+verilator+seed+$seed" +verilator+rand+reset+2 \
-  "+verilator+coverage+file+$out/coverage.dat" > "$out/sim.log" 2>&1
-code=$?
-set -e
-echo "build $build_seconds run $((SECONDS - started))" > "$out/times.txt"
-echo "$code" > "$out/exit_code"
+case $mode in
+  build) build_model "$@" ;;
+  run) run_model ;;
+  *) usage ;;
+esac
 exit 0
