@@ -160,7 +160,7 @@ coverage: $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_OUT)/$(suite)/exit_code)
 
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PROOFS := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_srcq lh_rec_dma_intake lh_lane_route lh_ab_match
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 1
 FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f \
   $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) dv/formal/tb_lh_formal_sva.sv
 FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route lh_ab_match
@@ -174,8 +174,28 @@ formal:
 	$(MAKE) --no-print-directory formal-sim || status=1; \
 	exit $$status
 
-formal-proofs:
-	dv/formal/run.sh --out $(FORMAL_OUT) --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+# Each proof is a job of its own, with its tasks one after another, so the proofs take their slots from -j
+$(FORMAL_OUT)/proofs/%/summary.txt: FORCE
+	@echo "prove $*"
+	@rm -rf $(FORMAL_OUT)/proofs/$* && mkdir -p $(FORMAL_OUT)/proofs
+	@dv/formal/run.sh --out $(FORMAL_OUT)/proofs/$* --jobs $(FORMAL_JOBS) $* > $(FORMAL_OUT)/proofs/$*.log 2>&1 || true
+
+formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_OUT)/proofs/$(proof)/summary.txt)
+	@passed=0; failed=0; all=$(FORMAL_OUT)/summary.txt; \
+	printf '%-20s %-12s %-8s %s\n' proof task result seconds > $$all; \
+	for proof in $(FORMAL_PROOFS); do \
+	  summary=$(FORMAL_OUT)/proofs/$$proof/summary.txt; \
+	  if [[ ! -s $$summary ]] || [[ $$(tail -n +2 $$summary | wc -l) -eq 0 ]]; then \
+	    printf '%-20s %-12s %-8s %s\n' $$proof - MISSING - >> $$all; failed=$$((failed + 1)); \
+	    echo "$$proof: no task results, see $(FORMAL_OUT)/proofs/$$proof.log"; continue; \
+	  fi; \
+	  tail -n +2 $$summary >> $$all; \
+	  passed=$$((passed + $$(tail -n +2 $$summary | awk '$$3 == "PASS"' | wc -l))); \
+	  failed=$$((failed + $$(tail -n +2 $$summary | awk '$$3 != "PASS"' | wc -l))); \
+	done; \
+	cat $$all; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 ]]
 
 formal-sim:
 	@for seed in $(FORMAL_SIM_SEEDS); do \

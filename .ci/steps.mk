@@ -1,0 +1,18 @@
+# The simulation-heavy CI steps under one make, so that they share its job slots. With -jN no more than N
+# simulations, builds and proofs run at once over all the steps together.
+
+SHELL := bash
+STEPS := test coverage mutants-ci formal
+LOG := build/ci
+
+.PHONY: all $(STEPS)
+all: $(STEPS)
+
+# A step that fails is recorded and the others go on. The time keyword also counts the CPU time of every
+# process below the step, because each level waits for its children.
+$(STEPS):
+	+@echo "=== make $@ started"; \
+	TIMEFORMAT='wall %R user %U sys %S'; code=0; \
+	{ time $(MAKE) --no-print-directory $@ > $(LOG)/$@.log 2>&1 < /dev/null; } 2> $(LOG)/$@.time || code=$$?; \
+	echo $$code > $(LOG)/$@.exit; \
+	echo "=== make $@ ended with exit code $$code"
