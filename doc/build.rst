@@ -31,10 +31,13 @@ Targets
        ``N passed, N failed`` (and ``, N skipped`` when there are any) and fails on any failure that is
        not a known issue.
    * - ``make test-NAME``
-     - one suite, for example ``make test-common``
+     - one suite, for example ``make test-common``. ``TEST=module.test`` runs one test of it through cocotb's
+       test filter and ``SEEDS=1`` chooses the seeds, for example
+       ``make test-csr TEST=test_lh_csr.test_register_access SEEDS=1``.
    * - ``make elab``
      - the synthesis tool's lint of the whole design, which refuses latches, combinational loops, and
-       undriven or multiply driven nets. The register file macros stay black boxes.
+       undriven or multiply driven nets. The register file macros stay black boxes. Any other warning fails
+       the target too, unless ``tools/elab_waivers.txt`` waives it with a reason.
    * - ``make mutants``
      - every row of the mutant table, see below
    * - ``make mutants-ci``
@@ -44,15 +47,27 @@ Targets
        worst setup slack of each unit in ``build/synth/lh_tsu/units.txt``. ``SYNTH_TOP`` and
        ``SYNTH_FILES`` take one unit and its file list instead.
    * - ``make coverage``
-     - every suite in Verilator with line coverage at one seed, merged and summarized by unit, see the coverage page
+     - every suite in Verilator with line coverage at one seed, merged and summarized by unit, see the coverage
+       page. Suites with the same harness and files share one build.
    * - ``make formal``
      - the SymbiYosys proofs and a simulation of the same properties, see the formal page
    * - ``make tool-versions``
      - prints the versions of the four tools in ``tools/``
 
 CI runs ``.ci/run``, which installs its packages, then runs ``make lint`` and ``make elab``, and then ``make test``,
-``make mutants-ci``, ``make formal`` and ``make coverage`` side by side, each into its own log under ``build/ci``.
+``make coverage``, ``make mutants-ci`` and ``make formal`` side by side, each into its own log under ``build/ci``.
 It prints the end of each log and fails if any of them fails. ``make synth`` runs outside CI.
+
+The four side-by-side steps run under one make (``.ci/steps.mk``) with ``-j`` set to the number of cores, and
+every simulation, Verilator compile, mutant row and proof below them takes a job slot from that make. So on two
+cores at most two of them run at any time, whichever steps they belong to. Within a step the longest runs start
+first: the suites with a wall-clock limit of their own (the closed-loop runs), then the other suites of the
+whole design, then the unit suites. ``.ci/run`` prints the wall and CPU time of every step and, at the end, the
+wall time and the CPU time of the whole run, package installs included. Every simulation run leaves its own
+times in ``time.txt``, and ``make test`` lists them, longest first, above its closing line.
+
+Parallel runs outside CI work the same way. ``make -j2 test coverage`` shares two slots between both targets,
+and ``make mutants`` or ``make formal`` without ``-j`` runs one job at a time.
 
 A missing file in a file list fails lint, elab and synth. A suite that produces no results, a simulator
 that stops with an error, a failed assertion and a wall-clock time-out are all failures of ``make test``.
@@ -96,7 +111,7 @@ Mutants
 
 Mutants are deliberate one-line test bugs, applied to copies of the tree under ``build/mutants`` and never
 to the product files. ``dv/mutants/mutants.tsv`` holds one row each, with the columns ``id``, ``file``,
-``line``, ``old``, ``new``, ``unit``, ``suite`` and ``status``.
+``line``, ``old``, ``new``, ``unit``, ``suite``, ``status`` and ``test``.
 
 ``dv/mutants/draw.sh`` draws the lines once. It lists the candidate lines of ``rtl/**/*.sv`` outside the
 packages, the assertion blocks and the reset tests (a fault there only holds the unit in reset), splits them into control lines (conditions, handshakes, state,
@@ -106,9 +121,85 @@ fixed random stream, and picks each line's fault from a fixed list: ``==`` and `
 condition, ``1'b0`` and ``1'b1`` swapped, a dropped ``!``, and a dropped term of an ``&&``. Rows already in
 the table are kept, so later draws only add rows.
 
-``dv/mutants/run.sh`` first runs each named suite on an unchanged copy and stops with an error if that
-fails. It then applies each row to its own copy and runs the row's suite at all of its seeds. A failed
-test, a failed assertion or ``$error`` during a test, and the cycle watchdog count as a kill. A build
-error, a wall-clock time-out, a crash with no failed test, and a line that no longer matches its ``old``
-text do not, and they fail the target as a survivor does. Rows with the status ``waived`` are reported
-and not run. The outcome of each row is written to ``build/mutants/results.tsv``.
+``dv/mutants/run.sh`` runs each row against the one test that its ``test`` column names (``module.test``), at
+seed 1, through cocotb's test filter. A row whose column holds ``-`` runs its whole suite at every seed. Before
+the rows, the unchanged tree runs each test that a row names, once, and a row whose baseline fails is not run and
+fails the target. A failed test, a failed assertion or ``$error`` during a test, and the cycle watchdog count as
+a kill. A build error, a wall-clock time-out, a crash with no failed test, and a line that no longer matches its
+``old`` text do not, and they fail the target as a survivor does. Rows with the status ``waived`` are reported and
+not run, and rows with the status ``equivalent`` are proved again with eqy. The outcome of each row is written to
+``build/mutants/results.tsv``. The baselines and rows are jobs of one generated makefile, so they take their slots
+from the ``-j`` of the make that runs ``make mutants`` (or from ``--jobs`` when the script is run by hand).
+
+The test of a row is the shortest test that kills it. To find it, ``run.sh --find`` runs every row against its
+whole suite at seed 1, and ``dv/mutants/pick_tests.py --write`` then takes, for each killed row, the failing test
+that took least time in the unchanged run and writes it into the table. A later ``make mutants`` confirms that
+each row is still killed by that test alone::
+
+   dv/mutants/run.sh --table dv/mutants/mutants.tsv --find --jobs 2 --out build/mutants-find
+   dv/mutants/pick_tests.py --table dv/mutants/mutants.tsv --out build/mutants-find --write
+   make -j2 mutants
+
+Run time
+--------
+
+CI must finish in under 90 minutes on 2 cores and under 30 minutes on 8. The last full ``bash .ci/run`` before
+the job slots were shared took 72 minutes on the 8-core build machine, about 550 core-minutes, with a load
+average near 21: ``make test`` 3,868 s, ``make mutants-ci`` 2,111 s, ``make formal`` 952 s and ``make coverage``
+4,303 s of wall time. The closed-loop suites (``sync``, ``sync_var``, ``sync_reset`` and ``system``) took 2,000
+to 3,200 s per seed under that load. That run is not repeated here.
+
+The figures below were measured on the same machine, shared with other work, with at most two job slots. CPU
+time is user plus system time of every process below the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - what ran
+     - make target or command
+     - wall
+     - CPU
+   * - the 13 unit suites at both seeds (26 runs, 314 tests)
+     - ``make -j2 test-csr test-dma ... test-ptp_parse``
+     - 647 s
+     - 972 s
+   * - the longest of those runs
+     - ``make test-servo``, per seed
+     - 130 s
+     - 122 s
+   * - synthesis lint
+     - ``make elab``
+     - 0.7 s
+     - 0.7 s
+   * - one proof, five tasks
+     - ``make formal-proofs FORMAL_PROOFS=lh_rr_arb``
+     - 9 s
+     - 6 s
+   * - the 35 drawn mutant rows, whole suite at seed 1, with 13 baselines
+     - ``dv/mutants/run.sh --find --jobs 2``
+     - 1,162 s
+     - 1,488 s
+   * - the same rows, each against its one named test, with 35 baselines
+     - ``dv/mutants/run.sh --jobs 2`` (the rows that ``make mutants`` simulates)
+     - 142 s
+     - 182 s
+   * - Verilator builds of the ``servo_csr`` and ``hist`` harnesses
+     - ``make -j2 build/coverage/servo_csr/exit_code build/coverage/hist/exit_code``
+     - 108 s
+     - 133 s
+   * - Verilator build of the whole-design harness, shared by ten suites
+     - ``make -j2 build/coverage/build/sync/status``
+     - 216 s
+     - 317 s
+
+Before the test column, every mutant row ran its whole suite at both seeds, about twice the 1,488 s of the search
+run. The rows now cost 182 s. The five proofs of the equivalent rows are not part of that figure. They run again on
+every ``make mutants``, each on one job slot, and two of them (M05 and M40) were still running after 15 minutes
+when we stopped them. Sharing the coverage builds saves nine builds of the whole design, about 2,850 s (48 core-minutes) of CPU time.
+
+The following is a projection for 2 cores, not a measurement. The closed-loop runs need 200 to 400 Sync
+intervals of 5,086 cycles each, 1 to 2 million cycles, and the top-level testbench runs at about 1,800 cycles/s, so
+each of their eight runs in ``make test`` costs roughly 10 to 20 minutes of CPU, 80 to 160 core-minutes together.
+On 2 cores that alone fills most of the 150 core-minutes that fit in 90 minutes, before coverage runs the same
+scenarios once more in Verilator. So the 2-core limit holds only with a faster top-level testbench or fewer
+closed-loop runs, and ``.ci/run`` on 2 cores has to be measured once those land.
