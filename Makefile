@@ -27,13 +27,13 @@ include tools/tools.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk dv/tests/*/suite.mk))
 
-.PHONY: help lint lint-verilator lint-slang test elab synth gls mutants mutants-ci coverage tool-versions FORCE
+.PHONY: help lint lint-verilator lint-slang test test-order elab synth gls mutants mutants-ci coverage tool-versions FORCE
 
 help:
 	@echo "make lint        Verilator -Wall and slang on $(TOP_FILES)"
 	@echo "make test        every registered suite at each seed, closing with 'N passed, N failed'"
 	@echo "make test-NAME   one suite ($(SUITES))"
-	@echo "make elab        synthesis lint of the whole design (latches, loops, undriven, multiple drivers)"
+	@echo "make elab        synthesis lint of the whole design, failing on any warning not waived"
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
 	@echo "make coverage    line and branch coverage of every suite in Verilator at one seed (outside CI)"
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
@@ -55,12 +55,19 @@ lint-slang:
 # Wall-clock limit of one suite run in seconds; a suite may set its own NAME_TIMEOUT
 TEST_TIMEOUT ?= 2400
 
+# One test of a suite at chosen seeds, as the mutant runner uses it: make test-NAME TEST=module.test SEEDS=1
+TEST ?=
+SEEDS ?=
+TEST_MODULE = $(firstword $(subst ., ,$(TEST)))
+TEST_FILTER = $(if $(TEST),^$(subst .,\.,$(TEST))$$)
+
 define SUITE_RULES
-$(1)_RUNS := $$(foreach seed,$$($(1)_SEEDS),$(BUILD)/test/$(1)/seed$$(seed))
+$(1)_RUNS := $$(foreach seed,$$(or $$(SEEDS),$$($(1)_SEEDS)),$(BUILD)/test/$(1)/seed$$(seed))
 $(BUILD)/test/$(1)/seed%/exit_code: FORCE
-	@echo "run $(1) seed $$*"
-	@$(SIM_COCOTB) --suite $(1) --top $$($(1)_TOP) --dut "$$($(1)_DUT)" --seed $$* \
-	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
+	@echo "run $(1) seed $$*$$(if $$(TEST), $$(TEST))"
+	@COCOTB_TEST_FILTER='$$(TEST_FILTER)' $(SIM_COCOTB) --suite $(1) --top $$($(1)_TOP) --dut "$$($(1)_DUT)" \
+	  --seed $$* --modules "$$(or $$(TEST_MODULE),$$($(1)_MODULES))" --dir $$($(1)_DIR) --out $$(@D) \
+	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
 
 test-$(1): $$(addsuffix /exit_code,$$($(1)_RUNS))
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $$($(1)_RUNS)
@@ -72,50 +79,77 @@ MODEL_RUN := $(BUILD)/test/model/seed0
 $(MODEL_RUN)/exit_code: FORCE
 	@echo "run model tests"
 	@rm -rf $(@D) && mkdir -p $(@D) && echo "model seed 0" > $(@D)/run.txt
-	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests --junitxml=$(@D)/results.xml \
-	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/exit_code
+	@TIMEFORMAT='wall %R user %U sys %S'; code=0; \
+	{ time $(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests --junitxml=$(@D)/results.xml \
+	  > $(@D)/sim.log 2>&1; } 2> $(@D)/time.txt || code=$$?; echo $$code > $(@D)/exit_code
 
 test-model: $(MODEL_RUN)/exit_code
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(MODEL_RUN)
 
-ALL_RUNS := $(foreach suite,$(SUITES),$($(suite)_RUNS)) $(MODEL_RUN)
+# Longest runs first, because make starts prerequisites in the order given and the last long run to start sets
+# the end of a parallel run. Suites with a wall-clock limit of their own (the closed-loop runs) go first, then
+# the other suites of the whole design, then the unit suites.
+LONG_SUITES := $(foreach suite,$(SUITES),$(if $($(suite)_TIMEOUT),$(suite)))
+DESIGN_SUITES := $(foreach suite,$(SUITES),$(if $(filter $(TOP_FILES),$($(suite)_FILES)),$(suite)))
+ORDERED_SUITES := $(LONG_SUITES) $(filter-out $(LONG_SUITES),$(DESIGN_SUITES)) \
+  $(filter-out $(LONG_SUITES) $(DESIGN_SUITES),$(SUITES))
+
+ALL_RUNS := $(foreach suite,$(ORDERED_SUITES),$($(suite)_RUNS)) $(MODEL_RUN)
 
 test: $(addsuffix /exit_code,$(ALL_RUNS))
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(ALL_RUNS)
+
+test-order:
+	@echo $(ALL_RUNS)
 
 # Synthesis lint of the whole design
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_CMD,$(TOP),$(TOP_FILES)) 2>&1 | tee $(BUILD)/elab/elab.log
+	@$(ELAB_CHECK) $(BUILD)/elab/elab.log
 
 # Mutants (deliberate one-line test bugs, applied to copies under build/)
 
-MUTANT_JOBS ?= 4
-
+# The runner takes its job slots from this make's -j, so the mutant rows share them with everything else
 mutants:
-	dv/mutants/run.sh --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --out $(BUILD)/mutants
 
 mutants-ci:
-	dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS)
+	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants
 
 # Line and branch coverage in Verilator (outside CI): every suite at one seed, merged and summarized by unit
 
 COVERAGE_SEED ?= 1
-COVERAGE_JOBS ?= 4
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_UNSUPPORTED := dv/coverage/unsupported.txt
 COVERAGE_SKIPPED := $(shell sed -e 's/#.*//' -e 's/[[:space:]].*//' $(wildcard $(COVERAGE_UNSUPPORTED)))
-COVERAGE_SUITES := $(filter-out $(COVERAGE_SKIPPED),$(SUITES))
+COVERAGE_SUITES := $(filter-out $(COVERAGE_SKIPPED),$(ORDERED_SUITES))
+
+# Suites with the same top and files share one build, named after the first of them. The C++ compile takes
+# its jobs from -j (or COVERAGE_BUILD_JOBS outside a parallel make).
+COVERAGE_BUILD_JOBS ?= 2
+coverage_key = $($(1)_TOP) $($(1)_FILES)
+same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
+coverage_build = $(firstword $(foreach other,$(COVERAGE_SUITES),$(if \
+  $(call same_text,$(call coverage_key,$(other)),$(call coverage_key,$(1))),$(other))))
+COVERAGE_BUILDS := $(sort $(foreach suite,$(COVERAGE_SUITES),$(call coverage_build,$(suite))))
+
+define COVERAGE_BUILD_RULES
+$(COVERAGE_OUT)/build/$(1)/status: FORCE
+	@echo "coverage build $$($(1)_TOP) for $$(strip $$(foreach suite,$(COVERAGE_SUITES),$$(if \
+	  $$(filter $(1),$$(call coverage_build,$$(suite))),$$(suite))))"
+	+@dv/scripts/coverage_suite.sh build --top $$($(1)_TOP) --out $$(@D) --jobs $(COVERAGE_BUILD_JOBS) -- $$($(1)_FILES)
+endef
+$(foreach build,$(COVERAGE_BUILDS),$(eval $(call COVERAGE_BUILD_RULES,$(build))))
 
 define COVERAGE_RULES
-$(COVERAGE_OUT)/$(1)/exit_code: FORCE
-	@echo "coverage build and run $(1) seed $(COVERAGE_SEED)"
-	@dv/scripts/coverage_suite.sh --suite $(1) --top $$($(1)_TOP) --seed $(COVERAGE_SEED) \
-	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) --jobs $(COVERAGE_JOBS) \
-	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
+$(COVERAGE_OUT)/$(1)/exit_code: $(COVERAGE_OUT)/build/$(call coverage_build,$(1))/status
+	@echo "coverage run $(1) seed $(COVERAGE_SEED)"
+	@dv/scripts/coverage_suite.sh run --suite $(1) --top $$($(1)_TOP) --build $$(<D) --seed $(COVERAGE_SEED) \
+	  --modules "$$($(1)_MODULES)" --dir $$($(1)_DIR) --out $$(@D) \
+	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT))
 endef
 $(foreach suite,$(COVERAGE_SUITES),$(eval $(call COVERAGE_RULES,$(suite))))
 
@@ -127,7 +161,7 @@ coverage: $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_OUT)/$(suite)/exit_code)
 
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PROOFS := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_srcq lh_rec_dma_intake lh_lane_route lh_ab_match lh_ptp_engine_dreq lh_tod
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 1
 FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f rtl/ptp/engine.f rtl/tod/tod.f \
   $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) dv/formal/tb_lh_formal_sva.sv
 FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route lh_ab_match lh_ptp_engine_dreq lh_tod
@@ -141,8 +175,28 @@ formal:
 	$(MAKE) --no-print-directory formal-sim || status=1; \
 	exit $$status
 
-formal-proofs:
-	dv/formal/run.sh --out $(FORMAL_OUT) --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
+# Each proof is a job of its own, with its tasks one after another, so the proofs take their slots from -j
+$(FORMAL_OUT)/proofs/%/summary.txt: FORCE
+	@echo "prove $*"
+	@rm -rf $(FORMAL_OUT)/proofs/$* && mkdir -p $(FORMAL_OUT)/proofs
+	@dv/formal/run.sh --out $(FORMAL_OUT)/proofs/$* --jobs $(FORMAL_JOBS) $* > $(FORMAL_OUT)/proofs/$*.log 2>&1 || true
+
+formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_OUT)/proofs/$(proof)/summary.txt)
+	@passed=0; failed=0; all=$(FORMAL_OUT)/summary.txt; \
+	printf '%-20s %-12s %-8s %s\n' proof task result seconds > $$all; \
+	for proof in $(FORMAL_PROOFS); do \
+	  summary=$(FORMAL_OUT)/proofs/$$proof/summary.txt; \
+	  if [[ ! -s $$summary ]] || [[ $$(tail -n +2 $$summary | wc -l) -eq 0 ]]; then \
+	    printf '%-20s %-12s %-8s %s\n' $$proof - MISSING - >> $$all; failed=$$((failed + 1)); \
+	    echo "$$proof: no task results, see $(FORMAL_OUT)/proofs/$$proof.log"; continue; \
+	  fi; \
+	  tail -n +2 $$summary >> $$all; \
+	  passed=$$((passed + $$(tail -n +2 $$summary | awk '$$3 == "PASS"' | wc -l))); \
+	  failed=$$((failed + $$(tail -n +2 $$summary | awk '$$3 != "PASS"' | wc -l))); \
+	done; \
+	cat $$all; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 ]]
 
 formal-sim:
 	@for seed in $(FORMAL_SIM_SEEDS); do \
