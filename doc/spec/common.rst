@@ -68,8 +68,16 @@ and none is followed by more than a mux.
 FIFO
 ----
 
-``lh_fifo #(WIDTH, DEPTH)`` is a flop FIFO with first-word fall-through. Any ``DEPTH`` of one or more is
-allowed.
+``lh_fifo #(WIDTH, DEPTH, LATE_PUSH)`` is a flop FIFO with first-word fall-through. Any ``DEPTH`` of one or
+more is allowed.
+
+``LATE_PUSH`` chooses how an entry is written, and the ports behave the same either way. At its default
+of 0 the entry at the write pointer loads ``i_data`` only on a push. At 1 it loads ``i_data`` in every
+cycle in which ``o_ready`` is high, and a push only advances the write pointer and the count. That entry
+holds nothing until it is pushed, so the extra loads are harmless, and the push decision then drives
+only the pointer and count flops instead of the enables of every data bit. The record writer uses it
+for its write command queue and its completion log, whose pushes depend on an AXI ready or response
+that arrives late in the cycle.
 
 .. list-table:: lh_fifo ports
    :header-rows: 1
@@ -98,7 +106,8 @@ high. A push offered during reset is not stored, and a push in the first cycle a
 that ``o_ready`` is high during reset, so a unit whose own port must refuse transfers in reset gates it.
 
 The assertions check that the count stays within ``DEPTH``, that no push happens when full and no pop when
-empty, that the pointers agree with the count, and that a held head entry is stable.
+empty, that the pointers agree with the count, that a pushed entry holds its data, and that a held head
+entry is stable.
 
 RAM wrapper
 -----------

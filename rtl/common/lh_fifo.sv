@@ -1,7 +1,12 @@
 // Flop FIFO with first-word fall-through
+//
+// By default an entry loads only on a push. With LATE_PUSH set, the free entry at the write pointer loads the input
+// in every cycle that the queue has room, and a push only moves the pointers and the count. That keeps a push decided
+// late in the cycle (from an AXI ready or valid, say) off the enables of wide entries.
 module lh_fifo #(
-    parameter  int WIDTH   = 8,
-    parameter  int DEPTH   = 4,
+    parameter  int WIDTH     = 8,
+    parameter  int DEPTH     = 4,
+    parameter  bit LATE_PUSH = 1'b0,
     localparam int COUNT_W = $clog2(DEPTH + 1),
     localparam int PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -76,9 +81,14 @@ module lh_fifo #(
     end
   end
 
-  // Storage
+  // Storage. While the queue has room the entry at the write pointer holds nothing, so a late push may load it
+  // whether or not the push happens.
+  logic entry_load;
+
+  assign entry_load = LATE_PUSH ? o_ready : push;
+
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (entry_load) begin
       entries_r[wr_ptr_r] <= i_data;
     end
   end
@@ -108,7 +118,13 @@ module lh_fifo #(
                                  || (count_r == FULL_COUNT && wr_ptr_r == rd_ptr_r))
                               : (COUNT_W'(DEPTH) - COUNT_W'(rd_ptr_r - wr_ptr_r) == count_r)));
 
-  // A held output does not change
+  // A pushed entry holds its data until it is popped, and a held output does not change
+  a_push_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |=> entries_r[$past(
+      wr_ptr_r
+  )] == $past(
+      i_data
+  ));
   a_data_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !i_ready |=> o_valid && $stable(

@@ -315,9 +315,10 @@ module lh_rec_dma_burst
   end
   assign wcmd_push = issue_wb || issue_data;
 
-  lh_rec_dma_late_queue #(
-      .WIDTH($bits(wcmd_t)),
-      .DEPTH(WCMD_DEPTH)
+  lh_fifo #(
+      .WIDTH    ($bits(wcmd_t)),
+      .DEPTH    (WCMD_DEPTH),
+      .LATE_PUSH(1'b1)
   ) u_wcmd (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -147,9 +147,10 @@ module lh_rec_dma_cpl
 
   // The B response decides late in the cycle whether a write goes into the log, so the log is a queue
   // whose push moves only its pointers
-  lh_rec_dma_late_queue #(
-      .WIDTH($bits(trk_t)),
-      .DEPTH(TRACK_DEPTH - 1)
+  lh_fifo #(
+      .WIDTH    ($bits(trk_t)),
+      .DEPTH    (TRACK_DEPTH - 1),
+      .LATE_PUSH(1'b1)
   ) u_track (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -126,6 +126,55 @@ module tb_lh_common;
       .o_count(fifo4_count)
   );
 
+  // The same two shapes with the late-push write style
+  logic fifo_late_in_valid;
+  logic fifo_late_in_ready;
+  logic [FIFO_WIDTH-1:0] fifo_late_in_data;
+  logic fifo_late_out_valid;
+  logic fifo_late_out_ready;
+  logic [FIFO_WIDTH-1:0] fifo_late_out_data;
+  logic [FIFO_COUNT_W-1:0] fifo_late_count;
+
+  lh_fifo #(
+      .WIDTH    (FIFO_WIDTH),
+      .DEPTH    (FIFO_DEPTH),
+      .LATE_PUSH(1'b1)
+  ) u_fifo_late (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_late_in_valid),
+      .o_ready(fifo_late_in_ready),
+      .i_data (fifo_late_in_data),
+      .o_valid(fifo_late_out_valid),
+      .i_ready(fifo_late_out_ready),
+      .o_data (fifo_late_out_data),
+      .o_count(fifo_late_count)
+  );
+
+  logic fifo4_late_in_valid;
+  logic fifo4_late_in_ready;
+  logic [FIFO4_WIDTH-1:0] fifo4_late_in_data;
+  logic fifo4_late_out_valid;
+  logic fifo4_late_out_ready;
+  logic [FIFO4_WIDTH-1:0] fifo4_late_out_data;
+  logic [$clog2(FIFO4_DEPTH + 1)-1:0] fifo4_late_count;
+
+  lh_fifo #(
+      .WIDTH    (FIFO4_WIDTH),
+      .DEPTH    (FIFO4_DEPTH),
+      .LATE_PUSH(1'b1)
+  ) u_fifo4_late (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo4_late_in_valid),
+      .o_ready(fifo4_late_in_ready),
+      .i_data (fifo4_late_in_data),
+      .o_valid(fifo4_late_out_valid),
+      .i_ready(fifo4_late_out_ready),
+      .o_data (fifo4_late_out_data),
+      .o_count(fifo4_late_count)
+  );
+
   // RAMs
   logic ram_flop_wr_en;
   logic [$clog2(RAM_FLOP_DEPTH)-1:0] ram_flop_wr_addr;

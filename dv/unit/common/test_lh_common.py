@@ -215,9 +215,8 @@ async def test_ts_sub(dut):
     assert 0 < errors_seen < checked
 
 
-FIFO_IDLE = {"fifo_in_valid": 0, "fifo_in_data": 0, "fifo_out_ready": 0,
-             "fifo4_in_valid": 0, "fifo4_in_data": 0, "fifo4_out_ready": 0}
-FIFOS = {"fifo": (16, 5), "fifo4": (8, 4)}
+FIFOS = {"fifo": (16, 5), "fifo4": (8, 4), "fifo_late": (16, 5), "fifo4_late": (8, 4)}
+FIFO_IDLE = {f"{name}_{port}": 0 for name in FIFOS for port in ("in_valid", "in_data", "out_ready")}
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -230,6 +229,18 @@ async def test_fifo(dut):
 async def test_fifo_depth4(dut):
     """FIFO of a power-of-two depth under the same traffic."""
     await exercise_fifo(dut, "fifo4", 0xF1F4)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_fifo_late_push(dut):
+    """FIFO of depth 5 with the late-push write style, under the same traffic."""
+    await exercise_fifo(dut, "fifo_late", 0xF1F5)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_fifo_late_push_depth4(dut):
+    """Late-push FIFO of a power-of-two depth under the same traffic."""
+    await exercise_fifo(dut, "fifo4_late", 0xF1F6)
 
 
 async def exercise_fifo(dut, name, seed):
@@ -288,26 +299,44 @@ async def exercise_fifo(dut, name, seed):
 @cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_fifo_reset_first_cycle(dut):
     """After reset the FIFO is empty, and a push in the first cycle out of reset is taken."""
+    await reset_first_cycle(dut, "fifo")
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_fifo_late_push_reset_first_cycle(dut):
+    """The same for the late-push write style."""
+    await reset_first_cycle(dut, "fifo_late")
+
+
+async def reset_first_cycle(dut, name):
+    in_valid, in_ready, in_data = (getattr(dut, f"{name}_in_{port}") for port in ("valid", "ready", "data"))
+    out_valid, out_ready, out_data = (getattr(dut, f"{name}_out_{port}") for port in ("valid", "ready", "data"))
+    count = getattr(dut, f"{name}_count")
     await start(dut, FIFO_IDLE)
-    dut.fifo_in_valid.value = 1
-    dut.fifo_out_ready.value = 0
+    in_valid.value = 1
+    out_ready.value = 0
     for data in range(4):
-        dut.fifo_in_data.value = data
+        in_data.value = data
         await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 0
     await FallingEdge(dut.i_clk)
     await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
-    dut.fifo_in_data.value = 0x1234
+    in_data.value = 0x1234
     await ReadOnly()
-    assert value(dut.fifo_count) == 0
-    assert value(dut.fifo_out_valid) == 0
-    assert value(dut.fifo_in_ready) == 1
+    assert value(count) == 0
+    assert value(out_valid) == 0
+    assert value(in_ready) == 1
     await FallingEdge(dut.i_clk)
-    dut.fifo_in_valid.value = 0
+    in_valid.value = 0
+    in_data.value = 0x5678
     await ReadOnly()
-    assert value(dut.fifo_count) == 1
-    assert value(dut.fifo_out_data) == 0x1234
+    assert value(count) == 1
+    assert value(out_data) == 0x1234
+    await FallingEdge(dut.i_clk)
+    await ReadOnly()
+    assert value(count) == 1
+    assert value(out_data) == 0x1234
 
 
 RAMS = {
