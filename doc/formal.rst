@@ -63,6 +63,18 @@ same table after a run.
      - cover, 12
      - pass
      - 1
+   * - ``lh_fifo``
+     - ``d5_late``, ``d16_late``
+     - ``lh_fifo`` with ``LATE_PUSH`` at depths 5 (width 4) and 16 (width 8)
+     - prove, 8
+     - pass
+     - 2, 2 (CPU)
+   * - ``lh_fifo``
+     - ``cover_late``
+     - depth 5, ``LATE_PUSH``
+     - cover, 12
+     - pass
+     - 1 (CPU)
    * - ``lh_rr_arb``
      - ``n2`` to ``n5``
      - ``lh_rr_arb`` with 2, 3, 4 and 5 requesters
@@ -149,7 +161,8 @@ same table after a run.
      - 27
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
-12 seconds.
+12 seconds. The rows marked CPU were measured later, each task run alone with one job, and give its
+CPU seconds (user and system).
 
 Properties
 ----------
@@ -163,6 +176,9 @@ not zero. The write pointer is the read pointer plus the count, modulo ``DEPTH``
 its slot with its data while it is held, and leaves on the pop that comes after exactly the entries that
 were ahead of it, with its data on ``o_data``. So nothing is lost, duplicated or reordered. A head that is
 not popped holds its value. Depth 5 covers the pointer wrap of a depth that is not a power of two.
+The tasks ending in ``_late`` run the same checker with ``LATE_PUSH`` set, where the entry at the write
+pointer loads the input in every cycle with room. The followed entry's check shows that these loads
+never reach an entry that is still held, a full queue included.
 
 Round-robin arbiter
 ~~~~~~~~~~~~~~~~~~~
