@@ -159,6 +159,18 @@ same table after a run.
      - cover, 8
      - pass
      - 27
+   * - ``lh_msg_stamp``
+     - ``prove``
+     - as built
+     - prove, 6
+     - pass
+     - 3 (CPU)
+   * - ``lh_msg_stamp``
+     - ``cover``
+     - as built
+     - cover, 10
+     - pass
+     - 2 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
 12 seconds. The rows marked CPU were measured later, each task run alone with one job, and give its
@@ -222,6 +234,16 @@ record waits. The main FIFO never overflows. The record pushed into the main FIF
 cycle before, with its source and loss flag. A waiting matcher queue is passed by at most one grant to
 the other.
 
+Stamper
+~~~~~~~
+
+``lh_msg_stamp`` returns one stamp for every accepted event and no other. The checker shifts each
+acceptance, with the event's tag and sequence number, through four registers that reset clears. A
+stamp leaves exactly when the last of them holds an acceptance, so four cycles after it, and it
+carries that event's tag and sequence number. An event still in flight when reset comes gets no
+stamp, and ``o_evt_ready`` is low throughout reset, so nothing is accepted then. The depth of 6
+covers the whole pipeline, so no invariant on the stamper's own state is needed.
+
 Lane router
 ~~~~~~~~~~~
 
@@ -282,8 +304,9 @@ Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
 against the real RAM. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
-arbiter, a flop RAM and a macro RAM, the record intake, the lane router and a matcher, and the cocotb test
-``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
+arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher and a stamper, and
+the cocotb test ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets
+in mid-traffic.
 It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
 checker followed at least ten items through, so that no assertion passed only for want of traffic.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
@@ -291,9 +314,10 @@ checker followed at least ten items through, so that no assertion passed only fo
 Not covered
 -----------
 
-These proofs do not cover the time-of-day counter, the stamper, the histogram unit, or the record
-writer's bursts, completions and loss accounting past the intake. In the matcher they do not check the
-late and window decisions or the record contents against a reference, which the matcher's unit tests
-do.
+These proofs do not cover the time-of-day counter, or the record writer's bursts, completions and
+loss accounting past the intake. The stamper proof checks when a stamp leaves and whose it is, not its
+time, its flags or the decision latency, which the stamper's unit tests check against the model. In
+the matcher they do not check the late and window decisions or the record contents against a
+reference, which the matcher's unit tests do.
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.

@@ -239,4 +239,45 @@ module tb_lh_formal_sva;
       .o_sts      (match_sts)
   );
 
+  // Message stamper
+  logic [31:0] byte_time;
+  logic stamp_line;
+  logic evt_valid;
+  logic evt_ready;
+  logic [$bits(evt_t)-1:0] evt;
+  logic sof_rd_en;
+  logic [SOF_IDX_W-1:0] sof_rd_idx;
+  logic [$bits(sof_entry_t)-1:0] sof_rd_data;
+  logic sof_rd_valid;
+  logic stamp_valid;
+  stamp_t stamp;
+  logic stamp_msg_valid;
+  logic stamp_msg_ready;
+  smsg_t stamp_msg;
+  stamp_sts_t stamp_sts;
+  stamp_cfg_t stamp_cfg;
+
+  assign stamp_cfg.line = line_e'(stamp_line);
+
+  lh_msg_stamp u_stamp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tod         (tod_bus_t'(tod)),
+      .i_byte_time   (byte_time),
+      .i_cfg         (stamp_cfg),
+      .i_evt_valid   (evt_valid),
+      .o_evt_ready   (evt_ready),
+      .i_evt         (evt_t'(evt)),
+      .o_sof_rd_en   (sof_rd_en),
+      .o_sof_rd_idx  (sof_rd_idx),
+      .i_sof_rd_data (sof_entry_t'(sof_rd_data)),
+      .i_sof_rd_valid(sof_rd_valid),
+      .o_stamp_valid (stamp_valid),
+      .o_stamp       (stamp),
+      .o_msg_valid   (stamp_msg_valid),
+      .i_msg_ready   (stamp_msg_ready),
+      .o_msg         (stamp_msg),
+      .o_sts         (stamp_sts)
+  );
+
 endmodule

@@ -17,6 +17,9 @@ CYCLE_NS = 3
 N_LANES = 4
 N_FEEDS = 2
 MAIN_DEPTH = 64
+# Decode event (tag, end offset, feed, sequence, winner). An SOF entry is a time above 15 bits of epoch,
+# tag high bits and ok.
+EVT_W = 16 + 14 + 1 + 32 + 1
 
 # Stamped message fields, most significant first
 SMSG_FIELDS = (("feed", 1), ("line", 1), ("seq", 32), ("stamp", 96), ("epoch", 4), ("latency", 32),
@@ -63,12 +66,13 @@ class Bench:
         self.q_count = 0
         self.seq_base = 0x9000_0000
         self.arb_req = 0
+        self.evt = None
 
     def drive_idle(self):
         dut = self.dut
         for name in ("fifo_in_valid", "fifo_out_ready", "arb_req", "arb_accept", "ram_wr_en", "ram_rd_en",
                      "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
-                     "resync", "match_valid"):
+                     "resync", "match_valid", "evt_valid", "sof_rd_valid", "stamp_msg_ready"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -83,6 +87,10 @@ class Bench:
         dut.tod.value = tod_of(self.sec, self.ns)
         dut.match_msg.value = 0
         dut.match_rec_level.value = 0
+        dut.byte_time.value = 0x1_47AE
+        dut.stamp_line.value = 0
+        dut.evt.value = 0
+        dut.sof_rd_data.value = 0
 
     def reset_models(self):
         self.fifo_models = [deque(), deque()]
@@ -91,6 +99,7 @@ class Bench:
         self.hrec = [None] * N_FEEDS
         self.q_count = 0
         self.arb_req = 0
+        self.evt = None
 
     # Outputs of the cycle that has just ended, sampled before its rising edge
     def sample(self, in_reset):
@@ -143,6 +152,10 @@ class Bench:
             if (hrec_ready >> feed) & 1:
                 self.hrec[feed] = None
         self.q_count += int(dut.q_push.value)
+
+        # Stamper events leave when taken
+        if int(dut.evt_valid.value) and int(dut.evt_ready.value):
+            self.evt = None
 
     def drive(self, rng):
         dut = self.dut
@@ -216,6 +229,16 @@ class Bench:
         dut.resync.value = int(rng.random() < 0.001)
         dut.scrub_en.value = int(rng.random() < 0.95)
 
+        # Stamper: events held until taken, a lane FIFO drained slowly enough to fill, random SOF entries
+        if self.evt is None and rng.random() < 0.7:
+            self.evt = rng.getrandbits(EVT_W)
+        dut.evt_valid.value = int(self.evt is not None)
+        dut.evt.value = self.evt or 0
+        dut.sof_rd_valid.value = int(rng.random() < 0.9)
+        sof_time = stamp_of(rng.getrandbits(40), rng.randrange(1_000_000_000)) | rng.getrandbits(16)
+        dut.sof_rd_data.value = (sof_time << 15) | rng.getrandbits(15)
+        dut.stamp_msg_ready.value = int(rng.random() < 0.5)
+
 
 def counter(handle):
     return int(handle.value)
@@ -263,6 +286,7 @@ async def proof_properties_under_random_traffic(dut):
         "flop RAM reads": counter(dut.u_ram_flops.u_sva.checked_count),
         "macro RAM reads": counter(dut.u_ram_tiles.u_sva.checked_count),
         "matcher slot reads": counter(dut.u_match.u_sva.fwd_checks),
+        "stamped events": counter(dut.u_stamp.u_sva.stamp_count),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
