@@ -171,6 +171,18 @@ same table after a run.
      - cover, 10
      - pass
      - 2 (CPU)
+   * - ``lh_hist``
+     - ``prove``
+     - 8 bins, 3-bit counts
+     - prove, 8
+     - pass
+     - 9 (CPU)
+   * - ``lh_hist``
+     - ``cover``
+     - 8 bins, 3-bit counts
+     - cover, 20
+     - pass
+     - 23 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
 12 seconds. The rows marked CPU were measured later, each task run alone with one job, and give its
@@ -244,6 +256,30 @@ carries that event's tag and sequence number. An event still in flight when rese
 stamp, and ``o_evt_ready`` is low throughout reset, so nothing is accepted then. The depth of 6
 covers the whole pipeline, so no invariant on the stamper's own state is needed.
 
+Histograms
+~~~~~~~~~~
+
+``lh_hist`` is proved with 8 bins and 3-bit counts (``BINS`` and ``CNT_W``), so that a dump is a header
+and two records per histogram and a count saturates at 7. The prover picks one histogram and one bin,
+free but fixed. The checker maps every sample to its bin itself, with the base and shift of that cycle,
+and counts the samples that land in the picked bin since the last snapshot. At a snapshot that count,
+with the sample of the snapshot's own cycle, becomes the snapshot's count, and counting starts again
+from zero. Both counts saturate as the bins do. The dump record that holds the picked bin must carry
+exactly the snapshot's count, and it must go out exactly once between one snapshot and the next. So
+every sample is counted once, in the dump of the snapshot it came before or in the live bins after it.
+
+A snapshot request is taken in its own cycle when no dump is running. During a dump it is held as
+pending, and the pending request starts the next snapshot in the first idle cycle. That is the case of
+a request that meets a dump still in progress, and the cover task reaches a dump of a nonzero count for
+a snapshot that waited. It also reaches a saturated count, a skew dump, and a snapshot taken with
+samples of the picked bin still in the update pipeline.
+
+For the induction the checker keeps its own copy of the four update stages (valid, hit and bank), and
+proves that it matches the unit's. The live count equals the live bank's bin plus the hits on their
+way to it. The frozen bank holds the snapshot's count plus its hits in flight until the dump clears
+the bin, and zero afterwards. Only a stage that the drain has not yet passed can carry the frozen bank,
+and the read stage's count is the stored one, forwarded or not.
+
 Lane router
 ~~~~~~~~~~~
 
@@ -296,6 +332,8 @@ Assumptions
        ``tile128x64`` proves that guarantee for the wrapper at the pairing table's shape
    * - ``lh_ram_1r1w``
      - addresses stay inside the array, as the wrapper's own assertions require of its users
+   * - ``lh_hist``
+     - the followed bin is one of the ``BINS`` bins
 
 Simulation
 ----------
@@ -304,9 +342,11 @@ Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
 against the real RAM. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
-arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher and a stamper, and
-the cocotb test ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets
-in mid-traffic.
+arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher, a stamper and a
+histogram unit, and the cocotb test ``test_lh_formal_sva`` drives them with random traffic for 12,000
+cycles with two resets in mid-traffic. The histogram unit runs at its built size (64 bins, 40-bit
+counts), its checker moves to another bin and histogram at every reset, and half of the samples are
+aimed at the followed bin so that it sees updates back to back.
 It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
 checker followed at least ten items through, so that no assertion passed only for want of traffic.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
@@ -315,7 +355,8 @@ Not covered
 -----------
 
 These proofs do not cover the time-of-day counter, or the record writer's bursts, completions and
-loss accounting past the intake. The stamper proof checks when a stamp leaves and whose it is, not its
+loss accounting past the intake. The histogram proof follows bin counts only, not the header's
+totals, saturation flags, time or merged count. The stamper proof checks when a stamp leaves and whose it is, not its
 time, its flags or the decision latency, which the stamper's unit tests check against the model. In
 the matcher they do not check the late and window decisions or the record contents against a
 reference, which the matcher's unit tests do.

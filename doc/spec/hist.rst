@@ -38,6 +38,10 @@ Ports
 
 The parameters are ``FEED`` (0 or 1), which selects the record source ``SRC_HIST0`` or ``SRC_HIST1``, and ``CNT_W``,
 the width of a bin count (default ``HIST_CNT_W``, 40). A smaller ``CNT_W`` is only for tests of saturation.
+``BINS`` is the number of bins in each histogram (default ``HIST_BINS``, 64). It must be a power of two, and a
+smaller value is only for the formal proof, where it shortens the dump to ``BINS`` / 6 records per histogram,
+rounded up. At the defaults the logic is the same as without the parameter, so the built design does not
+change.
 
 Binning
 -------

@@ -280,4 +280,50 @@ module tb_lh_formal_sva;
       .o_sts         (stamp_sts)
   );
 
+  // Histograms
+  logic hist_enable;
+  logic hist_snap_req;
+  logic [31:0] hist_lat_base;
+  logic [4:0] hist_lat_shift;
+  logic [31:0] hist_skew_base;
+  logic [4:0] hist_skew_shift;
+  logic hist_smp_valid;
+  logic hist_lat_valid;
+  logic [31:0] hist_latency;
+  logic hist_skew_valid;
+  logic [31:0] hist_skew;
+  logic hist_rec_valid;
+  logic hist_rec_ready;
+  rec_t hist_rec;
+  hist_cfg_t hist_cfg;
+  hist_smp_t hist_smp;
+  hist_sts_t hist_sts;
+
+  always_comb begin
+    hist_cfg             = '0;
+    hist_cfg.enable      = hist_enable;
+    hist_cfg.snap_req    = hist_snap_req;
+    hist_cfg.lat_base    = hist_lat_base;
+    hist_cfg.lat_shift   = hist_lat_shift;
+    hist_cfg.skew_base   = hist_skew_base;
+    hist_cfg.skew_shift  = hist_skew_shift;
+    hist_smp.lat_valid   = hist_lat_valid;
+    hist_smp.latency     = hist_latency;
+    hist_smp.skew_valid  = hist_skew_valid;
+    hist_smp.skew        = hist_skew;
+  end
+
+  lh_hist u_hist (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_tod      (tod_bus_t'(tod)),
+      .i_cfg      (hist_cfg),
+      .i_smp_valid(hist_smp_valid),
+      .i_smp      (hist_smp),
+      .o_rec_valid(hist_rec_valid),
+      .i_rec_ready(hist_rec_ready),
+      .o_rec      (hist_rec),
+      .o_sts      (hist_sts)
+  );
+
 endmodule

@@ -20,6 +20,10 @@ MAIN_DEPTH = 64
 # Decode event (tag, end offset, feed, sequence, winner). An SOF entry is a time above 15 bits of epoch,
 # tag high bits and ok.
 EVT_W = 16 + 14 + 1 + 32 + 1
+HIST_LAT_BASE = 1000
+HIST_LAT_SHIFT = 2
+HIST_SKEW_BASE = -300
+HIST_SKEW_SHIFT = 3
 
 # Stamped message fields, most significant first
 SMSG_FIELDS = (("feed", 1), ("line", 1), ("seq", 32), ("stamp", 96), ("epoch", 4), ("latency", 32),
@@ -72,7 +76,8 @@ class Bench:
         dut = self.dut
         for name in ("fifo_in_valid", "fifo_out_ready", "arb_req", "arb_accept", "ram_wr_en", "ram_rd_en",
                      "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
-                     "resync", "match_valid", "evt_valid", "sof_rd_valid", "stamp_msg_ready"):
+                     "resync", "match_valid", "evt_valid", "sof_rd_valid", "stamp_msg_ready",
+                     "hist_enable", "hist_snap_req", "hist_smp_valid", "hist_rec_ready"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -91,6 +96,14 @@ class Bench:
         dut.stamp_line.value = 0
         dut.evt.value = 0
         dut.sof_rd_data.value = 0
+        dut.hist_lat_base.value = HIST_LAT_BASE
+        dut.hist_lat_shift.value = HIST_LAT_SHIFT
+        dut.hist_skew_base.value = HIST_SKEW_BASE & 0xFFFF_FFFF
+        dut.hist_skew_shift.value = HIST_SKEW_SHIFT
+        dut.hist_lat_valid.value = 0
+        dut.hist_latency.value = 0
+        dut.hist_skew_valid.value = 0
+        dut.hist_skew.value = 0
 
     def reset_models(self):
         self.fifo_models = [deque(), deque()]
@@ -239,6 +252,23 @@ class Bench:
         dut.sof_rd_data.value = (sof_time << 15) | rng.getrandbits(15)
         dut.stamp_msg_ready.value = int(rng.random() < 0.5)
 
+        # Histograms: samples over every bin and past both ends, snapshots that often meet a dump
+        dut.hist_enable.value = int(rng.random() < 0.97)
+        dut.hist_snap_req.value = int(rng.random() < 0.012)
+        dut.hist_smp_valid.value = int(rng.random() < 0.6)
+        dut.hist_lat_valid.value = int(rng.random() < 0.8)
+        # Half of the samples land in the checker's followed bin, so that it sees back-to-back updates
+        pick = int(dut.u_hist.u_sva.pick_r.value)
+        aimed = rng.random() < 0.5
+        lat_spread = rng.randrange(-40, 68 << HIST_LAT_SHIFT)
+        skew_spread = rng.randrange(-40, 68 << HIST_SKEW_SHIFT)
+        lat_aimed = (pick << HIST_LAT_SHIFT) + rng.randrange(1 << HIST_LAT_SHIFT)
+        skew_aimed = (pick << HIST_SKEW_SHIFT) + rng.randrange(1 << HIST_SKEW_SHIFT)
+        dut.hist_latency.value = HIST_LAT_BASE + (lat_aimed if aimed else lat_spread)
+        dut.hist_skew_valid.value = int(rng.random() < 0.8)
+        dut.hist_skew.value = (HIST_SKEW_BASE + (skew_aimed if aimed else skew_spread)) & 0xFFFF_FFFF
+        dut.hist_rec_ready.value = int(rng.random() < 0.7)
+
 
 def counter(handle):
     return int(handle.value)
@@ -287,6 +317,7 @@ async def proof_properties_under_random_traffic(dut):
         "macro RAM reads": counter(dut.u_ram_tiles.u_sva.checked_count),
         "matcher slot reads": counter(dut.u_match.u_sva.fwd_checks),
         "stamped events": counter(dut.u_stamp.u_sva.stamp_count),
+        "histogram bin dumps": counter(dut.u_hist.u_sva.dump_count),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():

@@ -6,7 +6,8 @@
 // during a dump waits one deep, later requests are merged into it, and it starts once the dump has been accepted.
 module lh_hist #(
     parameter int FEED  = 0,
-    parameter int CNT_W = lh_pkg::HIST_CNT_W
+    parameter int CNT_W = lh_pkg::HIST_CNT_W,
+    parameter int BINS  = lh_pkg::HIST_BINS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,12 +31,13 @@ module lh_hist #(
 
   localparam int TOTAL_W = 40;
   localparam int STAT_W = lh_pkg::CNT_W;
-  localparam int GROUP_W = $clog2(HIST_RECS_PER_HIST);
+  localparam int RECS = (BINS + HIST_BINS_PER_REC - 1) / HIST_BINS_PER_REC;
+  localparam int GROUP_W = (RECS > 1) ? $clog2(RECS) : 1;
   localparam int MERGED_W = 16;
   localparam int INDEX_W = 16;
   localparam int PERIOD_W = 8;
   localparam int REQ_W = 2;
-  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(HIST_RECS_PER_HIST - 1);
+  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(RECS - 1);
   localparam logic [MERGED_W-1:0] MERGED_MAX = '1;
   localparam logic [3:0] SOURCE = (FEED == 0) ? SRC_HIST0 : SRC_HIST1;
 
@@ -136,7 +138,8 @@ module lh_hist #(
 
   lh_hist_array #(
       .CNT_W       (CNT_W),
-      .SIGNED_VALUE(1'b0)
+      .SIGNED_VALUE(1'b0),
+      .BINS        (BINS)
   ) u_lat (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -158,7 +161,8 @@ module lh_hist #(
 
   lh_hist_array #(
       .CNT_W       (CNT_W),
-      .SIGNED_VALUE(1'b1)
+      .SIGNED_VALUE(1'b1),
+      .BINS        (BINS)
   ) u_skew (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

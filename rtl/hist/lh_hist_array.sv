@@ -6,10 +6,12 @@
 module lh_hist_array #(
     parameter int CNT_W = lh_pkg::HIST_CNT_W,
     parameter bit SIGNED_VALUE = 1'b0,
+    parameter int BINS = lh_pkg::HIST_BINS,
     localparam int VALUE_W = 32,
     localparam int SHIFT_W = 5,
     localparam int TOTAL_W = 40,
-    localparam int GROUP_W = $clog2(lh_pkg::HIST_RECS_PER_HIST),
+    localparam int RECS = (BINS + lh_pkg::HIST_BINS_PER_REC - 1) / lh_pkg::HIST_BINS_PER_REC,
+    localparam int GROUP_W = (RECS > 1) ? $clog2(RECS) : 1,
     localparam int BANKS = 2
 ) (
     input logic i_clk,
@@ -42,7 +44,8 @@ module lh_hist_array #(
   localparam int DUMP_IDX_W = GROUP_W + 3;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
   localparam logic [TOTAL_W-1:0] TOTAL_MAX = '1;
-  localparam logic [HIST_BIN_W-1:0] BIN_LAST = HIST_BIN_W'(HIST_BINS - 1);
+  localparam int BIN_W = $clog2(BINS);
+  localparam logic [HIST_BIN_W-1:0] BIN_LAST = HIST_BIN_W'(BINS - 1);
 
   // Difference stage
   logic                      diff_valid_r;
@@ -81,10 +84,10 @@ module lh_hist_array #(
   always_comb begin
     if (diff_r[DIFF_W-1]) begin
       bin_nxt = '0;
-    end else if (|scaled[VALUE_W-1:HIST_BIN_W]) begin
+    end else if (|scaled[VALUE_W-1:BIN_W]) begin
       bin_nxt = BIN_LAST;
     end else begin
-      bin_nxt = scaled[HIST_BIN_W-1:0];
+      bin_nxt = HIST_BIN_W'(scaled[BIN_W-1:0]);
     end
   end
 
@@ -102,7 +105,7 @@ module lh_hist_array #(
   end
 
   // Count storage
-  logic [     BANKS-1:0][HIST_BINS-1:0][CNT_W-1:0] count_r;
+  logic [     BANKS-1:0][     BINS-1:0][CNT_W-1:0] count_r;
 
   // Read stage
   logic                                            read_valid_r;
@@ -144,7 +147,7 @@ module lh_hist_array #(
 
   // Bin updates and dump clears
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    for (genvar bin = 0; bin < HIST_BINS; bin++) begin : g_bin
+    for (genvar bin = 0; bin < BINS; bin++) begin : g_bin
       localparam logic [GROUP_W-1:0] GROUP = GROUP_W'(bin / HIST_BINS_PER_REC);
       logic clear;
       logic write;
@@ -193,7 +196,7 @@ module lh_hist_array #(
     logic [DUMP_IDX_W-1:0] index;
 
     assign index = DUMP_IDX_W'(i_dump_group) * DUMP_IDX_W'(HIST_BINS_PER_REC) + DUMP_IDX_W'(slot);
-    assign o_dump_bins[slot] = (index < DUMP_IDX_W'(HIST_BINS)) ? count_r[i_dump_bank][index[HIST_BIN_W-1:0]] : '0;
+    assign o_dump_bins[slot] = (index < DUMP_IDX_W'(BINS)) ? count_r[i_dump_bank][index[BIN_W-1:0]] : '0;
   end
 
   assign o_dump_total = total_r[i_dump_bank];
@@ -207,6 +210,10 @@ module lh_hist_array #(
   end
 
 `ifndef SYNTHESIS
+  if ((1 << BIN_W) != BINS) begin : g_bad_bins
+    $error("lh_hist_array expects a power-of-two number of bins");
+  end
+
   // A clear never meets a write to the same bank
   property p_clear_not_written;
     @(posedge i_clk) disable iff (!i_rst_n)
