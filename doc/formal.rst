@@ -341,14 +341,14 @@ Simulation
 Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva.sv``, bound into the same
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
-against the real RAM. The harness ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way
-arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher, a stamper and a
-histogram unit, and the cocotb test ``test_lh_formal_sva`` drives them with random traffic for 12,000
-cycles with two resets in mid-traffic. The histogram unit runs at its built size (64 bins, 40-bit
-counts), its checker moves to another bin and histogram at every reset, and half of the samples are
-aimed at the followed bin so that it sees updates back to back.
-It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
-checker followed at least ten items through, so that no assertion passed only for want of traffic.
+against the real RAM. The harness ``tb_lh_formal_sva`` holds three FIFOs (depths 5 and 16, and a
+late-push FIFO of depth 5), a four-way arbiter, a flop RAM and a macro RAM, the record intake, the lane
+router, a matcher, a stamper and a histogram unit, and the cocotb test ``test_lh_formal_sva`` drives
+them with random traffic for 12,000 cycles with two resets in mid-traffic. The histogram unit runs at
+its built size (64 bins, 40-bit counts), its checker moves to another bin and histogram at every reset,
+and half of the samples are aimed at the followed bin so that it sees updates back to back. The test
+keeps its own scoreboards of the FIFOs and the lane router, and at the end checks that each checker
+followed at least ten items through, so that no assertion passed only for want of traffic.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 Not covered

@@ -326,4 +326,29 @@ module tb_lh_formal_sva;
       .o_sts      (hist_sts)
   );
 
+  // FIFO with the late-push write style
+  logic fifo_late_in_valid;
+  logic fifo_late_in_ready;
+  logic [FIFO_WIDTH-1:0] fifo_late_in_data;
+  logic fifo_late_out_valid;
+  logic fifo_late_out_ready;
+  logic [FIFO_WIDTH-1:0] fifo_late_out_data;
+  logic [$clog2(FIFO_SMALL_DEPTH+1)-1:0] fifo_late_count;
+
+  lh_fifo #(
+      .WIDTH    (FIFO_WIDTH),
+      .DEPTH    (FIFO_SMALL_DEPTH),
+      .LATE_PUSH(1'b1)
+  ) u_fifo_late (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_late_in_valid),
+      .o_ready(fifo_late_in_ready),
+      .i_data (fifo_late_in_data),
+      .o_valid(fifo_late_out_valid),
+      .i_ready(fifo_late_out_ready),
+      .o_data (fifo_late_out_data),
+      .o_count(fifo_late_count)
+  );
+
 endmodule

@@ -71,13 +71,16 @@ class Bench:
         self.seq_base = 0x9000_0000
         self.arb_req = 0
         self.evt = None
+        self.late_model = deque()
+        self.late_seen = 0
 
     def drive_idle(self):
         dut = self.dut
         for name in ("fifo_in_valid", "fifo_out_ready", "arb_req", "arb_accept", "ram_wr_en", "ram_rd_en",
                      "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
                      "resync", "match_valid", "evt_valid", "sof_rd_valid", "stamp_msg_ready",
-                     "hist_enable", "hist_snap_req", "hist_smp_valid", "hist_rec_ready"):
+                     "hist_enable", "hist_snap_req", "hist_smp_valid", "hist_rec_ready",
+                     "fifo_late_in_valid", "fifo_late_out_ready", "fifo_late_in_data"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -113,6 +116,7 @@ class Bench:
         self.q_count = 0
         self.arb_req = 0
         self.evt = None
+        self.late_model = deque()
 
     # Outputs of the cycle that has just ended, sampled before its rising edge
     def sample(self, in_reset):
@@ -165,6 +169,16 @@ class Bench:
             if (hrec_ready >> feed) & 1:
                 self.hrec[feed] = None
         self.q_count += int(dut.q_push.value)
+
+        # Late-push FIFO against its own model
+        if int(dut.fifo_late_out_valid.value) and int(dut.fifo_late_out_ready.value):
+            got = int(dut.fifo_late_out_data.value)
+            assert self.late_model, "late-push FIFO popped while the model is empty"
+            want = self.late_model.popleft()
+            assert got == want, f"late-push FIFO gave {got:#x}, expected {want:#x}"
+            self.late_seen += 1
+        if int(dut.fifo_late_in_valid.value) and int(dut.fifo_late_in_ready.value):
+            self.late_model.append(int(dut.fifo_late_in_data.value))
 
         # Stamper events leave when taken
         if int(dut.evt_valid.value) and int(dut.evt_ready.value):
@@ -242,6 +256,11 @@ class Bench:
         dut.resync.value = int(rng.random() < 0.001)
         dut.scrub_en.value = int(rng.random() < 0.95)
 
+        # Late-push FIFO: new data in every cycle, pushed or not
+        dut.fifo_late_in_valid.value = int(rng.random() < 0.5)
+        dut.fifo_late_in_data.value = rng.getrandbits(8)
+        dut.fifo_late_out_ready.value = int(rng.random() < 0.45)
+
         # Stamper: events held until taken, a lane FIFO drained slowly enough to fill, random SOF entries
         if self.evt is None and rng.random() < 0.7:
             self.evt = rng.getrandbits(EVT_W)
@@ -304,6 +323,7 @@ async def proof_properties_under_random_traffic(dut):
     # Our own scoreboards saw traffic
     assert bench.fifo_seen > 2000, f"only {bench.fifo_seen} FIFO pops"
     assert bench.route_seen > 2000, f"only {bench.route_seen} routed messages"
+    assert bench.late_seen > 2000, f"only {bench.late_seen} late-push FIFO pops"
 
     # The followed items of the assertion checkers came out often enough to mean something
     seen = {
@@ -318,6 +338,7 @@ async def proof_properties_under_random_traffic(dut):
         "matcher slot reads": counter(dut.u_match.u_sva.fwd_checks),
         "stamped events": counter(dut.u_stamp.u_sva.stamp_count),
         "histogram bin dumps": counter(dut.u_hist.u_sva.dump_count),
+        "late-push FIFO entries": counter(dut.u_fifo_late.u_sva.tracked_count),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
