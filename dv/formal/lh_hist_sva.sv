@@ -163,23 +163,17 @@ module lh_hist_sva #(
   logic [CNT_W-1:0] live_r;
   logic [CNT_W-1:0] snap_r;
   logic snap_open_r;
-  logic from_pending_r;
-  logic req_busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r         <= '0;
-      snap_r         <= '0;
-      snap_open_r    <= 1'b0;
-      from_pending_r <= 1'b0;
-      req_busy_r     <= 1'b0;
+      live_r      <= '0;
+      snap_r      <= '0;
+      snap_open_r <= 1'b0;
     end else begin
-      req_busy_r <= (state_r != ST_IDLE) && (req_count != '0);
       if (swap) begin
-        snap_r         <= sat_add(live_r, SUM_W'(hit));
-        live_r         <= '0;
-        snap_open_r    <= 1'b1;
-        from_pending_r <= pending_r;
+        snap_r      <= sat_add(live_r, SUM_W'(hit));
+        live_r      <= '0;
+        snap_open_r <= 1'b1;
       end else begin
         live_r <= sat_add(live_r, SUM_W'(hit));
         if (deliver) begin
