@@ -23,7 +23,7 @@ SYNTH_CMD = $(SYN_TOOL) tools/synth.tcl $(1) $(2) $(3) $(4)
 # Report of the worst paths grouped by unit, from the synthesis log
 SYNTH_REPORT = $(PYTHON) tools/synth_units.py
 
-# Layout with the stock OpenROAD flow scripts, taking the synthesized netlist
-PNR_ENV = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 
 TOOL_VERSIONS = $(SIM_TOOL) --version; $(SYN_TOOL) --version; $(PNR_TOOL) -version; $(EQUIV_TOOL) --version
+
+include tools/pnr.mk
