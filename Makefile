@@ -38,6 +38,7 @@ help:
 	@echo "make coverage    line and branch coverage of every suite in Verilator at one seed (outside CI)"
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
 	@echo "make formal      SymbiYosys proofs and the same properties in simulation (outside CI)"
+	@echo "make pnr         place and route of every unit at both corners, with equivalence (outside CI)"
 
 # Lint
 
@@ -163,6 +164,45 @@ synth:
 	@mkdir -p $(SYNTH_OUT)
 	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_OUT),$(SDC),$(SYNTH_FILES)) 2>&1 | tee $(SYNTH_OUT)/synth.log
 	$(SYNTH_REPORT) $(SYNTH_OUT)/synth.log | tee $(SYNTH_OUT)/units.txt
+
+# Place and route unit by unit at both corners (outside CI)
+#
+# Each entry names a layout, its top module and its parameters. Units past 40,000 cells are laid out at a
+# smaller size (lh_hist) or as their sub-units (lh_rec_dma), and the hard ones go first.
+
+PNR_OUT := $(BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_CORES ?= 1
+PNR_UNITS := lh_ab_match lh_rec_dma_intake lh_servo lh_ptp_engine lh_csr lh_rec_dma_cpl lh_hist \
+  lh_msg_stamp lh_ts_tx lh_tod lh_ts_rx_feed lh_ts_rx_timing lh_ptp_parse lh_rec_dma_burst lh_rec_dma_fetch \
+  lh_rec_dma_ramq lh_lane_route lh_pps
+lh_ab_match_PARAMS := FEED 0
+lh_hist_PARAMS := FEED 0 CNT_W 20
+lh_ts_rx_feed_TOP := lh_ts_rx
+lh_ts_rx_feed_PARAMS := FEED 1
+lh_ts_rx_timing_TOP := lh_ts_rx
+lh_ts_rx_timing_PARAMS := FEED 0
+PNR_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') syn/config.mk syn/constraints.sdc syn/unit_report.tcl
+
+define PNR_RULES
+$(1)_TOP ?= $(1)
+$(PNR_OUT)/$(1)/unit.done: $(PNR_INPUTS)
+	@rm -f $$@
+	$$(call PNR_UNIT_CMD,$$($(1)_TOP),$$(@D),$(PNR_CORES),$$($(1)_PARAMS))
+	@touch $$@
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call PNR_RULES,$(unit))))
+
+.PHONY: pnr pnr-units
+
+pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/unit.done)
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-units || status=1; \
+	$(PYTHON) syn/pnr_table.py --out $(PNR_OUT) $(foreach unit,$(PNR_UNITS),$(unit):$($(unit)_TOP)) \
+	  | tee $(PNR_OUT)/table.txt || status=1; \
+	exit $$status
 
 tool-versions:
 	@$(TOOL_VERSIONS)

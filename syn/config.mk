@@ -1,14 +1,17 @@
 # OpenROAD flow configuration for Loggerhead-TSU on ASAP7.
-# The caller sets LH_ROOT (the repository root) and LH_NETLIST (the synthesized netlist), and may set
-# LH_TOP to lay out one unit of the design on its own.
+# The caller sets LH_ROOT (the repository root) and LH_FILES (the top file list), and may set LH_TOP and
+# LH_PARAMS to lay out one unit of the design on its own at given parameters.
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(if $(LH_TOP),$(LH_TOP),lh_tsu)
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-# Synthesis runs before the flow, which starts from its netlist
-export SYNTH_NETLIST_FILES = $(LH_NETLIST)
-export VERILOG_FILES = $(LH_NETLIST)
+# Sources from the nested file lists, paths relative to the repository root
+lh_entries = $(shell sed -e 's/^-f[[:space:]]*/@/' $(1))
+lh_expand = $(foreach entry,$(call lh_entries,$(1)),$(if $(filter @%,$(entry)),$(call lh_expand,$(LH_ROOT)/$(entry:@%=%)),$(LH_ROOT)/$(entry)))
+export VERILOG_FILES = $(call lh_expand,$(LH_ROOT)/$(if $(LH_FILES),$(LH_FILES),rtl/lh_tsu.f))
+export VERILOG_DEFINES = -DSYNTHESIS
+export VERILOG_TOP_PARAMS = $(LH_PARAMS)
 export SDC_FILE = $(LH_ROOT)/syn/constraints.sdc
 
 # Register file macros behind the RAM wrapper
@@ -30,5 +33,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# Hold margin at the fast corner, in ps
-export HOLD_SLACK_MARGIN ?= 10
+# Hold margin in ps. Repair with 10 ps left hold paths up to 8 ps short once the routed
+# parasitics were in, so the margin is wider.
+export HOLD_SLACK_MARGIN ?= 20
+
+# Figures for the layout table, written after the flow's own final report
+export POST_FINAL_REPORT_TCL = $(LH_ROOT)/syn/unit_report.tcl

@@ -5,7 +5,12 @@ set clock_period 3000
 set clock_port i_clk
 
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks core_clock]
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+
+# Hold launches and captures on one edge, so period jitter drops out of it. Hold keeps 20 ps for skew
+# and variation beyond the propagated clock tree. At 50 ps every short register-to-register path at the
+# fast corner needed several delay buffers, and repair ran out of its buffer allowance.
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 # Port budgets: the neighbouring logic keeps 60% of the cycle at the most and 50 ps at the least
 set io_max [expr {$clock_period * 0.4}]
