@@ -33,6 +33,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
+# The register block has 8,882 port bits, which do not fit around a die sized for its cells. Pins take
+# every track and the core is drawn larger.
+ifeq ($(DESIGN_NAME),lh_csr)
+export CORE_UTILIZATION = 20
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Hold margin in ps. Repair with 10 ps left hold paths up to 8 ps short once the routed
 # parasitics were in, so the margin is wider.
 export HOLD_SLACK_MARGIN ?= 20
