@@ -47,12 +47,15 @@ Targets
      - every suite in Verilator with line coverage at one seed, merged and summarized by unit, see the coverage page
    * - ``make formal``
      - the SymbiYosys proofs and a simulation of the same properties, see the formal page
+   * - ``make pnr``
+     - place and route of each unit on ASAP7 at the slow and the fast corner, the equivalence check of each
+       routed netlist, and the table of results, see below
    * - ``make tool-versions``
      - prints the versions of the four tools in ``tools/``
 
 CI runs ``.ci/run``, which installs its packages, then runs ``make lint`` and ``make elab``, and then ``make test``,
 ``make mutants-ci``, ``make formal`` and ``make coverage`` side by side, each into its own log under ``build/ci``.
-It prints the end of each log and fails if any of them fails. ``make synth`` runs outside CI.
+It prints the end of each log and fails if any of them fails. ``make synth`` and ``make pnr`` run outside CI.
 
 A missing file in a file list fails lint, elab and synth. A suite that produces no results, a simulator
 that stops with an error, a failed assertion and a wall-clock time-out are all failures of ``make test``.
@@ -112,3 +115,307 @@ test, a failed assertion or ``$error`` during a test, and the cycle watchdog cou
 error, a wall-clock time-out, a crash with no failed test, and a line that no longer matches its ``old``
 text do not, and they fail the target as a survivor does. Rows with the status ``waived`` are reported
 and not run. The outcome of each row is written to ``build/mutants/results.tsv``.
+
+Layout
+------
+
+The whole block synthesizes to about 435,000 cells, too many for one run of the layout flow on this machine, so
+``make pnr`` lays it out unit by unit. Each unit is synthesized on its own from the RTL, placed and routed by the
+stock OpenROAD-flow-scripts on ASAP7 from ``syn/config.mk`` and ``syn/constraints.sdc``, and its routed netlist is
+then proved equal to the RTL at the same parameters. The register file macros behind ``lh_ram_1r1w`` are placed as
+macros from the platform's fakeregfile LEF and Liberty views. The simulation models in ``dv/models`` are not used
+here.
+
+The clock is 3.0 ns at both corners. Every input and output has a maximum delay of 1200 ps and a minimum delay of
+50 ps against the clock, and the clock has 50 ps of setup and 20 ps of hold uncertainty. The event input is the
+only false path, because it is asynchronous and enters through the synchronizer. A unit passes when every net is
+routed, the router leaves no DRC violation, no setup or hold slack is negative at the slow (WC) or the fast (BC)
+corner, and the equivalence proof succeeds. A proof that times out or ends undecided is a failure.
+
+Each layout has its own folder ``build/pnr/NAME``. Two layouts run side by side (``PNR_JOBS``) with one core each
+(``PNR_CORES``), the likely hard ones first, and a layout is redone when an RTL file or a layout setting changes.
+``syn/unit_report.tcl`` runs after the flow's final report and writes the figures of the unit, and
+``syn/pnr_table.py`` collects them into ``build/pnr/table.txt``. The table script fails on a missing report, a
+missing section or a line it cannot parse, and ``make pnr`` fails if any unit misses.
+
+Three units are past 40,000 cells at full size and are laid out differently:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells at full size
+     - laid out as
+   * - ``lh_rec_dma``
+     - 65,930
+     - its sub-units ``lh_rec_dma_intake``, ``lh_rec_dma_cpl``, ``lh_rec_dma_burst``, ``lh_rec_dma_fetch`` and
+       ``lh_rec_dma_ramq`` (the main queue, 259 bits by 64), each with the port delays above
+   * - ``lh_hist``
+     - 47,544
+     - the whole unit at ``CNT_W = 20`` instead of 40 (25,164 cells), with ``FEED = 0``
+   * - ``lh_ab_match``
+     - 49,484
+     - the whole unit at ``FEED = 0``. It has no size parameter, and its table alone is 42,079 cells.
+
+The feed and timing receive units are ``lh_ts_rx`` at ``FEED = 1`` and ``FEED = 0``. The cell counts above are
+from the synthesis step of ``make pnr``.
+
+Where the reference of the equivalence check holds an x, the routed netlist may hold any value there. The RTL
+writes no x of its own, but the reference of ``lh_csr``, ``lh_pps``, ``lh_ptp_engine``, ``lh_rec_dma_burst``,
+``lh_rec_dma_intake``, ``lh_servo``, ``lh_tod`` and ``lh_ts_tx`` has x constants, and ``lh_csr`` and ``lh_servo`` read past the end of an
+array (for example the reciprocal table in ``lh_servo_operands``). Each such run lists them in ``build/pnr/NAME/equiv_dont_care.txt``.
+
+Results
+~~~~~~~
+
+The figures below come from the unit runs of ``make pnr``. Seventeen of the 18 layouts meet every check, and
+``lh_ab_match`` has not finished (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
+layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
+adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup WC (ps)
+     - hold BC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - unrouted
+     - DRC
+     - equivalent
+     - result
+   * - ``lh_rec_dma_intake``
+     - 45,578
+     - 0
+     - 5,949
+     - 48.7
+     - 81.9
+     - 20.1
+     - 328.3
+     - 68.0
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_servo``
+     - 18,790
+     - 0
+     - 2,363
+     - 49.4
+     - 676.0
+     - 18.6
+     - 1222.3
+     - 61.6
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_ptp_engine``
+     - 32,628
+     - 0
+     - 4,261
+     - 52.6
+     - 414.2
+     - 16.4
+     - 484.8
+     - 57.2
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_csr``
+     - 38,984
+     - 0
+     - 4,435
+     - 33.4
+     - 178.3
+     - 16.1
+     - 370.2
+     - 60.1
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_rec_dma_cpl``
+     - 24,105
+     - 0
+     - 3,285
+     - 45.3
+     - 108.0
+     - 20.1
+     - 338.4
+     - 64.6
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_hist``
+     - 30,034
+     - 0
+     - 4,121
+     - 45.0
+     - 374.3
+     - 19.2
+     - 1093.6
+     - 65.9
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_msg_stamp``
+     - 20,111
+     - 0
+     - 2,767
+     - 47.0
+     - 463.1
+     - 18.8
+     - 504.3
+     - 58.1
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_ts_tx``
+     - 19,539
+     - 0
+     - 2,666
+     - 53.6
+     - 901.1
+     - 0.3
+     - 1355.5
+     - 28.2
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_tod``
+     - 11,731
+     - 0
+     - 1,474
+     - 51.3
+     - 858.7
+     - 18.2
+     - 1330.4
+     - 68.4
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_ts_rx_feed``
+     - 10,103
+     - 2
+     - 1,868
+     - 47.0
+     - 1001.6
+     - 17.7
+     - 1395.5
+     - 61.5
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_ts_rx_timing``
+     - 9,003
+     - 0
+     - 1,273
+     - 46.6
+     - 798.2
+     - 19.3
+     - 1300.4
+     - 65.7
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_ptp_parse``
+     - 9,760
+     - 0
+     - 1,216
+     - 50.1
+     - 1151.2
+     - 19.2
+     - 1484.0
+     - 62.2
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_rec_dma_burst``
+     - 7,891
+     - 0
+     - 953
+     - 54.2
+     - 121.8
+     - 19.5
+     - 345.4
+     - 51.7
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_rec_dma_fetch``
+     - 4,965
+     - 0
+     - 643
+     - 48.9
+     - 616.3
+     - 20.6
+     - 1201.2
+     - 41.6
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_rec_dma_ramq``
+     - 6,716
+     - 12
+     - 1,970
+     - 47.2
+     - 1067.5
+     - 21.3
+     - 1436.8
+     - 69.2
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_lane_route``
+     - 3,253
+     - 0
+     - 365
+     - 65.3
+     - 198.5
+     - 22.8
+     - 382.9
+     - 37.0
+     - 0
+     - 0
+     - yes
+     - met
+   * - ``lh_pps``
+     - 11,779
+     - 0
+     - 1,618
+     - 45.4
+     - 648.6
+     - 18.1
+     - 1246.4
+     - 63.0
+     - 0
+     - 0
+     - yes
+     - met
+
+The path from ``i_rst_n`` to the AXI4-Lite ready outputs of ``lh_csr`` (``o_csr_awready``, ``o_csr_wready`` and
+``o_csr_arready`` are gated by the reset) keeps 178.7 ps at the slow corner in the routed layout, where the reset
+input drives one input buffer and an inverter tree. The synthesis estimate gave 3 ps for it.
+
+``lh_ab_match`` was stopped in detailed routing, with about 6,000 router violations left after eight passes and
+21 minutes. Hold repair had added 25,201 buffers, most of them on paths from inputs whose minimum delay of 50 ps
+is shorter than the clock tree's insertion delay. After global routing its worst setup slack was +28.3 ps and its
+worst hold slack +20.0 ps, with 91,806 cells (64 of them macros).
