@@ -13,6 +13,7 @@ from .tod import Ts, ival_to_rival
 WINDOW = 4096
 SEQ_MOD = 1 << 32
 HALF = 1 << 31
+NS_PER_SEC = 1_000_000_000
 
 EMPTY = 0
 PENDING = 1
@@ -102,6 +103,16 @@ def serial_diff(high, seq):
     return (high - seq) % SEQ_MOD
 
 
+def aged_out(stamp, cutoff_ns):
+    """The scrubber's age test in whole ns. The table keeps 8 bits of the stamp's seconds, so they are compared
+    serially, which is exact for entries younger than 128 s."""
+    cut_sec, cut_ns = divmod(cutoff_ns, NS_PER_SEC)
+    diff = (stamp.sec - cut_sec) % 256
+    if diff == 0:
+        return stamp.ns < cut_ns
+    return diff >= 128
+
+
 class MatcherModel:
     """One feed's matcher. ``lookup`` and ``scrub`` return lists of ExpRecord."""
 
@@ -116,6 +127,7 @@ class MatcherModel:
         self.high = 0
         self.high_valid = False
         self.pending = 0
+        self.pointer = 0
         self.counts = dict(lookups=0, installs=0, pairs=0, late=0, dup=0, aged_seq=0, aged=0, flushed=0,
                            stamp_invalid=0)
 
@@ -202,11 +214,24 @@ class MatcherModel:
         """One scrubber visit. `cutoff_ns` is the age-out cutoff in whole ns (None: no time ageing)."""
         if self.state[slot] != PENDING:
             return []
-        entry = self.entry[slot]
-        aged = cutoff_ns is not None and entry.stamp is not None and entry.ns_total() < cutoff_ns
-        if not (self.out_of_window(entry.seq) or aged):
+        if not self.retireable(slot, cutoff_ns):
             return []
         return [self.retire(slot, bus_epoch)]
+
+    def retireable(self, slot, cutoff_ns=None):
+        """A visit to `slot` with this cutoff would retire its entry."""
+        if self.state[slot] != PENDING:
+            return False
+        entry = self.entry[slot]
+        if self.out_of_window(entry.seq):
+            return True
+        return cutoff_ns is not None and entry.stamp is not None and aged_out(entry.stamp, cutoff_ns)
+
+    def visit(self, cutoff_ns=None, bus_epoch=None):
+        """One scrubber visit at the pointer, which then moves on by one."""
+        slot = self.pointer
+        self.pointer = (slot + 1) % self.window
+        return self.scrub(slot, cutoff_ns, bus_epoch)
 
     def retire(self, slot, bus_epoch=None):
         entry = self.entry[slot]
@@ -356,3 +381,163 @@ def compare_records(expected, seen, limit=40):
         for exp in candidates[used.get(key, 0):]:
             result.missing.append(exp)
     return result
+
+
+class ScrubFollower:
+    """Runs a matcher model through its lookups and the scrubber's visits in the order the matcher started them.
+
+    The scrubber's pointer and the gate cannot be seen from the ports, so the visits are placed by the records:
+    records leave in the order their operations started, and an aged record between the records of two lookups
+    tells that the pointer reached that slot between them. Everything else is checked against the
+    specification. The pointer only moves forward, one slot per visit, so every slot it passed on the way must
+    have held nothing it would retire; each visit takes a cycle without a lookup; and an entry retired must be
+    retireable with the cutoff of some cycle in which that visit could have started.
+
+    `cutoffs(first, last)` gives the lowest and highest cutoff (whole ns) of visits started in cycles first to
+    last, and `epochs(first, last)` the bus epochs that the records of operations started in those cycles may be
+    rebuilt with. Lookups need `lookup_cycle` on each message.
+    """
+
+    def __init__(self, model, cutoffs, epochs, limit=40):
+        self.model = model
+        self.cutoffs = cutoffs
+        self.epochs = epochs
+        self.limit = limit
+        self.expected = []
+        self.errors = []
+        self.anchored = False
+        self.budget = 0  # free cycles that visits have not yet used
+        self.visits = 0
+        self.retired = []  # (slot, sequence) of every retirement, in order
+        self.ops = 0  # lookups so far
+        self.installed = {}  # slot -> lookups before the one that installed its entry
+        self.anchor_ops = 0
+        self.anchor_high = (0, False)
+        self.span_low = 0  # lowest cutoff since the last retirement
+
+    def error(self, text):
+        if len(self.errors) < self.limit:
+            self.errors.append(text)
+
+    def run(self, msgs, seen, end_cycle):
+        """Expected records of `msgs` (in lookup order), with the visits placed by `seen` (this feed's records in
+        the order they left). Visits after the last lookup run to `end_cycle`. Returns the expected records."""
+        index = 0
+        prev_cycle = None
+        for msg in msgs:
+            if prev_cycle is not None:
+                index = self._visits(seen, index, prev_cycle + 1, msg.lookup_cycle - 1, msg)
+            index = self._lookup(msg, seen, index)
+            prev_cycle = msg.lookup_cycle
+        if prev_cycle is not None:
+            index = self._visits(seen, index, prev_cycle + 1, end_cycle)
+        for rec in seen[index:]:
+            self.error(f"record type {rec.rtype} seq {rec['seq']:#x} reason {rec['hdr']['reason']} left after "
+                       f"every operation the model placed")
+        return self.expected
+
+    def _exact_epoch(self, first, last):
+        epochs = self.epochs(first, last)
+        return next(iter(epochs)) if len(epochs) == 1 else None
+
+    def _lookup(self, msg, seen, index):
+        model = self.model
+        epoch = self._exact_epoch(msg.lookup_cycle, msg.lookup_cycle)
+        recs = model.lookup(msg, bus_epoch=epoch if epoch is not None else msg.epoch)
+        slot = msg.seq % model.window
+        if model.state[slot] == PENDING and model.entry[slot] is msg:
+            self.installed[slot] = self.ops
+        self.ops += 1
+        for rec in recs:
+            if r.REASON_AGED_SEQ in rec.reasons:
+                rec.reasons = (r.REASON_AGED_SEQ,)
+            if epoch is None and rec.messages and any(m is not msg for m in rec.messages):
+                _open_exactness(rec)
+            self.expected.append(rec)
+            if index < len(seen) and _key(seen[index]) == rec.key():
+                index += 1
+            else:
+                got = _key(seen[index]) if index < len(seen) else None
+                self.error(f"lookup of seq {msg.seq:#x} line {msg.line}: record {rec.key()} expected next, "
+                           f"{got} seen")
+        return index
+
+    def _visits(self, seen, index, first, last, next_msg=None):
+        model = self.model
+        free = max(0, last - first + 1)
+        last = max(first, last)
+        if self.anchored:
+            self.budget += free
+            if free:
+                self.span_low = min(self.span_low, self.cutoffs(first, last)[0])
+        while index < len(seen):
+            rec = seen[index]
+            if rec.rtype != r.REC_SOLO or rec["hdr"]["reason"] != r.REASON_AGED:
+                break
+            slot = rec["seq"] % model.window
+            if model.state[slot] != PENDING or model.entry[slot].seq % SEQ_MOD != rec["seq"]:
+                break
+            low, high = self.cutoffs(first, last)
+            if not self.anchored:
+                # the first retirement fixes the pointer, which has moved freely since reset
+                self.anchored = True
+                model.pointer = slot
+                self.budget = free
+                self.span_low = low
+            steps = (slot - model.pointer) % model.window + 1
+            # a lookup that makes no record does not show where it fell among the visits, so a visit that needs
+            # more free cycles waits for the next gap, unless that lookup is of its own slot
+            if self.budget < steps and next_msg is not None and next_msg.seq % model.window != slot:
+                break
+            for k in range(steps - 1):
+                self._check_passed((model.pointer + k) % model.window, slot, first, last)
+            if not model.retireable(slot, high):
+                self.error(f"seq {rec['seq']:#x} retired in cycles {first} to {last}, before the cutoff "
+                           f"{high} ns reached its stamp")
+            self.budget -= steps
+            if self.budget < 0:
+                self.error(f"the scrubber made {steps} visits up to slot {slot:#x} with only {steps + self.budget} "
+                           f"cycles free of lookups (cycles {first} to {last})")
+                self.budget = 0
+            epoch = self._exact_epoch(first, last)
+            model.pointer = (slot + 1) % model.window
+            exp = model.retire(slot, bus_epoch=epoch if epoch is not None else model.entry[slot].epoch)
+            if epoch is None:
+                _open_exactness(exp)
+            self.visits += steps
+            self.retired.append((slot, rec["seq"]))
+            self.expected.append(exp)
+            index += 1
+            # passes from here on happen after this retirement
+            self.anchor_ops = self.ops
+            self.anchor_high = (model.high, model.high_valid)
+            self.span_low = low
+        return index
+
+    def _check_passed(self, passed, slot, first, last):
+        """The pointer went past `passed` at some time since the last retirement. An entry that was there and
+        retireable all that time should have been retired."""
+        model = self.model
+        if model.state[passed] != PENDING or self.installed.get(passed, self.ops) >= self.anchor_ops:
+            return
+        entry = model.entry[passed]
+        high, valid = self.anchor_high
+        out = valid and serial_diff(high, entry.seq) >= model.window
+        aged = entry.stamp is not None and aged_out(entry.stamp, self.span_low)
+        if out or aged:
+            self.error(f"scrubber passed slot {passed:#x} (seq {entry.seq:#x}, {'out of the window' if out else 'aged'}) "
+                       f"on its way to slot {slot:#x} by cycles {first} to {last} without retiring it")
+
+
+def _key(rec):
+    return (rec["hdr"]["source"], rec.rtype, rec["seq"])
+
+
+def _open_exactness(exp):
+    """The bus epoch may change while the record is made, so its exactness, flags and rebuilt seconds are open."""
+    exp.fields["flags"] = None
+    for name in ("stamp_a", "stamp"):
+        if exp.fields.get(name):
+            exp.fields[name] = (None,) + tuple(exp.fields[name][1:])
+    if exp.rtype == r.REC_PAIR:
+        exp.fields["skew"] = None

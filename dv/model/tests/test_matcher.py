@@ -1,7 +1,7 @@
 """Matcher model: the outcome table, the high-water sequence across wrap, flush, resync and record fields."""
 
 from lh_model import records as r
-from lh_model.matcher import LINE_A, LINE_B, MatcherModel, MatchMsg, compare_records
+from lh_model.matcher import LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, aged_out, compare_records
 from lh_model.tod import Ts
 
 
@@ -137,3 +137,147 @@ def test_compare_records_finds_field_errors():
     result = compare_records([exp], [bad])
     assert result.errors and "lat_a" in result.errors[0]
     assert compare_records([exp], []).missing == [exp]
+
+
+def test_age_test_takes_seconds_serially():
+    assert aged_out(Ts(300, 10, 0), 44 * 10**9 + 11)  # 300 and 44 agree in 8 bits
+    assert not aged_out(Ts(300, 10, 0), 44 * 10**9 + 10)
+    assert aged_out(Ts(299, 999_999_999, 0), 300 * 10**9)
+    assert not aged_out(Ts(301, 0, 0), 300 * 10**9 + 999_999_999)
+    assert not aged_out(Ts(0, 5, 0), -100)  # a cutoff below zero after reset retires nothing
+
+
+def test_visit_moves_pointer_and_wraps():
+    m = MatcherModel(0)
+    m.lookup(msg(4095, LINE_A, sec=1, ns=0))
+    m.pointer = 4094
+    assert m.visit(cutoff_ns=2 * 10**9) == []
+    (rec,) = m.visit(cutoff_ns=2 * 10**9)
+    assert rec.seq == 4095 and rec.reasons == (r.REASON_AGED,) and m.pointer == 0
+    identities(m)
+
+
+# A line is looked up every third cycle and line B trails by 30 cycles; the other cycles are free for the
+# scrubber. A forward step at cycle 45 ages every entry stamped before it.
+
+STEP_CYCLE = 45
+STEP_NS = 1_000_000
+
+
+def step_time(cycle):
+    return 5 * 10**9 + 3 * cycle + (STEP_NS if cycle >= STEP_CYCLE else 0)
+
+
+def step_cutoff(cycle):
+    return step_time(cycle) - 100_000
+
+
+def step_epoch(cycle):
+    return int(cycle >= STEP_CYCLE)
+
+
+def step_lookups(count=40):
+    out = []
+    for k in range(count):
+        for line, cycle in ((LINE_A, 3 * k), (LINE_B, 3 * k + 31)):
+            sec, ns = divmod(step_time(cycle), 10**9)
+            m = MatchMsg(0, line, 100 + k, Ts(sec, ns, 0), step_epoch(cycle), 50, True, line == LINE_A, 0)
+            m.lookup_cycle = cycle
+            out.append(m)
+    return sorted(out, key=lambda m: m.lookup_cycle)
+
+
+def cycle_by_cycle(lookups, pointer, end=200):
+    """The matcher one cycle at a time: a lookup when there is one, else a visit."""
+    m = MatcherModel(0)
+    m.pointer = pointer
+    by_cycle = {msg.lookup_cycle: msg for msg in lookups}
+    out = []
+    for cycle in range(end):
+        if cycle in by_cycle:
+            out += m.lookup(by_cycle[cycle], bus_epoch=step_epoch(cycle))
+        else:
+            out += m.visit(step_cutoff(cycle), bus_epoch=step_epoch(cycle))
+    return out, m
+
+
+class Seen(dict):
+    """A record as it would be read back, enough for the follower."""
+
+    def __init__(self, exp):
+        super().__init__(hdr={"source": exp.source, "reason": exp.reasons[0] if exp.reasons else 0}, seq=exp.seq)
+        self.rtype = exp.rtype
+
+
+def follow(lookups, seen, end=200):
+    follower = ScrubFollower(
+        MatcherModel(0),
+        lambda first, last: (min(map(step_cutoff, range(first, last + 1))),
+                             max(map(step_cutoff, range(first, last + 1)))),
+        lambda first, last: {step_epoch(c) for c in range(first, last + 1)})
+    expected = follower.run(lookups, seen, end)
+    return follower, expected
+
+
+def test_follower_places_retirements_after_a_step():
+    lookups = step_lookups()
+    ref, ref_model = cycle_by_cycle(lookups, pointer=83)
+    aged = [e.seq for e in ref if e.reasons == (r.REASON_AGED,)]
+    assert aged == list(range(108, 115))  # 106 and 107 met their B copies first, 115 came after the step
+    follower, expected = follow(lookups, [Seen(e) for e in ref])
+    assert follower.errors == []
+    assert [e.key() + (e.reasons,) for e in expected] == [e.key() + (e.reasons,) for e in ref]
+    assert [e.fields for e in expected] == [e.fields for e in ref]
+    assert follower.model.counts == ref_model.counts
+    assert follower.retired == [(seq, seq) for seq in range(108, 115)]
+    pairs = [e for e in expected if e.rtype == r.REC_PAIR and e.seq in (106, 107)]
+    assert pairs and all(not e.fields["flags"] & 1 for e in pairs)  # A from before the step is not exact
+
+
+def test_follower_finds_retirements_out_of_order():
+    lookups = step_lookups()
+    ref, _ = cycle_by_cycle(lookups, pointer=83)
+    seen = [Seen(e) for e in ref]
+    first, second = (next(k for k, s in enumerate(seen) if s["seq"] == seq and s.rtype == r.REC_SOLO)
+                     for seq in (108, 109))
+    seen[first], seen[second] = seen[second], seen[first]
+    follower, _ = follow(lookups, seen)
+    assert any("without retiring" in text for text in follower.errors)
+
+
+def test_follower_finds_a_skipped_entry():
+    lookups = step_lookups()
+    ref, _ = cycle_by_cycle(lookups, pointer=83)
+    seen = [Seen(e) for e in ref if not (e.seq == 110 and e.rtype == r.REC_SOLO)]
+    follower, _ = follow(lookups, seen)
+    assert any("slot 0x6e" in text and "without retiring" in text for text in follower.errors)
+
+
+def test_follower_finds_an_early_retirement():
+    lookups = step_lookups()
+    ref, _ = cycle_by_cycle(lookups, pointer=83)
+    seen = [Seen(e) for e in ref]
+    # an aged record for 106 before the step
+    early = MatcherModel(0)
+    early.lookup(next(m for m in lookups if m.seq == 106))
+    (fake,) = early.retire_all()
+    seen.insert(0, Seen(fake))
+    follower, _ = follow(lookups, seen)
+    assert any("before the cutoff" in text for text in follower.errors)
+
+
+def test_follower_finds_visits_without_free_cycles():
+    lookups = []
+    for k, seq in enumerate([200, 205] + list(range(300, 320))):
+        sec, ns = divmod(step_time(0), 10**9)
+        m = MatchMsg(0, LINE_A, seq, Ts(sec, ns, 0), 1, 50, True, True, 0)
+        m.lookup_cycle = 50 + k
+        lookups.append(m)
+    seen = [Seen(e) for e in cycle_by_cycle(lookups[:2], pointer=200, end=52)[0]]
+    assert [s["seq"] for s in seen] == []
+    aged = MatcherModel(0)
+    aged.lookup(lookups[0])
+    aged.lookup(lookups[1])
+    retired = aged.retire_all()
+    follower, _ = follow(lookups, [Seen(e) for e in retired], end=71)
+    assert any("cycles free of lookups" in text for text in follower.errors)
