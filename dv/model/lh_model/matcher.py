@@ -436,14 +436,28 @@ class ScrubFollower:
                        f"every operation the model placed")
         return self.expected
 
-    def _exact_epoch(self, first, last):
-        epochs = self.epochs(first, last)
-        return next(iter(epochs)) if len(epochs) == 1 else None
+    def _either(self, rec, msg, epochs, entry=None):
+        """The bus epoch may change while the record is made: the record may be rebuilt with any of `epochs`."""
+        model = self.model
+        counts = dict(model.counts)
+        options = [rec]
+        for epoch in epochs[1:]:
+            if rec.rtype == r.REC_PAIR:
+                stored = next(m for m in rec.messages if m is not msg)
+                options.append(model._pair(stored, msg, epoch))
+            elif entry is not None:
+                options.append(model._solo(entry, rec.reasons[0], incoming=False, bus_epoch=epoch))
+            else:
+                options.append(model._solo(msg, rec.reasons[0], incoming=rec.messages[0] is msg, bus_epoch=epoch))
+        model.counts = counts
+        return EitherRecord(options)
 
     def _lookup(self, msg, seen, index):
         model = self.model
-        epoch = self._exact_epoch(msg.lookup_cycle, msg.lookup_cycle)
-        recs = model.lookup(msg, bus_epoch=epoch if epoch is not None else msg.epoch)
+        epochs = sorted(self.epochs(msg.lookup_cycle, msg.lookup_cycle))
+        recs = model.lookup(msg, bus_epoch=epochs[0])
+        if len(epochs) > 1:
+            recs = [self._either(rec, msg, epochs) for rec in recs]
         slot = msg.seq % model.window
         if model.state[slot] == PENDING and model.entry[slot] is msg:
             self.installed[slot] = self.ops
@@ -451,8 +465,6 @@ class ScrubFollower:
         for rec in recs:
             if r.REASON_AGED_SEQ in rec.reasons:
                 rec.reasons = (r.REASON_AGED_SEQ,)
-            if epoch is None and rec.messages and any(m is not msg for m in rec.messages):
-                _open_exactness(rec)
             self.expected.append(rec)
             if index < len(seen) and _key(seen[index]) == rec.key():
                 index += 1
@@ -499,11 +511,12 @@ class ScrubFollower:
                 self.error(f"the scrubber made {steps} visits up to slot {slot:#x} with only {steps + self.budget} "
                            f"cycles free of lookups (cycles {first} to {last})")
                 self.budget = 0
-            epoch = self._exact_epoch(first, last)
+            epochs = sorted(self.epochs(first, last))
+            entry = model.entry[slot]
             model.pointer = (slot + 1) % model.window
-            exp = model.retire(slot, bus_epoch=epoch if epoch is not None else model.entry[slot].epoch)
-            if epoch is None:
-                _open_exactness(exp)
+            exp = model.retire(slot, bus_epoch=epochs[0])
+            if len(epochs) > 1:
+                exp = self._either(exp, None, epochs, entry)
             self.visits += steps
             self.retired.append((slot, rec["seq"]))
             self.expected.append(exp)
@@ -529,15 +542,29 @@ class ScrubFollower:
                        f"on its way to slot {slot:#x} by cycles {first} to {last} without retiring it")
 
 
+class EitherRecord:
+    """An expectation met by any of its options. It takes the sample of the option that matched."""
+
+    def __init__(self, options):
+        self.options = options
+        first = options[0]
+        self.rtype, self.source, self.seq = first.rtype, first.source, first.seq
+        self.reasons, self.messages, self.sample = first.reasons, first.messages, first.sample
+        self.fields = first.fields
+
+    def key(self):
+        return self.options[0].key()
+
+    def compare(self, rec):
+        diffs = None
+        for option in self.options:
+            found = option.compare(rec)
+            if not found:
+                self.sample, self.fields = option.sample, option.fields
+                return []
+            diffs = diffs or found
+        return diffs
+
+
 def _key(rec):
     return (rec["hdr"]["source"], rec.rtype, rec["seq"])
-
-
-def _open_exactness(exp):
-    """The bus epoch may change while the record is made, so its exactness, flags and rebuilt seconds are open."""
-    exp.fields["flags"] = None
-    for name in ("stamp_a", "stamp"):
-        if exp.fields.get(name):
-            exp.fields[name] = (None,) + tuple(exp.fields[name][1:])
-    if exp.rtype == r.REC_PAIR:
-        exp.fields["skew"] = None

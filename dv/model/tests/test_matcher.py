@@ -281,3 +281,26 @@ def test_follower_finds_visits_without_free_cycles():
     retired = aged.retire_all()
     follower, _ = follow(lookups, [Seen(e) for e in retired], end=71)
     assert any("cycles free of lookups" in text for text in follower.errors)
+
+
+def test_record_made_while_the_epoch_changes_may_take_either():
+    lookups = [msg(1, LINE_A, ns=1000), msg(1, LINE_B, ns=1300)]
+    for cycle, m in zip((0, 10), lookups):
+        m.lookup_cycle = cycle
+    exact = MatcherModel(0)
+    exact.lookup(lookups[0])
+    (as_exact,) = exact.lookup(lookups[1], bus_epoch=0)
+    stale = MatcherModel(0)
+    stale.lookup(lookups[0])
+    (as_stale,) = stale.lookup(lookups[1], bus_epoch=1)
+    assert as_exact.fields["flags"] != as_stale.fields["flags"]
+    seen = []
+    for flags in (as_exact.fields["flags"], as_stale.fields["flags"], as_stale.fields["flags"] ^ 0x30):
+        seen.append(r.unpack_record(r.pack_pair(0, 1, Ts(5, 1000, 0x10), as_exact.fields["skew"], 100, 100,
+                                                flags=flags)))
+    for rec, good in zip(seen, (True, True, False)):
+        follower = ScrubFollower(MatcherModel(0), lambda first, last: (0, 0),
+                                 lambda first, last: {0, 1} if last >= 10 else {0})
+        expected = follower.run(lookups, [rec], 20)
+        assert follower.errors == []
+        assert (compare_records(expected, [rec]).errors == []) == good
