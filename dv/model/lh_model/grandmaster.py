@@ -34,12 +34,18 @@ Use
     gm.syncs, gm.dreqs             # what was sent and received, with their true times
     gm.master_time_at_cycle(k)     # the true master time at the start of cycle k
     gm.bus_error(ts, k)            # slave minus master for the time bus value ts seen on u_tod.o_tod in cycle k
+    gm.check_delay_reqs(name, clock_id, port_number)   # every transmitted frame through tshark, at the end
 
 Times, delays, variations and the offset are in 2^-16 ns. Everything the grandmaster sends goes through
 ``gm.rx.send``, which tests use as well for raw frames.
 """
 
+import json
+import os
 import random
+import shutil
+import subprocess
+import tempfile
 from collections import deque
 from dataclasses import dataclass, field
 from fractions import Fraction
@@ -577,6 +583,25 @@ class Grandmaster:
             record.responses.append(self.rx.send(frame_for(reply, self.transport), earliest=at,
                                                  label=f"Delay_Resp {reply.seq_id}"))
 
+    def check_delay_reqs(self, name, clock_id, port_number, domain=None):
+        """Every frame taken from the transmit port, written to ``name.pcap`` beside the test results and decoded by
+        tshark. Each must be a Delay_Req from our port identity in `domain` (default the grandmaster's) with the
+        sequenceId the grandmaster read from it, and with good checksums. Raises AssertionError otherwise."""
+        frames = [frame.data for frame in self.tx.frames]
+        assert frames, "no frame was taken from the timing transmit port"
+        domain = self.domain if domain is None else domain
+        expected = []
+        for data in frames:
+            try:
+                seq = decode(_ptp_payload(data)).seq_id
+            except (ValueError, IndexError):
+                seq = None
+            expected.append(dict(seq=seq, domain=domain, clock=clock_id, port=port_number))
+        problems = tshark_check(frames, expected, capture_path(name))
+        assert not problems, f"{len(problems)} problems in the tshark decode of {len(frames)} frames; first: " + \
+            " | ".join(problems[:12])
+        return len(frames)
+
     def delay_resp(self, record, **changes):
         """The correct Delay_Resp for a Delay_Req record, with field `changes` applied."""
         t4 = record.t4
@@ -606,3 +631,80 @@ def _ptp_payload(data):
     if ethertype == 0x86DD:
         return data[offset + 48:]
     raise ValueError(f"ethertype {ethertype:#06x}")
+
+
+# tshark decode of the transmitted frames
+
+
+def capture_path(name):
+    """``name.pcap`` in the folder of the test results."""
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = os.path.dirname(os.path.abspath(results)) if results else tempfile.gettempdir()
+    return os.path.join(folder, f"{name}.pcap")
+
+
+def _flatten(tree, out=None):
+    """Every field of a tshark JSON layer, nested trees included, by name."""
+    out = {} if out is None else out
+    for key, value in tree.items():
+        if isinstance(value, dict):
+            _flatten(value, out)
+        elif isinstance(value, str):
+            out.setdefault(key, value)
+    return out
+
+
+def tshark_check(frames, expected, path):
+    """Write `frames` to the capture `path` and decode each with tshark's PTP dissector as a Delay_Req, comparing
+    its fields with `expected` (a dict per frame with seq, domain, clock and port) and checking the IPv4 and UDP
+    checksums. Returns a list of problems. A missing tshark, a failed run and an undecoded frame are problems."""
+    tshark = shutil.which("tshark")
+    if tshark is None:
+        return ["tshark is not installed, so the Delay_Req frames could not be decoded"]
+    from scapy.layers.l2 import Ether
+    from scapy.utils import wrpcap
+
+    problems = []
+    if len(expected) != len(frames):
+        problems.append(f"{len(expected)} expectations for {len(frames)} frames")
+    wrpcap(path, [Ether(data) for data in frames])
+    run = subprocess.run([tshark, "-r", path, "-o", "ip.check_checksum:TRUE", "-o", "udp.check_checksum:TRUE",
+                          "-T", "json"], capture_output=True, text=True, timeout=120)
+    if run.returncode != 0:
+        return problems + [f"tshark failed ({run.returncode}): {run.stderr.strip()[:300]}"]
+    try:
+        packets = json.loads(run.stdout)
+    except json.JSONDecodeError as error:
+        return problems + [f"tshark output is not JSON: {error}"]
+    if len(packets) != len(frames):
+        problems.append(f"tshark decoded {len(packets)} packets of {len(frames)}")
+    for index, (packet, exp) in enumerate(zip(packets, expected)):
+        layers = packet.get("_source", {}).get("layers", {})
+        where = f"Delay_Req {index} (seq {exp['seq']})"
+        if "ptp" not in layers:
+            problems.append(f"{where}: tshark found no PTP layer (layers {list(layers)})")
+            continue
+        fields = _flatten(layers["ptp"])
+        want = {
+            "ptp.v2.messagetype": 1, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 44,
+            "ptp.v2.domainnumber": exp["domain"], "ptp.v2.sequenceid": exp["seq"],
+            "ptp.v2.clockidentity": exp["clock"], "ptp.v2.sourceportid": exp["port"], "ptp.v2.controlfield": 1,
+            "ptp.v2.logmessageperiod": 127,
+        }
+        for field_name, value in want.items():
+            seen = fields.get(field_name)
+            if seen is None:
+                problems.append(f"{where}: tshark gave no {field_name}")
+                continue
+            if int(seen, 0) != value:
+                problems.append(f"{where}: {field_name} is {seen}, expected {value}")
+        if "ip" in layers:
+            status = _flatten(layers["ip"]).get("ip.checksum.status")
+            if status != "1":
+                problems.append(f"{where}: IPv4 header checksum status {status}")
+        if "udp" in layers:
+            status = _flatten(layers["udp"]).get("udp.checksum.status")
+            good = ("1",) if "ipv6" in layers else ("1", "3")
+            if status not in good:
+                problems.append(f"{where}: UDP checksum status {status}")
+    return problems

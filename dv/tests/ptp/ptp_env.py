@@ -3,12 +3,8 @@ fed in cycle order, the Delay_Req checks (frame bytes, tshark's PTP dissector) a
 
 import dataclasses
 import heapq
-import json
 import os
-import shutil
-import subprocess
 import sys
-import tempfile
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -18,7 +14,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
 from env import TestbenchError, bring_up  # noqa: E402
 from lh_model import ptp  # noqa: E402
-from lh_model.grandmaster import Grandmaster  # noqa: E402
+from lh_model.grandmaster import Grandmaster, capture_path, tshark_check  # noqa: E402
 from lh_model.ptp import (  # noqa: E402
     DELAY_REQ, ENGINE_COUNTERS, PARSE_COUNTER_OFFSETS, PARSE_COUNTERS, EngineConfig, EngineModel, ParserModel,
     PtpMsg, expected_meas, expected_msg, port_id, unpack_done, unpack_meas, unpack_msg,
@@ -162,73 +158,6 @@ class TxConfig:
         if len(data) < 60:
             data += bytes(60 - len(data))
         return data
-
-
-# tshark
-
-
-def _flatten(tree, out=None):
-    """Every field of a tshark JSON layer, nested trees included, by name."""
-    out = {} if out is None else out
-    for key, value in tree.items():
-        if isinstance(value, dict):
-            _flatten(value, out)
-        elif isinstance(value, str):
-            out.setdefault(key, value)
-    return out
-
-
-def tshark_check(frames, expected, path):
-    """Decode every Delay_Req with tshark's PTP dissector and compare its fields with `expected` (a list of dicts
-    with seq, domain, clock, port). Returns a list of problems; a missing tshark is a problem."""
-    tshark = shutil.which("tshark")
-    if tshark is None:
-        return ["tshark is not installed, so the Delay_Req frames could not be decoded"]
-    from scapy.layers.l2 import Ether
-    from scapy.utils import wrpcap
-
-    wrpcap(path, [Ether(data) for data in frames])
-    run = subprocess.run([tshark, "-r", path, "-o", "ip.check_checksum:TRUE", "-o", "udp.check_checksum:TRUE",
-                          "-T", "json"], capture_output=True, text=True, timeout=120)
-    if run.returncode != 0:
-        return [f"tshark failed ({run.returncode}): {run.stderr.strip()[:300]}"]
-    try:
-        packets = json.loads(run.stdout)
-    except json.JSONDecodeError as error:
-        return [f"tshark output is not JSON: {error}"]
-    problems = []
-    if len(packets) != len(frames):
-        problems.append(f"tshark decoded {len(packets)} packets of {len(frames)}")
-    for index, (packet, exp) in enumerate(zip(packets, expected)):
-        layers = packet.get("_source", {}).get("layers", {})
-        where = f"Delay_Req {index} (seq {exp['seq']})"
-        if "ptp" not in layers:
-            problems.append(f"{where}: tshark found no PTP layer (layers {list(layers)})")
-            continue
-        fields = _flatten(layers["ptp"])
-        want = {
-            "ptp.v2.messagetype": 1, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 44,
-            "ptp.v2.domainnumber": exp["domain"], "ptp.v2.sequenceid": exp["seq"],
-            "ptp.v2.clockidentity": exp["clock"], "ptp.v2.sourceportid": exp["port"], "ptp.v2.controlfield": 1,
-            "ptp.v2.logmessageperiod": 127,
-        }
-        for name, value in want.items():
-            seen = fields.get(name)
-            if seen is None:
-                problems.append(f"{where}: tshark gave no {name}")
-                continue
-            if int(seen, 0) != value:
-                problems.append(f"{where}: {name} is {seen}, expected {value}")
-        if "ip" in layers:
-            status = _flatten(layers["ip"]).get("ip.checksum.status")
-            if status != "1":
-                problems.append(f"{where}: IPv4 header checksum status {status}")
-        if "udp" in layers:
-            status = _flatten(layers["udp"]).get("udp.checksum.status")
-            good = ("1",) if "ipv6" in layers else ("1", "3")
-            if status not in good:
-                problems.append(f"{where}: UDP checksum status {status}")
-    return problems
 
 
 # The bench
@@ -747,10 +676,7 @@ class PtpBench:
             return
         expected = [dict(seq=seq, domain=self.tx_cfg.domain, clock=self.tx_cfg.clock_id,
                          port=self.tx_cfg.port_number) for (_, _, seq, _) in self.offers[:len(frames)]]
-        results = os.environ.get("COCOTB_RESULTS_FILE")
-        folder = os.path.dirname(os.path.abspath(results)) if results else tempfile.gettempdir()
-        path = os.path.join(folder, f"{name}.pcap")
-        for problem in tshark_check(frames, expected, path):
+        for problem in tshark_check(frames, expected, capture_path(name)):
             self.error(problem)
 
     async def finish(self, name, registers=True):

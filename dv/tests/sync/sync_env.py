@@ -72,6 +72,7 @@ class SyncBench:
     async def create(cls, dut, watchdog, cfg=None, **gm_kwargs):
         env = await bring_up(dut, watchdog)
         gm = Grandmaster(dut, seed=env.seed, **gm_kwargs)
+        gm.tx.in_reset = env.rst_low
         bench = cls(env, gm, cfg or ServoCfg())
         gm.start()
         await bench.program()
@@ -222,12 +223,17 @@ def check_target4(bench, label):
     assert worst_offset < TARGET4_NS and worst_phase < TARGET4_NS
 
 
+def check_delay_reqs(bench, name):
+    count = bench.gm.check_delay_reqs(name, OWN_CLOCK, OWN_PORT_NUMBER)
+    print(f"{count} Delay_Reqs decoded by tshark into {name}.pcap")
+
+
 def check_trace(bench):
     assert not bench.errors, f"{len(bench.errors)} errors; first: {bench.errors[:5]}"
     assert bench.updates, "no measurement reached the servo"
 
 
-async def target2(dut, freq_ppb, label):
+async def target2(dut, freq_ppb, label, name):
     syncs = 196
     bench, first = await closed_loop(dut, syncs, **gm_settings(freq_ppb))
     tail = bench.offsets_from(first + 64 * INTERVAL_CYCLES)
@@ -241,6 +247,7 @@ async def target2(dut, freq_ppb, label):
     assert status & 0x10, f"not locked, status {status:#x}"
     assert intervals >= 128
     assert worst < TARGET2_NS, f"max |true offset| {worst:.3f} ns"
+    check_delay_reqs(bench, name)
     bench.env.finish()
 
 

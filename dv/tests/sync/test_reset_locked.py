@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from sync_env import INTERVAL_CYCLES, SERVO, check_trace, closed_loop, gm_settings
+from sync_env import INTERVAL_CYCLES, SERVO, check_delay_reqs, check_trace, closed_loop, gm_settings
 
 
 @cocotb.test()
@@ -44,4 +44,5 @@ async def test_reset_while_locked(dut):
     assert steps >= 1
     assert len(bench.updates) > updates
     check_trace(bench)
+    check_delay_reqs(bench, "reset_while_locked")
     bench.env.finish()

@@ -3,8 +3,8 @@ steady state, with target 4 checked at every update."""
 
 import cocotb
 
-from sync_env import (INTERVAL_CYCLES, LOG_INTERVAL, TARGET3_RMS_NS, check_target4, check_trace, closed_loop,
-                      gm_settings, rms)
+from sync_env import (INTERVAL_CYCLES, LOG_INTERVAL, TARGET3_RMS_NS, check_delay_reqs, check_target4, check_trace,
+                      closed_loop, gm_settings, rms)
 
 
 @cocotb.test()
@@ -24,4 +24,5 @@ async def test_target3_delay_variation(dut):
     check_trace(bench)
     assert steady >= 256
     assert value < TARGET3_RMS_NS, f"RMS {value:.3f} ns"
+    check_delay_reqs(bench, "target3_delay_variation")
     bench.env.finish()
