@@ -14,6 +14,7 @@ WINDOW = 4096
 SEQ_MOD = 1 << 32
 HALF = 1 << 31
 NS_PER_SEC = 1_000_000_000
+RESYNC = 32  # records the follower looks ahead after an order error
 
 EMPTY = 0
 PENDING = 1
@@ -409,6 +410,7 @@ class ScrubFollower:
         self.budget = 0  # free cycles that visits have not yet used
         self.visits = 0
         self.retired = []  # (slot, sequence) of every retirement, in order
+        self.retired_between = 0  # retirements placed before the last lookup
         self.ops = 0  # lookups so far
         self.installed = {}  # slot -> lookups before the one that installed its entry
         self.anchor_ops = 0
@@ -429,6 +431,7 @@ class ScrubFollower:
                 index = self._visits(seen, index, prev_cycle + 1, msg.lookup_cycle - 1, msg)
             index = self._lookup(msg, seen, index)
             prev_cycle = msg.lookup_cycle
+        self.retired_between = len(self.retired)
         if prev_cycle is not None:
             index = self._visits(seen, index, prev_cycle + 1, end_cycle)
         for rec in seen[index:]:
@@ -468,10 +471,14 @@ class ScrubFollower:
             self.expected.append(rec)
             if index < len(seen) and _key(seen[index]) == rec.key():
                 index += 1
-            else:
-                got = _key(seen[index]) if index < len(seen) else None
-                self.error(f"lookup of seq {msg.seq:#x} line {msg.line}: record {rec.key()} expected next, "
-                           f"{got} seen")
+                continue
+            got = [_key(x) for x in seen[index:index + 4]]
+            self.error(f"lookup of seq {msg.seq:#x} line {msg.line} in cycle {msg.lookup_cycle}: record "
+                       f"{rec.key()} expected next, {got} seen")
+            # take up the order again from the record, if it comes soon
+            ahead = [k for k in range(index, min(index + RESYNC, len(seen))) if _key(seen[k]) == rec.key()]
+            if ahead:
+                index = ahead[0] + 1
         return index
 
     def _visits(self, seen, index, first, last, next_msg=None):
