@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 from ptp_env import ENG, ENG_COUNTER_BASE, OWN_CLOCK, OWN_PORT_NUMBER, TSTX, PtpBench, TxConfig
 
-from lh_model.ptp import SYNC, EngineConfig, PtpMsg, Transport, frame_for, port_id
+from lh_model.ptp import ENGINE_COUNTERS, SYNC, EngineConfig, PtpMsg, Transport, frame_for, port_id
 from lh_model.tod import Ts
 
 L_FAST = -18  # Sync every 2^-18 s (1,272 cycles), Delay_Req delays of 0 to 1,023 cycles
@@ -208,6 +208,71 @@ async def test_unanswered_delay_req_expires(dut):
     timeouts = [entry for entry in bench.engine.log if entry[1] == "lost" and entry[2]["cycle"] + 300 == entry[0]]
     bench.expect(timeouts, "no request was lost by the timeout")
     await bench.finish("dreq_expiry")
+
+
+# Bits of the engine's STATUS register
+STATUS_REQ_STATE = 0x30
+STATUS_REQ_OUTSTANDING = 1 << 6
+DREQ_LOST = ENG_COUNTER_BASE + 4 * ENGINE_COUNTERS.index("DREQ_LOST")
+DELAY_RESP = ENG_COUNTER_BASE + 4 * ENGINE_COUNTERS.index("DELAY_RESP")
+LOWERED_AGE = 500  # age of the unanswered request when the timeout is lowered
+LOWERED_TIMEOUT = 300
+LOWERED_BOUND = 16  # cycles from the register write to the end of the request
+
+
+@cocotb.test()
+async def test_lowered_timeout_ends_outstanding_request(dut):
+    """A Delay_Req left unanswered with the timeout off, then DREQ_TIMEOUT written below its age: the request ends
+    as lost at once rather than at the next due time, and the next Delay_Req completes normally."""
+    bench = await make_bench(dut, 60_000, engine=dict(dreq_every=4), two_step=True)
+    gm = bench.gm
+    env = bench.env
+
+    def policy(record):
+        if len(gm.dreqs) == 2:
+            return []
+        return [gm.delay_resp(record)]
+
+    gm.resp_policy = policy
+    gm.start_syncs(16, first_cycle=env.cycle() + 2)
+
+    # the second request goes out and is never answered
+    while len(gm.dreqs) < 2:
+        await RisingEdge(dut.clk)
+    asked = bench.seen_dreq[-1]
+    while env.cycle() < asked + LOWERED_AGE:
+        await RisingEdge(dut.clk)
+    status = await bench.read(ENG["STATUS"])
+    lost = await bench.read(DREQ_LOST)
+    bench.expect(status & STATUS_REQ_OUTSTANDING, f"request of cycle {asked} not outstanding: STATUS {status:#x}")
+
+    # the timeout lowered below the request's age
+    await bench.configure_engine(restart=False, dreq_timeout=LOWERED_TIMEOUT)
+    written = env.csr_writes[-1].cycle
+    status = await bench.read(ENG["STATUS"])
+    seen_lost = await bench.read(DREQ_LOST)
+    read_at = env.cycle()
+    requests = len(gm.dreqs)
+    # The engine's section does not give the cycle in which such a request ends, so we check it by the first
+    # reads after the write, which return within the bound.
+    bench.expect(read_at <= written + LOWERED_BOUND + 12, f"test set-up: reads took until cycle {read_at}")
+    bench.expect(requests == 2, "test set-up: the next request came before the reads")
+    bench.expect(not status & (STATUS_REQ_STATE | STATUS_REQ_OUTSTANDING),
+                 f"request of cycle {asked} still outstanding {read_at - written} cycles after DREQ_TIMEOUT was "
+                 f"lowered to {LOWERED_TIMEOUT} at age {written - asked}: STATUS {status:#x}")
+    bench.expect(seen_lost == lost + 1, f"DREQ_LOST {seen_lost} after the timeout was lowered, {lost} before")
+
+    # the next request completes normally within the new timeout
+    responses = await bench.read(DELAY_RESP)
+    while len(gm.dreqs) < 3:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, LOWERED_TIMEOUT + 100)
+    status = await bench.read(ENG["STATUS"])
+    bench.expect(await bench.read(DELAY_RESP) == responses + 1, "the next Delay_Req was not answered")
+    bench.expect(await bench.read(DREQ_LOST) == lost + 1, "the next Delay_Req was lost")
+    bench.expect(not status & STATUS_REQ_OUTSTANDING, f"the next request still outstanding: STATUS {status:#x}")
+    gm.stop_syncs()
+    await bench.finish("dreq_timeout_lowered")
 
 
 @cocotb.test()
