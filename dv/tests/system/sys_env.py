@@ -2,6 +2,8 @@
 bench (grandmaster, parser and engine models) and, around them, the servo's commands fed into the time model, the
 servo model, and the invariant checks on the time bus."""
 
+import bisect
+import json
 import os
 import sys
 from collections import deque
@@ -11,10 +13,13 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "rec"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "ptp"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
+from lh_model.matcher import MatcherModel, ScrubFollower  # noqa: E402
 from lh_model.servo import Meas, Servo, ServoCfg  # noqa: E402
 from lh_model.tod import Ts  # noqa: E402
 
+from env import TestbenchError  # noqa: E402
 from probes import MEAS, SERVO_CMD, TOD_BUS, TOD_STS, read_int  # noqa: E402
+from rec_env import NS_PER_CYCLE, RecBench  # noqa: E402
 
 # the counter shows a step taken in cycle k on the bus from k + 7
 STEP_TO_BUS = 7
@@ -196,3 +201,106 @@ class TimingWatch:
 
     def pending_commands(self):
         return {kind: (len(self.cmd_seen[kind]), len(self.cmd_model[kind])) for kind in self.cmd_seen}
+
+
+class StepRecBench(RecBench):
+    """The record bench with a matcher model that follows the scrubber's pointer, for traffic across steps.
+
+    The bus is kept for every cycle in which its epoch changes, on top of the record bench's log of every 16th
+    cycle, so that the cutoff and the rebuild epoch of any cycle can be found after the run.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.epoch_edges = []  # cycles in which the bus epoch changed
+        self.epoch_at = {}  # such a cycle -> (bus time in whole ns, epoch)
+        self.last_epoch = None
+        self.age_writes = [[], []]  # per feed: (first cycle, last cycle, old value, new value)
+        self.age_setting = list(self.age_out_ns)
+        self.followers = []
+        self.env.cycle_hooks.append(self._note_epoch)
+
+    def _note_epoch(self, edge):
+        if self.env.rst_low(edge):
+            return
+        time, epoch = self.env.tod.bus(edge)
+        if epoch != self.last_epoch:
+            if self.last_epoch is not None:
+                self.epoch_edges.append(edge)
+                self.epoch_at[edge] = (time.sec * 1_000_000_000 + time.ns, epoch)
+            self.last_epoch = epoch
+
+    async def write(self, reg, value):
+        first = self.cycle()
+        await super().write(reg, value)
+        for feed in range(2):
+            if reg == self.match_reg(feed, "AGE_OUT_NS"):
+                # the setting reaches the matcher within a few cycles of the write response
+                self.age_writes[feed].append((first, self.cycle() + 4, self.age_setting[feed], value))
+                self.age_setting[feed] = value
+
+    def bus_at(self, cycle):
+        """(bus time in whole ns, epoch) of a cycle, exact in epoch and within a ns in time."""
+        k = bisect.bisect_right(self.epoch_edges, cycle)
+        if k:
+            edge = self.epoch_edges[k - 1]
+            if cycle - edge < 16 and edge > cycle - cycle % 16:
+                ns, epoch = self.epoch_at[edge]
+                return ns + (cycle - edge) * NS_PER_CYCLE, epoch
+        return self._bus(cycle)
+
+    def _points(self, first, last):
+        points = {first, last}
+        lo = bisect.bisect_left(self.epoch_edges, first)
+        hi = bisect.bisect_right(self.epoch_edges, last)
+        for edge in self.epoch_edges[lo:hi]:
+            points.update((edge - 1, edge))
+        return [p for p in points if first <= p <= last]
+
+    def age_values(self, feed, first, last):
+        values = set()
+        current = self.age_out_ns[feed]
+        for start, end, old, new in self.age_writes[feed]:
+            if end < first:
+                current = new
+            elif start <= last:
+                values.update((old, new))
+        values.add(current)
+        return values
+
+    def cutoffs(self, feed, first, last):
+        """Lowest and highest cutoff of visits started in cycles first to last: the bus two cycles earlier minus
+        the setting three cycles earlier, with two cycles of margin for the model's cycle numbering."""
+        times = [self.bus_at(c)[0] for c in self._points(first - 4, last)]
+        ages = self.age_values(feed, first - 5, last - 1)
+        return min(times) - max(ages), max(times) - min(ages)
+
+    def epochs(self, first, last):
+        """Bus epochs a record of an operation started in cycles first to last may be rebuilt with (the bus two
+        cycles later), with a cycle of margin."""
+        return {self.bus_at(c)[1] for c in self._points(first + 1, last + 3)}
+
+    def model_feed(self, feed, msgs, allow_missing=0, **kwargs):
+        if any(c.feed == feed for c in self.commands):
+            raise TestbenchError("the step bench does not place matcher commands")
+        follower = ScrubFollower(MatcherModel(feed), lambda first, last: self.cutoffs(feed, first, last),
+                                 self.epochs)
+        expected = follower.run(msgs, self.delivered(feed), self.cycle())
+        self.followers.append(follower)
+        for text in follower.errors:
+            self.problem(f"feed {feed}: {text}")
+        self.dump_feed(feed, msgs)
+        self.dut._log.info(f"feed {feed}: scrubber followed through {follower.visits} visits, "
+                           f"{len(follower.retired)} retirements")
+        result = self.compare_feed(feed, expected, allow_missing)
+        return expected, result, follower.model, 0
+
+    def dump_feed(self, feed, msgs):
+        """The feed's lookups and records, and the bus at the steps, written beside the results for study."""
+        folder = os.path.dirname(os.environ.get("COCOTB_RESULTS_FILE", "results.xml"))
+        lookups = [(m.seq, m.line, m.lookup_cycle, m.accept_cycle, m.epoch,
+                    None if m.stamp is None else (m.stamp.sec, m.stamp.ns, m.stamp.subns)) for m in msgs]
+        records = [(rec.rtype, rec["seq"], rec["hdr"]["reason"], rec["hdr"]["flags"]) for rec in self.delivered(feed)]
+        steps = [(edge, self.epoch_at[edge]) for edge in self.epoch_edges]
+        with open(os.path.join(folder, f"step_feed{feed}.json"), "w") as out:
+            json.dump(dict(lookups=lookups, records=records, steps=steps, end=self.cycle()), out)

@@ -17,7 +17,7 @@ no record dropped or lost."""
 
 import cocotb
 from cocotb.triggers import ClockCycles
-from sys_env import TimingWatch  # first: it puts the other benches on the path
+from sys_env import StepRecBench, TimingWatch  # first: it puts the other benches on the path
 
 from hist_snap import SnapTimes  # noqa: I001
 from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, PtpBench, TxConfig
@@ -264,3 +264,137 @@ def _int_irq(dut):
         return int(dut.irq.value)
     except ValueError:
         return None
+
+
+# Servo steps under traffic. The grandmaster's time jumps once the servo tracks, and the servo steps after it. A
+# forward step of more than the age-out (100 us) ages every pending matcher entry at once, so the scrubber retires
+# each one it reaches before the other line's copy arrives; a backward step leaves every entry stamped in the
+# future of the bus, and those entries pair with records that are not exact.
+
+JUMP_US = 400
+STEP_SETTLE = 6  # Sync intervals after the first step before the feeds start
+STEP_TRAFFIC = 4  # intervals of traffic before the jump
+# Line B starts this many cycles after line A and so trails it by about 3,000 messages, which keeps three
+# quarters of the pairing table pending. The scrubber then meets pending entries after the step wherever its
+# pointer is, although lookups leave it few cycles.
+STEP_LINE_B_LAG = (12_000, 13_000)
+STEP_WAIT = 12  # intervals allowed for the servo to step after the jump
+STEP_TAIL = 1_500  # cycles of traffic on all four ports after the step
+STEP_AFTER = 2  # intervals of the servo after that, while line B catches up
+
+
+def step_value(fields):
+    sec, ns, subns = fields
+    return (sec * 10**9 + ns) * 65536 + subns
+
+
+async def servo_step_case(dut, direction):
+    seed = int(cocotb.RANDOM_SEED or 1)
+    bench = StepRecBench(dut, 72 + (direction < 0), write_latency=MEM_LATENCY, read_latency=MEM_LATENCY)
+    interval = round(10**9 * 2.0**LOG_INTERVAL / 3)
+    await bench.start((STEP_SETTLE + STEP_TRAFFIC + STEP_WAIT + STEP_AFTER + 40) * interval)
+    env = bench.env
+    watch = TimingWatch(env)
+    snaps = SnapTimes(bench)
+    tx_cfg = TxConfig(clock_id=OWN_CLOCK, port_number=OWN_PORT_NUMBER)
+    engine_cfg = EngineConfig(learn=True, dreq_every=1, own_port=tx_cfg.own_port)
+    freq_ppb = 3_000.0 if seed % 2 else -3_000.0
+    gm_kwargs = dict(log_interval=LOG_INTERVAL, freq_ppb=freq_ppb, delay_ms=600 << 16, delay_sm=600 << 16,
+                     two_step=True)
+    ptp = PtpBench(env, gm_kwargs, engine_cfg, tx_cfg)
+    ptp.gm.start()
+    await ptp.program()
+    await bench.setup_ring(log2=6, buf_len=4096, buf_timeout=4000, poll=60)
+    await bench.wait_cycles(3 * MEM_LATENCY)
+    regs = bench.csr.r
+    await bench.write("LH_SERVO_CTRL", regs.LH_SERVO_CTRL_ENABLE_MASK)
+    watch.enable_servo(env.csr_writes[-1].cycle + 2)
+    first_sync = bench.cycle() + 2
+    ptp.gm.offset = 0
+    ptp.gm.offset = int((1_000 * 10**9 + 0.25) * 65536) - ptp.gm.master_time_at_cycle(first_sync)
+    ptp.gm.start_syncs(first_cycle=first_sync)
+
+    # the servo takes the master's time, then tracks it with the feeds running
+    await bench.wait_cycles(STEP_SETTLE * interval)
+    if not watch.steps:
+        bench.problem("test set-up: the servo made no first step")
+    traffic = Traffic(bench, skew=STEP_LINE_B_LAG)
+    await bench.wait_cycles(STEP_TRAFFIC * interval)
+
+    # the jump, and the servo's steps after it
+    before = len(watch.steps)
+    jump_cycle = bench.cycle()
+    ptp.gm.offset += direction * JUMP_US * 1_000 * 65536
+    for _ in range(STEP_WAIT * interval // 100):
+        await bench.wait_cycles(100)
+        if len(watch.steps) > before:
+            break
+    else:
+        bench.problem(f"no servo step within {STEP_WAIT} Sync intervals of the master's jump")
+    # Line A stops soon after the step, before it reaches the slots of entries that line B installs after the
+    # scrubber retired their partners. Evicting those would double the record rate of both feeds at once, beyond
+    # the record writer's bandwidth.
+    await bench.wait_cycles(STEP_TAIL)
+    traffic.stop = True
+    await bench.hist_snapshot()
+    await bench.wait_cycles(STEP_AFTER * interval)
+    steps = [(cycle, step_value(value)) for cycle, value in watch.steps if cycle > jump_cycle]
+    big = [value for _, value in steps if direction * value > (JUMP_US // 2) * 1_000 * 65536]
+    if not big:
+        bench.problem(f"test set-up: no servo step of more than {JUMP_US // 2} us in the jump's direction "
+                      f"(steps {[v / 65536 for _, v in steps]} ns)")
+
+    ptp.gm.stop_syncs()
+    await traffic.task
+    await bench.wait_traffic(limit=400_000)
+    await ptp.settle()
+    ptp.check_probes()
+    await ptp.check_parser("end: ")
+    await ptp.check_engine("end: ")
+    ptp.check_delay_reqs("system")
+    for problem in ptp.gm.tx.protocol_errors:
+        ptp.error(f"transmit stream: {problem}")
+
+    # every record against the model that follows the scrubber, then the invariants
+    out, counts = await conclude(bench, snapshot=True)
+    for feed in range(2):
+        samples = [exp.sample for _, exp in out[feed][1].pairs]
+        bench.check_hist(feed, samples)
+        problems, _ = snaps.check(feed)
+        for text in problems:
+            bench.problem(text)
+    reported = check_one_record_per_message(bench)
+    if any(counts["drop"]) or any(counts["lost"]) or counts["CNT_LOSS_RECORDS"]:
+        bench.problem(f"records dropped {counts['drop']} or lost {counts['lost']}")
+    pending = watch.pending_commands()
+    if any(seen or model for seen, model in pending.values()):
+        bench.problem(f"servo commands left unmatched (seen, model): {pending}")
+    retired = sum(len(follower.retired) for follower in bench.followers)
+    inexact = sum(1 for feed in range(2) for rec in bench.delivered(feed)
+                  if not rec["hdr"]["flags"] >> r.RF_STAMP_VALID & 1)
+    # retirements among the lookups, before the drain at the end
+    among_lookups = sum(follower.retired_between for follower in bench.followers)
+    if direction > 0 and not among_lookups:
+        bench.problem("test set-up: the scrubber retired no entry before the last lookup")
+    if not inexact:
+        bench.problem("test set-up: no record with a stamp that is not exact")
+    extra = watch.errors + ptp.errors
+    messages = sum(len(o[2]) for o in out)
+    line = (f"system step {'forward' if direction > 0 else 'backward'}: steps {[round(v / 65536) for _, v in steps]} "
+            f"ns, {watch.bus_checked} bus cycles checked, {env.checker.checked} stamps, {messages} messages in "
+            f"{reported} record slots, {retired} scrubber retirements followed "
+            f"({among_lookups} among the lookups), {inexact} records not exact, servo commands compared "
+            f"{watch.cmd_compared}, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
+    dut._log.info(line)
+    print(line)
+    bench.finish(extra)
+
+
+@cocotb.test()
+async def test_servo_step_forward_under_line_rate(dut):
+    await servo_step_case(dut, +1)
+
+
+@cocotb.test()
+async def test_servo_step_backward_under_line_rate(dut):
+    await servo_step_case(dut, -1)
