@@ -89,6 +89,15 @@ class Traffic:
             await ClockCycles(bench.dut.clk, 40)
 
 
+def decode_transmitted(ptp, tx_cfg, name):
+    """Every frame taken from the timing transmit port, decoded by tshark as a Delay_Req of our port."""
+    try:
+        return ptp.gm.check_delay_reqs(name, tx_cfg.clock_id, tx_cfg.port_number, tx_cfg.domain)
+    except AssertionError as error:
+        ptp.error(f"tshark: {error}")
+        return 0
+
+
 def check_one_record_per_message(bench):
     """No message of the traffic is reported by two records."""
     seen = {}
@@ -189,6 +198,7 @@ async def test_servo_lock_under_line_rate(dut):
     ptp.check_delay_reqs("system")
     for problem in ptp.gm.tx.protocol_errors:
         ptp.error(f"transmit stream: {problem}")
+    decoded = decode_transmitted(ptp, tx_cfg, "system_lock")
     # servo registers against the model
     servo = watch.servo
     for name, reg in (("cnt_update", "LH_SERVO_CNT_UPDATE"), ("cnt_step", "LH_SERVO_CNT_STEP"),
@@ -224,7 +234,8 @@ async def test_servo_lock_under_line_rate(dut):
             f"{max(offsets, default=0):.3f} ns, {watch.meas_count} measurements ({watch.drops} dropped), servo "
             f"commands compared {watch.cmd_compared}, {len(watch.steps)} steps, {watch.bus_checked} bus cycles "
             f"checked, {env.checker.checked} stamps, {messages} messages in {reported} record slots, drops "
-            f"{counts['drop']}, lost {counts['lost']}, {len(ptp.dreq_frames)} Delay_Reqs, {len(extra)} problems")
+            f"{counts['drop']}, lost {counts['lost']}, {len(ptp.dreq_frames)} Delay_Reqs ({decoded} decoded by tshark), "
+            f"{len(extra)} problems")
     dut._log.info(line)
     print(line)
     if locked_at is not None and not watch.steps:
@@ -354,6 +365,7 @@ async def servo_step_case(dut, direction):
     ptp.check_delay_reqs("system")
     for problem in ptp.gm.tx.protocol_errors:
         ptp.error(f"transmit stream: {problem}")
+    decoded = decode_transmitted(ptp, tx_cfg, f"system_step_{'forward' if direction > 0 else 'backward'}")
 
     # every record against the model that follows the scrubber, then the invariants
     out, counts = await conclude(bench, snapshot=True)
@@ -384,7 +396,8 @@ async def servo_step_case(dut, direction):
             f"ns, {watch.bus_checked} bus cycles checked, {env.checker.checked} stamps, {messages} messages in "
             f"{reported} record slots, {retired} scrubber retirements followed "
             f"({among_lookups} among the lookups), {inexact} records not exact, servo commands compared "
-            f"{watch.cmd_compared}, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
+            f"{watch.cmd_compared}, {decoded} Delay_Reqs decoded by tshark, drops {counts['drop']}, lost "
+            f"{counts['lost']}, {len(extra)} problems")
     dut._log.info(line)
     print(line)
     bench.finish(extra)
