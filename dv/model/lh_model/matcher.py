@@ -504,9 +504,10 @@ class ScrubFollower:
                 self.budget = free
                 self.span_low = low
             steps = (slot - model.pointer) % model.window + 1
-            # a lookup that makes no record does not show where it fell among the visits, so a visit that needs
-            # more free cycles waits for the next gap, unless that lookup is of its own slot
-            if self.budget < steps and next_msg is not None and next_msg.seq % model.window != slot:
+            # A lookup that makes no record does not show where it fell among the visits. So a visit that needs
+            # more free cycles, or a later cutoff, waits for the next gap, unless that lookup is of its own slot.
+            movable = next_msg is not None and next_msg.seq % model.window != slot
+            if movable and (self.budget < steps or not model.retireable(slot, high)):
                 break
             for k in range(steps - 1):
                 self._check_passed((model.pointer + k) % model.window, slot, first, last)
