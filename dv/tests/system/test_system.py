@@ -54,8 +54,9 @@ def seed_setup(seed):
 class Traffic:
     """Frames of 32 messages on all four ports at line rate, line B of each feed trailing line A by a few frames."""
 
-    def __init__(self, bench, skew=(100, 300)):
+    def __init__(self, bench, skew=(100, 300), catch_up=False):
         self.bench = bench
+        self.catch_up = catch_up
         self.base = [0x1000_0000, 0xFFFF_0000]
         self.sent = [0] * 4
         self.stop = False
@@ -83,6 +84,9 @@ class Traffic:
                     first = self.base[feed] + 32 * k
                     bench.send(feed, line, [(first + i) % (1 << 32) for i in range(32)], lanes=LANES)
                     self.sent[port] += 1
+                    busy = True
+                # with catch_up, line B goes on after the stop until it has sent every frame of line A
+                if self.catch_up and line == LINE_B and self.sent[port] < self.sent[partner]:
                     busy = True
             if self.stop and not busy:
                 return
@@ -329,7 +333,7 @@ async def servo_step_case(dut, direction):
     await bench.wait_cycles(STEP_SETTLE * interval)
     if not watch.steps:
         bench.problem("test set-up: the servo made no first step")
-    traffic = Traffic(bench, skew=STEP_LINE_B_LAG)
+    traffic = Traffic(bench, skew=STEP_LINE_B_LAG, catch_up=True)
     await bench.wait_cycles(STEP_TRAFFIC * interval)
 
     # the jump, and the servo's steps after it
