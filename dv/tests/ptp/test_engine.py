@@ -217,7 +217,7 @@ DREQ_LOST = ENG_COUNTER_BASE + 4 * ENGINE_COUNTERS.index("DREQ_LOST")
 DELAY_RESP = ENG_COUNTER_BASE + 4 * ENGINE_COUNTERS.index("DELAY_RESP")
 LOWERED_AGE = 500  # age of the unanswered request when the timeout is lowered
 LOWERED_TIMEOUT = 300
-LOWERED_BOUND = 16  # cycles from the register write to the end of the request
+LOWERED_BOUND = 28  # cycles from the register write by which the status and counter reads have returned
 
 
 @cocotb.test()
@@ -253,9 +253,9 @@ async def test_lowered_timeout_ends_outstanding_request(dut):
     seen_lost = await bench.read(DREQ_LOST)
     read_at = env.cycle()
     requests = len(gm.dreqs)
-    # The engine's section does not give the cycle in which such a request ends, so we check it by the first
-    # reads after the write, which return within the bound.
-    bench.expect(read_at <= written + LOWERED_BOUND + 12, f"test set-up: reads took until cycle {read_at}")
+    # The engine's section does not give the cycle in which such a request ends, so we check a bound rather than
+    # a cycle: the request must have ended by the first reads after the write.
+    bench.expect(read_at <= written + LOWERED_BOUND, f"test set-up: reads took until cycle {read_at}")
     bench.expect(requests == 2, "test set-up: the next request came before the reads")
     bench.expect(not status & (STATUS_REQ_STATE | STATUS_REQ_OUTSTANDING),
                  f"request of cycle {asked} still outstanding {read_at - written} cycles after DREQ_TIMEOUT was "
