@@ -336,6 +336,8 @@ module tb_lh_formal_sva;
       .i_servo(tod_servo),
       .o_tod  (tod_bus),
       .o_sts  (tod_sts)
+  );
+
   // Message stamper
   logic [31:0] byte_time;
   logic stamp_line;
