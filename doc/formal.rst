@@ -172,10 +172,44 @@ same table after a run.
      - pass
      - 11
 
+   * - ``lh_rec_dma_burst``
+     - ``bounds``
+     - as built
+     - prove, 4
+     - pass
+     - 4
+   * - ``lh_rec_dma_burst``
+     - ``records``
+     - as built
+     - prove, 2
+     - pass
+     - 244
+   * - ``lh_rec_dma_burst``
+     - ``cover``
+     - as built
+     - cover, 36
+     - pass
+     - 58
+   * - ``lh_rec_dma_fetch``
+     - ``prove``
+     - as built (8-entry cache, 16-bit ring indices, any power-of-two ring)
+     - prove, 4
+     - pass
+     - 5
+   * - ``lh_rec_dma_fetch``
+     - ``cover``
+     - as built
+     - cover, 14
+     - pass
+     - 1
+
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
 12 seconds. The ``lh_ptp_engine_dreq`` and ``lh_tod`` rows were measured later with
 ``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of a
-proof run one after the other. Each cover time there is the run's time less its prove task.
+proof run one after the other. Each cover time there is the run's time less its prove task. The
+``lh_rec_dma_burst`` and ``lh_rec_dma_fetch`` rows were measured the same way, and there each time is
+the task's end less the previous task's end. The ``records`` task takes about four minutes, twice the
+two minutes a proof task is allowed in CI, and is listed as a known issue.
 
 Properties
 ----------
@@ -294,6 +328,34 @@ outstanding, the due bit is never set under an outstanding request, and ``age_r`
 age. The covers reach an end by timeout, an end after the register was lowered below the age, an
 abandoned request and an answered one.
 
+Record burst writer
+~~~~~~~~~~~~~~~~~~~
+
+``lh_rec_dma_burst`` is proved as built, with the record FIFO in front of it and the completion unit's
+B signals replaced by free inputs. The checker counts the data bursts and the write-backs issued and not
+yet answered. At most 32 data bursts and 4 write-backs are ever outstanding, ``o_data_out`` and
+``o_wb_out`` equal the checker's counts, and a data burst and a write-back never issue in one cycle.
+
+For the records, the checker keeps the count of the FIFO and the number of records that belong to a
+burst but are not yet on W. Every queued record is in exactly one of two places: not yet in a burst
+(``unassigned_r``) or in a burst that has issued and not yet been written. The records in bursts equal
+the beats of the queued data commands less the beats already sent, and the unit's count of data
+commands is exact. A pop of the FIFO is exactly one of a W beat and a discard, never both, and a discard
+happens only when no burst holds records. A followed record leaves the FIFO once, after exactly the
+records ahead of it, and if it leaves as a beat it is on W with its data in the next cycle. A discard is
+counted with its source and weight on ``o_discard``, so every record the unit takes is either written in
+exactly one burst or counted as lost.
+
+Descriptor fetch
+~~~~~~~~~~~~~~~~
+
+``lh_rec_dma_fetch`` is proved as built. The checker counts the ring entries that the software has
+posted through the tail and the unit has not fetched. A read is issued only while that count is
+nonzero, so the fetch index never passes the tail, and the count always equals the ring distance from
+the fetch index to the tail. Every index stays inside the ring. The response index trails the fetch
+index by exactly the reads in flight, which are the reads accepted on AR and not yet answered plus the
+one waiting on AR, and the cache entries and reads in flight together never exceed the 8-entry cache.
+
 Assumptions
 -----------
 
@@ -319,6 +381,15 @@ Assumptions
      - addresses stay inside the array, as the wrapper's own assertions require of its users
    * - ``lh_ptp_engine_dreq``
      - ``i_resp_accept`` only while the state is ``DREQ_TIMED``, as the engine's receive unit asserts
+   * - ``lh_rec_dma_burst``
+     - a B response answers an issued write of its kind, at most one per cycle. The record FIFO is a
+       first-in first-out queue (``i_q_valid`` exactly when it holds a record, the followed record's
+       data at its head), as the ``lh_fifo`` proof shows, and it is pushed only when not full, as the
+       intake proof shows
+   * - ``lh_rec_dma_fetch``
+     - the ring size is a power of two and changes only with a clear, the tail moves only forward and
+       never laps the fetch index, each response is a single beat for an accepted read, and a clear
+       comes only from a stopped ring with no read in flight, as the top's drain logic gives
 
 Simulation
 ----------
@@ -328,8 +399,9 @@ unit with the same auxiliary registers. In simulation the followed item is picke
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
 against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness
 ``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way arbiter, a flop RAM and a macro RAM,
-the record intake, the lane router, a matcher, a Delay_Req scheduler with a model of the transmitter and
-a time-of-day counter, and the cocotb test
+the record intake, the lane router, a matcher, a Delay_Req scheduler with a model of the transmitter,
+a time-of-day counter, a burst writer behind a 64-entry record FIFO with a random memory that answers
+each logged write, and a descriptor fetch with a random tail and memory, and the cocotb test
 ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
 It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
 checker followed at least ten items through, so that no assertion passed only for want of traffic.
@@ -338,8 +410,12 @@ checker followed at least ten items through, so that no assertion passed only fo
 Not covered
 -----------
 
-These proofs do not cover the stamper, the histogram unit, or the record writer's bursts, completions
-and loss accounting past the intake. In the matcher they do not check the late and window decisions or
+These proofs do not cover the stamper or the histogram unit. In the record writer they do not cover
+the completion unit (the B matching, the crediting of records to buffers, the write-backs in ring
+order and the head index against the fetch index), the loss records that the top builds from the
+discards and failed bursts, or the top itself. The burst writer's bounds rest on B responses that the
+completion unit gives only for issued writes, which is not proved. The burst writer's addresses and
+buffer closing are checked only by its own assertions in the unit tests. In the matcher they do not check the late and window decisions or
 the record contents against a reference, which the matcher's unit tests do. In the counter they do not
 check that time advances by the right amount, the slew rate register, the addend clamp or the UTC
 offset, which the counter's unit tests do.

@@ -338,4 +338,155 @@ module tb_lh_formal_sva;
       .o_sts  (tod_sts)
   );
 
+  // Record burst writer behind a record FIFO
+  logic bw_running;
+  logic bw_resetting;
+  logic bw_head_valid;
+  logic [AXI_ADDR_W-1:0] bw_head_addr;
+  logic [31:0] bw_head_length;
+  logic bw_head_bad;
+  logic bw_head_pop;
+  logic bw_table_room;
+  logic [SLOT_W-1:0] bw_alloc_slot;
+  logic bw_wb_valid;
+  logic bw_wb_issue;
+  logic bw_b_data;
+  logic bw_b_wb;
+  logic bw_trk_valid;
+  logic bw_trk_wb;
+  trk_t bw_trk;
+  logic bw_push;
+  logic bw_push_ready;
+  logic [QENT_W-1:0] bw_push_data;
+  logic bw_q_valid;
+  logic bw_q_pop;
+  logic [QENT_W-1:0] bw_q_data;
+  logic bw_discard;
+  logic bw_awvalid;
+  logic bw_awready;
+  logic [7:0] bw_awlen;
+  logic bw_wvalid;
+  logic bw_wready;
+  logic bw_wlast;
+  logic [5:0] bw_data_out;
+  logic [2:0] bw_wb_out;
+
+  lh_fifo #(
+      .WIDTH(QENT_W),
+      .DEPTH(MAIN_DEPTH)
+  ) u_bw_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(bw_push),
+      .o_ready(bw_push_ready),
+      .i_data (bw_push_data),
+      .o_valid(bw_q_valid),
+      .i_ready(bw_q_pop),
+      .o_data (bw_q_data),
+      .o_count()
+  );
+
+  lh_rec_dma_burst u_burst (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_running       (bw_running),
+      .i_resetting     (bw_resetting),
+      .i_flush_time    (16'd12),
+      .i_buf_timeout   (32'd300),
+      .i_head_valid    (bw_head_valid),
+      .i_head_addr     (bw_head_addr),
+      .i_head_length   (bw_head_length),
+      .i_head_irq      (1'b0),
+      .i_head_bad      (bw_head_bad),
+      .o_head_pop      (bw_head_pop),
+      .i_table_room    (bw_table_room),
+      .i_alloc_slot    (bw_alloc_slot),
+      .o_alloc_valid   (),
+      .o_alloc_bad     (),
+      .o_alloc_irq     (),
+      .o_alloc_addr    (),
+      .o_issue_valid   (),
+      .o_issue_slot    (),
+      .o_close_valid   (),
+      .o_close_slot    (),
+      .o_close_timeout (),
+      .o_close_reset   (),
+      .o_close_error   (),
+      .i_wb_valid      (bw_wb_valid),
+      .i_wb_addr       (64'h1000),
+      .i_wb_count      (32'd5),
+      .i_wb_status     (32'd1),
+      .o_wb_issue      (bw_wb_issue),
+      .i_b_data        (bw_b_data),
+      .i_b_wb          (bw_b_wb),
+      .o_trk_valid     (bw_trk_valid),
+      .o_trk           (bw_trk),
+      .i_q_push        (bw_push && bw_push_ready),
+      .i_q_valid       (bw_q_valid),
+      .i_q_data        (bw_q_data),
+      .o_q_pop         (bw_q_pop),
+      .o_discard       (bw_discard),
+      .o_discard_src   (),
+      .o_discard_weight(),
+      .o_axi_awvalid   (bw_awvalid),
+      .i_axi_awready   (bw_awready),
+      .o_axi_awaddr    (),
+      .o_axi_awlen     (bw_awlen),
+      .o_axi_wvalid    (bw_wvalid),
+      .i_axi_wready    (bw_wready),
+      .o_axi_wdata     (),
+      .o_axi_wstrb     (),
+      .o_axi_wlast     (bw_wlast),
+      .o_idle          (),
+      .o_data_out      (bw_data_out),
+      .o_wb_out        (bw_wb_out),
+      .o_burst         ()
+  );
+
+  assign bw_trk_wb = bw_trk.wb;
+
+  // Descriptor fetch
+  logic df_running;
+  logic df_clear;
+  logic [15:0] df_ring_mask;
+  logic [15:0] df_tail;
+  logic df_tail_wr;
+  logic df_arvalid;
+  logic df_arready;
+  logic df_rvalid;
+  logic [1:0] df_rresp;
+  logic df_head_valid;
+  logic df_head_pop;
+  logic df_idle;
+
+  lh_rec_dma_fetch u_fetch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_running    (df_running),
+      .i_clear      (df_clear),
+      .i_ring_base  (64'h4000_0000),
+      .i_ring_hi_inc('0),
+      .i_ring_mask  (df_ring_mask),
+      .i_tail       (df_tail),
+      .i_tail_wr    (df_tail_wr),
+      .o_axi_arvalid(df_arvalid),
+      .i_axi_arready(df_arready),
+      .o_axi_araddr (),
+      .i_axi_rvalid (df_rvalid),
+      .o_axi_rready (),
+      .i_axi_rdata  ('0),
+      .i_axi_rresp  (df_rresp),
+      .i_axi_rlast  (1'b1),
+      .o_head_valid (df_head_valid),
+      .o_head_addr  (),
+      .o_head_length(),
+      .o_head_irq   (),
+      .o_head_bad   (),
+      .i_head_pop   (df_head_pop),
+      .o_rerr       (),
+      .o_rerr_addr  (),
+      .o_rerr_resp  (),
+      .o_idle       (df_idle)
+  );
+
 endmodule

@@ -67,6 +67,13 @@ class Bench:
         self.tx_seq = 0
         self.sync_seq = 0
         self.dreq_timeout = 40
+        self.bw_writes = deque()
+        self.bw_running = True
+        self.df_reads = 0
+        self.df_mask = 7
+        self.df_posted = 0
+        self.df_tail = 0
+        self.df_running = False
 
     def drive_idle(self):
         dut = self.dut
@@ -74,7 +81,10 @@ class Bench:
                      "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
                      "resync", "match_valid", "dreq_clear", "sync_accept", "resp_accept", "dreq_busy",
                      "dreq_sent_valid", "dreq_done_valid", "tod_addend_wr", "tod_step_wr", "tod_set_wr",
-                     "tod_slew_wr", "tod_utc_wr", "snap_req"):
+                     "tod_slew_wr", "tod_utc_wr", "snap_req", "bw_running", "bw_resetting",
+                     "bw_head_valid", "bw_head_bad", "bw_table_room", "bw_wb_valid", "bw_b_data", "bw_b_wb",
+                     "bw_push", "bw_awready", "bw_wready", "df_running", "df_clear", "df_tail_wr",
+                     "df_arready", "df_rvalid", "df_head_pop"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -105,6 +115,13 @@ class Bench:
         dut.tod_slew_rate.value = 0
         dut.tod_utc_pending.value = 0
         dut.tod_utc_apply_sec.value = 0
+        dut.bw_head_addr.value = 0
+        dut.bw_head_length.value = 0
+        dut.bw_alloc_slot.value = 0
+        dut.bw_push_data.value = 0
+        dut.df_ring_mask.value = self.df_mask
+        dut.df_tail.value = 0
+        dut.df_rresp.value = 0
 
     def reset_models(self):
         self.fifo_models = [deque(), deque()]
@@ -114,12 +131,32 @@ class Bench:
         self.q_count = 0
         self.arb_req = 0
         self.tx = None
+        self.bw_writes = deque()
+        self.bw_running = True
+        self.df_reads = 0
+        self.df_posted = 0
+        self.df_tail = 0
+        self.df_running = False
 
     # Outputs of the cycle that has just ended, sampled before its rising edge
     def sample(self, in_reset):
         dut = self.dut
         if in_reset:
             return
+        if int(dut.bw_trk_valid.value):
+            self.bw_writes.append(int(dut.bw_trk_wb.value))
+        if int(dut.bw_b_data.value) or int(dut.bw_b_wb.value):
+            self.bw_writes.popleft()
+        if int(dut.df_clear.value):
+            self.df_posted = 0
+            self.df_tail = 0
+        else:
+            self.df_posted -= int(dut.u_fetch.ar_issue.value)
+            if int(dut.df_tail_wr.value):
+                self.df_posted += (int(dut.df_tail.value) - self.df_tail) & self.df_mask
+                self.df_tail = int(dut.df_tail.value) & self.df_mask
+        self.df_reads += int(dut.df_arvalid.value) and int(dut.df_arready.value)
+        self.df_reads -= int(dut.df_rvalid.value)
         in_valid = int(dut.fifo_in_valid.value)
         in_ready = int(dut.fifo_in_ready.value)
         out_valid = int(dut.fifo_out_valid.value)
@@ -298,6 +335,48 @@ class Bench:
         dut.tod_utc_apply_sec.value = int(dut.tod_bus.value) >> (96 + 6 - 48) & ((1 << 48) - 1)
         dut.snap_req.value = int(rng.random() < 0.02)
 
+        # Burst writer: records in runs, buffers of a few bursts, a slow and stalling memory, write-backs
+        # now and then, and the ring stopped at times so that queued records are discarded
+        if rng.random() < (0.002 if self.bw_running else 0.02):
+            self.bw_running = not self.bw_running
+        dut.bw_running.value = int(self.bw_running)
+        dut.bw_resetting.value = rng.getrandbits(1)
+        dut.bw_head_valid.value = int(rng.random() < 0.8)
+        dut.bw_head_addr.value = rng.randrange(1, 1 << 20) << 8
+        dut.bw_head_length.value = rng.choice((256, 512, 1024, 4096))
+        dut.bw_head_bad.value = int(rng.random() < 0.05)
+        dut.bw_table_room.value = int(rng.random() < 0.9)
+        dut.bw_alloc_slot.value = rng.randrange(8)
+        dut.bw_wb_valid.value = int(rng.random() < 0.05)
+        dut.bw_push.value = int(rng.random() < 0.5)
+        dut.bw_push_data.value = rng.getrandbits(259)
+        dut.bw_awready.value = int(rng.random() < 0.7)
+        dut.bw_wready.value = int(rng.random() < 0.8)
+        answer = bool(self.bw_writes) and rng.random() < 0.15
+        dut.bw_b_data.value = int(answer and self.bw_writes[0] == 0)
+        dut.bw_b_wb.value = int(answer and self.bw_writes[0] == 1)
+
+        # Descriptor fetch: the tail moved forward by up to the free ring, runs and stops, and a clear with
+        # a new ring size once a stopped ring has drained
+        drained = self.df_reads == 0 and not int(dut.df_arvalid.value)
+        clear = not self.df_running and drained and rng.random() < 0.05
+        if rng.random() < (0.003 if self.df_running else 0.05):
+            self.df_running = not self.df_running
+        if clear:
+            self.df_mask = rng.choice((3, 7, 15, 63))
+            self.df_running = False
+        dut.df_clear.value = int(clear)
+        dut.df_running.value = int(self.df_running)
+        dut.df_ring_mask.value = self.df_mask
+        room = self.df_mask - self.df_posted
+        step = rng.randrange(0, room + 1) if room > 0 else 0
+        dut.df_tail_wr.value = int(not clear and rng.random() < 0.1)
+        dut.df_tail.value = (self.df_tail + step) | (rng.getrandbits(16) & ~self.df_mask & 0xFFFF)
+        dut.df_arready.value = int(rng.random() < 0.6)
+        dut.df_rvalid.value = int(self.df_reads > 0 and rng.random() < 0.3)
+        dut.df_rresp.value = rng.choice((0, 0, 0, 0, 0, 0, 0, 2))
+        dut.df_head_pop.value = int(rng.random() < 0.3)
+
 
 def counter(handle):
     return int(handle.value)
@@ -350,6 +429,9 @@ async def proof_properties_under_random_traffic(dut):
         "counter steps and sets": counter(dut.u_tod.u_sva.steps_seen),
         "slew steps at the limit": counter(dut.u_tod.u_sva.slew_limit_seen),
         "counter snapshots": counter(dut.u_tod.u_sva.snaps_seen),
+        "records written by the burst writer": counter(dut.u_burst.u_sva.tracked_written),
+        "records discarded by the burst writer": counter(dut.u_burst.u_sva.tracked_discarded),
+        "descriptor fetches held at the tail": counter(dut.u_fetch.u_sva.stops_seen),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
