@@ -341,10 +341,10 @@ burst but are not yet on W. Every queued record is in exactly one of two places:
 (``unassigned_r``) or in a burst that has issued and not yet been written. The records in bursts equal
 the beats of the queued data commands less the beats already sent, and the unit's count of data
 commands is exact. A pop of the FIFO is exactly one of a W beat and a discard, never both, and a discard
-happens only when no burst holds records. A followed record leaves the FIFO once, after exactly the
-records ahead of it, and if it leaves as a beat it is on W with its data in the next cycle. A discard is
-counted with its source and weight on ``o_discard``, so every record the unit takes is either written in
-exactly one burst or counted as lost.
+happens only when no burst holds records. A followed record reaches the head of the FIFO and leaves by
+one pop, and if it leaves as a beat it is on W with its data in the next cycle. So every record the unit
+takes is either written in exactly one burst or reported on ``o_discard``. The top counts a discard as
+lost with its source and weight, which the proof does not cover.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
