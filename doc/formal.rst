@@ -177,19 +177,19 @@ same table after a run.
      - as built
      - prove, 4
      - pass
-     - 4
+     - 3
    * - ``lh_rec_dma_burst``
      - ``records``
      - as built
      - prove, 2
      - pass
-     - 244
+     - 206
    * - ``lh_rec_dma_burst``
      - ``cover``
      - as built
      - cover, 36
      - pass
-     - 58
+     - 62
    * - ``lh_rec_dma_fetch``
      - ``prove``
      - as built (8-entry cache, 16-bit ring indices, any power-of-two ring)
@@ -208,8 +208,8 @@ The whole target took 3 minutes 15 seconds of wall time, of which the simulation
 ``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of a
 proof run one after the other. Each cover time there is the run's time less its prove task. The
 ``lh_rec_dma_burst`` and ``lh_rec_dma_fetch`` rows were measured the same way, and there each time is
-the task's end less the previous task's end. The ``records`` task takes about four minutes, twice the
-two minutes a proof task is allowed in CI, and is listed as a known issue.
+the task's end less the previous task's end. The ``records`` task takes three and a half minutes, more than
+the two minutes a proof task is allowed in CI, and is listed as a known issue.
 
 Properties
 ----------
