@@ -44,6 +44,52 @@ def ts_ns(value, lsb):
     return (value >> lsb) & 0xFFFFFFFF
 
 
+class MatcherSource:
+    """One matcher as the record writer sees it: lookups and scrubber visits share one issue slot, and each
+    record leaves seven cycles after its operation starts.
+
+    Lookups come in frames of 32 messages. The first line's frame installs and the second line's frame pairs,
+    so every other frame makes a record per message. The scrubber visits in the cycles without a message while
+    the matcher's gate is open (level plus P below 8, P as the matcher section defines it), and every visit
+    retires an entry, as just after a step has aged the whole table.
+    """
+
+    DELAY = 7
+    GATE = 8
+    FRAME = 32
+
+    def __init__(self, rng, msg_rate, phase=0, scrub=True):
+        self.rng = rng
+        self.msg_rate = msg_rate
+        self.scrub = scrub
+        self.messages = phase
+        self.history = deque([(False, False)] * 9, maxlen=9)
+        self.pipe = deque([False] * self.DELAY)
+        self.lookup_records = 0
+        self.scrub_records = 0
+        self.paused = 0
+
+    def step(self, level):
+        """Starts this cycle's operation and tells whether a record leaves in this cycle."""
+        leaving = self.pipe.popleft()
+        recent = list(self.history)
+        in_flight = sum(1 for issued, _ in recent[:2] if issued) + sum(1 for _, rec in recent[2:] if rec)
+        issued = record = False
+        if self.rng.random() < self.msg_rate:
+            issued = True
+            record = (self.messages // self.FRAME) % 2 == 1
+            self.messages += 1
+            self.lookup_records += record
+        elif self.scrub and level + in_flight < self.GATE:
+            issued = record = True
+            self.scrub_records += 1
+        elif self.scrub:
+            self.paused += 1
+        self.history.appendleft((issued, record))
+        self.pipe.append(record)
+        return leaving
+
+
 class AxiMem:
     """AXI4 slave memory on the harness signals, with latency, random ready and error injection.
 
@@ -339,6 +385,7 @@ class Env:
         self.reset_left = 10
         self.m_rate = [0.0, 0.0]
         self.m_limit = [None, None]
+        self.matchers = [None, None]
         self.h_rate = [0.0, 0.0]
         self.h_limit = [None, None]
         self.h_hold = [None, None]
@@ -429,8 +476,12 @@ class Env:
         mvalid = 0
         for s in range(2):
             lim = self.m_limit[s]
-            if (not self.in_reset and self.rng.random() < self.m_rate[s]
-                    and (lim is None or self.produced[s] < lim)):
+            if self.matchers[s] is not None:
+                level = int(getattr(d, f"mrec_level{s}").value)
+                offer = not self.in_reset and self.matchers[s].step(level)
+            else:
+                offer = not self.in_reset and self.rng.random() < self.m_rate[s]
+            if offer and (lim is None or self.produced[s] < lim):
                 seq = self.produced[s]
                 self.produced[s] += 1
                 self.offer_cycle[s][seq] = self.cycle
@@ -531,6 +582,7 @@ class Env:
         """Stop the sources and wait until every produced record is delivered or counted."""
         self.m_rate = [0.0, 0.0]
         self.h_rate = [0.0, 0.0]
+        self.matchers = [None, None]
 
         def settled():
             self.ring.reap()

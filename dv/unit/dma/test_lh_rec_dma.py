@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from dma_env import (ERROR, RESETTING, RUNNING, ST_BAD, ST_DONE, ST_ERROR, ST_RESET, ST_TIMEOUT,
-                     STOPPED, RESP_OKAY, RESP_SLVERR, Env, TbError)
+                     STOPPED, RESP_OKAY, RESP_SLVERR, Env, MatcherSource, TbError)
 
 
 def seed_of(dut, salt):
@@ -362,6 +362,39 @@ async def test_line_rate_latency(dut):
     assert env.status("cnt_loss_records") == 0
     assert env.mem.max_data_out <= 32
     assert beats / cycles < 0.6
+    env.check_identity()
+    env.check_order(strict_gaps=True)
+
+
+@cocotb.test()
+async def test_scrubbers_behind_lookups(dut):
+    """Two matchers whose scrubbers retire an entry in every free cycle after a step, with lookups at line rate
+    and 1 us memory latency: the scrubbers' records must not take the room that lookup records need."""
+    env = await start(dut, 17, ring_log2=6, watchdog=60000)
+    env.mem.wlat = env.mem.rlat = 333
+    env.set_cfg(flush_time=256, buf_timeout=4000, irq_count=4, irq_time=3333)
+    await enable(env, 32)
+    env.auto_repost = 32
+    await env.cycles(2 * 333 + 20)
+    env.matchers = [MatcherSource(env.rng, 0.53, phase=0), MatcherSource(env.rng, 0.53, phase=13)]
+    sources = list(env.matchers)
+    env.h_rate = [0.05, 0.05]
+    env.h_limit = [32, 32]
+    first = env.cycle
+    await env.wait_for(lambda: env.cycle - first >= 5000, 5001, "run time")
+    cycles = env.cycle - first
+    await env.drain(limit=40000)
+    drops = [env.status("cnt_drop0"), env.status("cnt_drop1")]
+    lookups = sum(m.lookup_records for m in sources)
+    scrubbed = sum(m.scrub_records for m in sources)
+    dut._log.info("scrubbers behind lookups: %d lookup and %d scrubber records in %d cycles (%.3f and %.3f per "
+                  "cycle), %d paused cycles, %d data bursts in flight at most, drops %s",
+                  lookups, scrubbed, cycles, lookups / cycles, scrubbed / cycles,
+                  sum(m.paused for m in sources), env.mem.max_data_out, drops)
+    assert lookups / cycles < 0.6, "test set-up: lookups alone above the line-rate record load"
+    assert scrubbed > 500, f"test set-up: only {scrubbed} scrubber records"
+    assert drops == [0, 0], f"drops {drops}"
+    assert env.status("cnt_loss_records") == 0
     env.check_identity()
     env.check_order(strict_gaps=True)
 
