@@ -63,6 +63,18 @@ same table after a run.
      - cover, 12
      - pass
      - 1
+   * - ``lh_fifo``
+     - ``d5_late``, ``d16_late``
+     - ``lh_fifo`` with ``LATE_PUSH`` at depths 5 (width 4) and 16 (width 8)
+     - prove, 8
+     - pass
+     - 2, 2 (CPU)
+   * - ``lh_fifo``
+     - ``cover_late``
+     - depth 5, ``LATE_PUSH``
+     - cover, 12
+     - pass
+     - 1 (CPU)
    * - ``lh_rr_arb``
      - ``n2`` to ``n5``
      - ``lh_rr_arb`` with 2, 3, 4 and 5 requesters
@@ -171,11 +183,37 @@ same table after a run.
      - cover, 16
      - pass
      - 11
+   * - ``lh_msg_stamp``
+     - ``prove``
+     - as built
+     - prove, 6
+     - pass
+     - 3 (CPU)
+   * - ``lh_msg_stamp``
+     - ``cover``
+     - as built
+     - cover, 10
+     - pass
+     - 2 (CPU)
+   * - ``lh_hist``
+     - ``prove``
+     - 8 bins, 3-bit counts
+     - prove, 8
+     - pass
+     - 9 (CPU)
+   * - ``lh_hist``
+     - ``cover``
+     - 8 bins, 3-bit counts
+     - cover, 20
+     - pass
+     - 23 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time, of which the simulation took about
 12 seconds. The ``lh_ptp_engine_dreq`` and ``lh_tod`` rows were measured later with
 ``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of a
-proof run one after the other. Each cover time there is the run's time less its prove task.
+proof run one after the other. Each cover time there is the run's time less its prove task. The rows
+marked CPU were measured later as well, each task run alone with one job, and give its CPU seconds
+(user and system).
 
 Properties
 ----------
@@ -189,6 +227,9 @@ not zero. The write pointer is the read pointer plus the count, modulo ``DEPTH``
 its slot with its data while it is held, and leaves on the pop that comes after exactly the entries that
 were ahead of it, with its data on ``o_data``. So nothing is lost, duplicated or reordered. A head that is
 not popped holds its value. Depth 5 covers the pointer wrap of a depth that is not a power of two.
+The tasks ending in ``_late`` run the same checker with ``LATE_PUSH`` set, where the entry at the write
+pointer loads the input in every cycle with room. The followed entry's check shows that these loads
+never reach an entry that is still held, a full queue included.
 
 Round-robin arbiter
 ~~~~~~~~~~~~~~~~~~~
@@ -231,6 +272,40 @@ there is room, and a histogram record is taken whenever there is room, the ring 
 record waits. The main FIFO never overflows. The record pushed into the main FIFO is the one taken in the
 cycle before, with its source and loss flag. A waiting matcher queue is passed by at most one grant to
 the other.
+
+Stamper
+~~~~~~~
+
+``lh_msg_stamp`` returns one stamp for every accepted event and no other. The checker shifts each
+acceptance, with the event's tag and sequence number, through four registers that reset clears. A
+stamp leaves exactly when the last of them holds an acceptance, so four cycles after it, and it
+carries that event's tag and sequence number. An event still in flight when reset comes gets no
+stamp, and ``o_evt_ready`` is low throughout reset, so nothing is accepted then. The depth of 6
+covers the whole pipeline, so no invariant on the stamper's own state is needed.
+
+Histograms
+~~~~~~~~~~
+
+``lh_hist`` is proved with 8 bins and 3-bit counts (``BINS`` and ``CNT_W``), so that a dump is a header
+and two records per histogram and a count saturates at 7. The prover picks one histogram and one bin,
+free but fixed. The checker maps every sample to its bin itself, with the base and shift of that cycle,
+and counts the samples that land in the picked bin since the last snapshot. At a snapshot that count,
+with the sample of the snapshot's own cycle, becomes the snapshot's count, and counting starts again
+from zero. Both counts saturate as the bins do. The dump record that holds the picked bin must carry
+exactly the snapshot's count, and it must go out exactly once between one snapshot and the next. So
+every sample is counted once, in the dump of the snapshot it came before or in the live bins after it.
+
+A snapshot request is taken in its own cycle when no dump is running. During a dump it is held as
+pending, and the pending request starts the next snapshot in the first idle cycle. That is the case of
+a request that meets a dump still in progress, and the cover task reaches a dump of a nonzero count for
+a snapshot that waited. It also reaches a saturated count, a skew dump, and a snapshot taken with
+samples of the picked bin still in the update pipeline.
+
+For the induction the checker keeps its own copy of the four update stages (valid, hit and bank), and
+proves that it matches the unit's. The live count equals the live bank's bin plus the hits on their
+way to it. The frozen bank holds the snapshot's count plus its hits in flight until the dump clears
+the bin, and zero afterwards. Only a stage that the drain has not yet passed can carry the frozen bank,
+and the read stage's count is the stored one, forwarded or not.
 
 Lane router
 ~~~~~~~~~~~
@@ -319,6 +394,8 @@ Assumptions
      - addresses stay inside the array, as the wrapper's own assertions require of its users
    * - ``lh_ptp_engine_dreq``
      - ``i_resp_accept`` only while the state is ``DREQ_TIMED``, as the engine's receive unit asserts
+   * - ``lh_hist``
+     - the followed bin is one of the ``BINS`` bins
 
 Simulation
 ----------
@@ -327,21 +404,25 @@ Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
 against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness
-``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way arbiter, a flop RAM and a macro RAM,
-the record intake, the lane router, a matcher, a Delay_Req scheduler with a model of the transmitter and
-a time-of-day counter, and the cocotb test
+``tb_lh_formal_sva`` holds three FIFOs (depths 5 and 16, and a late-push FIFO of depth 5), a four-way
+arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher, a Delay_Req scheduler
+with a model of the transmitter, a time-of-day counter, a stamper and a histogram unit, and the cocotb test
 ``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
-It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
-checker followed at least ten items through, so that no assertion passed only for want of traffic.
+The histogram unit runs at its built size (64 bins, 40-bit counts), its checker moves to another bin and
+histogram at every reset, and half of the samples are aimed at the followed bin so that it sees updates
+back to back. The test keeps its own scoreboards of the FIFOs and the lane router, and at the end checks
+that each checker followed at least ten items through, so that no assertion passed only for want of traffic.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 Not covered
 -----------
 
-These proofs do not cover the stamper, the histogram unit, or the record writer's bursts, completions
-and loss accounting past the intake. In the matcher they do not check the late and window decisions or
-the record contents against a reference, which the matcher's unit tests do. In the counter they do not
-check that time advances by the right amount, the slew rate register, the addend clamp or the UTC
-offset, which the counter's unit tests do.
+These proofs do not cover the record writer's bursts, completions and loss accounting past the intake.
+The histogram proof follows bin counts only, not the header's totals, saturation flags, time or merged
+count. The stamper proof checks when a stamp leaves and whose it is, not its time, its flags or the
+decision latency, which the stamper's unit tests check against the model. In the matcher they do not
+check the late and window decisions or the record contents against a reference, which the matcher's unit
+tests do. In the counter they do not check that time advances by the right amount, the slew rate register,
+the addend clamp or the UTC offset, which the counter's unit tests do.
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.

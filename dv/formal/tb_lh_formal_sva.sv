@@ -338,4 +338,116 @@ module tb_lh_formal_sva;
       .o_sts  (tod_sts)
   );
 
+  // Message stamper
+  logic [31:0] byte_time;
+  logic stamp_line;
+  logic evt_valid;
+  logic evt_ready;
+  logic [$bits(evt_t)-1:0] evt;
+  logic sof_rd_en;
+  logic [SOF_IDX_W-1:0] sof_rd_idx;
+  logic [$bits(sof_entry_t)-1:0] sof_rd_data;
+  logic sof_rd_valid;
+  logic stamp_valid;
+  stamp_t stamp;
+  logic stamp_msg_valid;
+  logic stamp_msg_ready;
+  smsg_t stamp_msg;
+  stamp_sts_t stamp_sts;
+  stamp_cfg_t stamp_cfg;
+
+  assign stamp_cfg.line = line_e'(stamp_line);
+
+  lh_msg_stamp u_stamp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tod         (tod_bus_t'(tod)),
+      .i_byte_time   (byte_time),
+      .i_cfg         (stamp_cfg),
+      .i_evt_valid   (evt_valid),
+      .o_evt_ready   (evt_ready),
+      .i_evt         (evt_t'(evt)),
+      .o_sof_rd_en   (sof_rd_en),
+      .o_sof_rd_idx  (sof_rd_idx),
+      .i_sof_rd_data (sof_entry_t'(sof_rd_data)),
+      .i_sof_rd_valid(sof_rd_valid),
+      .o_stamp_valid (stamp_valid),
+      .o_stamp       (stamp),
+      .o_msg_valid   (stamp_msg_valid),
+      .i_msg_ready   (stamp_msg_ready),
+      .o_msg         (stamp_msg),
+      .o_sts         (stamp_sts)
+  );
+
+  // Histograms
+  logic hist_enable;
+  logic hist_snap_req;
+  logic [31:0] hist_lat_base;
+  logic [4:0] hist_lat_shift;
+  logic [31:0] hist_skew_base;
+  logic [4:0] hist_skew_shift;
+  logic hist_smp_valid;
+  logic hist_lat_valid;
+  logic [31:0] hist_latency;
+  logic hist_skew_valid;
+  logic [31:0] hist_skew;
+  logic hist_rec_valid;
+  logic hist_rec_ready;
+  rec_t hist_rec;
+  hist_cfg_t hist_cfg;
+  hist_smp_t hist_smp;
+  hist_sts_t hist_sts;
+
+  always_comb begin
+    hist_cfg             = '0;
+    hist_cfg.enable      = hist_enable;
+    hist_cfg.snap_req    = hist_snap_req;
+    hist_cfg.lat_base    = hist_lat_base;
+    hist_cfg.lat_shift   = hist_lat_shift;
+    hist_cfg.skew_base   = hist_skew_base;
+    hist_cfg.skew_shift  = hist_skew_shift;
+    hist_smp.lat_valid   = hist_lat_valid;
+    hist_smp.latency     = hist_latency;
+    hist_smp.skew_valid  = hist_skew_valid;
+    hist_smp.skew        = hist_skew;
+  end
+
+  lh_hist u_hist (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_tod      (tod_bus_t'(tod)),
+      .i_cfg      (hist_cfg),
+      .i_smp_valid(hist_smp_valid),
+      .i_smp      (hist_smp),
+      .o_rec_valid(hist_rec_valid),
+      .i_rec_ready(hist_rec_ready),
+      .o_rec      (hist_rec),
+      .o_sts      (hist_sts)
+  );
+
+  // FIFO with the late-push write style
+  logic fifo_late_in_valid;
+  logic fifo_late_in_ready;
+  logic [FIFO_WIDTH-1:0] fifo_late_in_data;
+  logic fifo_late_out_valid;
+  logic fifo_late_out_ready;
+  logic [FIFO_WIDTH-1:0] fifo_late_out_data;
+  logic [$clog2(FIFO_SMALL_DEPTH+1)-1:0] fifo_late_count;
+
+  lh_fifo #(
+      .WIDTH    (FIFO_WIDTH),
+      .DEPTH    (FIFO_SMALL_DEPTH),
+      .LATE_PUSH(1'b1)
+  ) u_fifo_late (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_late_in_valid),
+      .o_ready(fifo_late_in_ready),
+      .i_data (fifo_late_in_data),
+      .o_valid(fifo_late_out_valid),
+      .i_ready(fifo_late_out_ready),
+      .o_data (fifo_late_out_data),
+      .o_count(fifo_late_count)
+  );
+
 endmodule

@@ -17,6 +17,13 @@ CYCLE_NS = 3
 N_LANES = 4
 N_FEEDS = 2
 MAIN_DEPTH = 64
+# Decode event (tag, end offset, feed, sequence, winner). An SOF entry is a time above 15 bits of epoch,
+# tag high bits and ok.
+EVT_W = 16 + 14 + 1 + 32 + 1
+HIST_LAT_BASE = 1000
+HIST_LAT_SHIFT = 2
+HIST_SKEW_BASE = -300
+HIST_SKEW_SHIFT = 3
 
 # Stamped message fields, most significant first
 SMSG_FIELDS = (("feed", 1), ("line", 1), ("seq", 32), ("stamp", 96), ("epoch", 4), ("latency", 32),
@@ -67,6 +74,9 @@ class Bench:
         self.tx_seq = 0
         self.sync_seq = 0
         self.dreq_timeout = 40
+        self.evt = None
+        self.late_model = deque()
+        self.late_seen = 0
 
     def drive_idle(self):
         dut = self.dut
@@ -74,7 +84,9 @@ class Bench:
                      "running", "mrec_valid", "hrec_valid", "lane_valid", "route_ready", "flush",
                      "resync", "match_valid", "dreq_clear", "sync_accept", "resp_accept", "dreq_busy",
                      "dreq_sent_valid", "dreq_done_valid", "tod_addend_wr", "tod_step_wr", "tod_set_wr",
-                     "tod_slew_wr", "tod_utc_wr", "snap_req"):
+                     "tod_slew_wr", "tod_utc_wr", "snap_req", "evt_valid", "sof_rd_valid", "stamp_msg_ready",
+                     "hist_enable", "hist_snap_req", "hist_smp_valid", "hist_rec_ready",
+                     "fifo_late_in_valid", "fifo_late_out_ready", "fifo_late_in_data"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -105,6 +117,18 @@ class Bench:
         dut.tod_slew_rate.value = 0
         dut.tod_utc_pending.value = 0
         dut.tod_utc_apply_sec.value = 0
+        dut.byte_time.value = 0x1_47AE
+        dut.stamp_line.value = 0
+        dut.evt.value = 0
+        dut.sof_rd_data.value = 0
+        dut.hist_lat_base.value = HIST_LAT_BASE
+        dut.hist_lat_shift.value = HIST_LAT_SHIFT
+        dut.hist_skew_base.value = HIST_SKEW_BASE & 0xFFFF_FFFF
+        dut.hist_skew_shift.value = HIST_SKEW_SHIFT
+        dut.hist_lat_valid.value = 0
+        dut.hist_latency.value = 0
+        dut.hist_skew_valid.value = 0
+        dut.hist_skew.value = 0
 
     def reset_models(self):
         self.fifo_models = [deque(), deque()]
@@ -114,6 +138,8 @@ class Bench:
         self.q_count = 0
         self.arb_req = 0
         self.tx = None
+        self.evt = None
+        self.late_model = deque()
 
     # Outputs of the cycle that has just ended, sampled before its rising edge
     def sample(self, in_reset):
@@ -179,6 +205,20 @@ class Bench:
                     self.tx = ["sent", self.rng.randrange(1, 40), self.tx[2]]
                 else:
                     self.tx = None
+
+        # Late-push FIFO against its own model
+        if int(dut.fifo_late_out_valid.value) and int(dut.fifo_late_out_ready.value):
+            got = int(dut.fifo_late_out_data.value)
+            assert self.late_model, "late-push FIFO popped while the model is empty"
+            want = self.late_model.popleft()
+            assert got == want, f"late-push FIFO gave {got:#x}, expected {want:#x}"
+            self.late_seen += 1
+        if int(dut.fifo_late_in_valid.value) and int(dut.fifo_late_in_ready.value):
+            self.late_model.append(int(dut.fifo_late_in_data.value))
+
+        # Stamper events leave when taken
+        if int(dut.evt_valid.value) and int(dut.evt_ready.value):
+            self.evt = None
 
     def drive(self, rng):
         dut = self.dut
@@ -298,6 +338,38 @@ class Bench:
         dut.tod_utc_apply_sec.value = int(dut.tod_bus.value) >> (96 + 6 - 48) & ((1 << 48) - 1)
         dut.snap_req.value = int(rng.random() < 0.02)
 
+        # Late-push FIFO: new data in every cycle, pushed or not
+        dut.fifo_late_in_valid.value = int(rng.random() < 0.5)
+        dut.fifo_late_in_data.value = rng.getrandbits(8)
+        dut.fifo_late_out_ready.value = int(rng.random() < 0.45)
+
+        # Stamper: events held until taken, a lane FIFO drained slowly enough to fill, random SOF entries
+        if self.evt is None and rng.random() < 0.7:
+            self.evt = rng.getrandbits(EVT_W)
+        dut.evt_valid.value = int(self.evt is not None)
+        dut.evt.value = self.evt or 0
+        dut.sof_rd_valid.value = int(rng.random() < 0.9)
+        sof_time = stamp_of(rng.getrandbits(40), rng.randrange(1_000_000_000)) | rng.getrandbits(16)
+        dut.sof_rd_data.value = (sof_time << 15) | rng.getrandbits(15)
+        dut.stamp_msg_ready.value = int(rng.random() < 0.5)
+
+        # Histograms: samples over every bin and past both ends, snapshots that often meet a dump
+        dut.hist_enable.value = int(rng.random() < 0.97)
+        dut.hist_snap_req.value = int(rng.random() < 0.012)
+        dut.hist_smp_valid.value = int(rng.random() < 0.6)
+        dut.hist_lat_valid.value = int(rng.random() < 0.8)
+        # Half of the samples land in the checker's followed bin, so that it sees back-to-back updates
+        pick = int(dut.u_hist.u_sva.pick_r.value)
+        aimed = rng.random() < 0.5
+        lat_spread = rng.randrange(-40, 68 << HIST_LAT_SHIFT)
+        skew_spread = rng.randrange(-40, 68 << HIST_SKEW_SHIFT)
+        lat_aimed = (pick << HIST_LAT_SHIFT) + rng.randrange(1 << HIST_LAT_SHIFT)
+        skew_aimed = (pick << HIST_SKEW_SHIFT) + rng.randrange(1 << HIST_SKEW_SHIFT)
+        dut.hist_latency.value = HIST_LAT_BASE + (lat_aimed if aimed else lat_spread)
+        dut.hist_skew_valid.value = int(rng.random() < 0.8)
+        dut.hist_skew.value = (HIST_SKEW_BASE + (skew_aimed if aimed else skew_spread)) & 0xFFFF_FFFF
+        dut.hist_rec_ready.value = int(rng.random() < 0.7)
+
 
 def counter(handle):
     return int(handle.value)
@@ -333,6 +405,7 @@ async def proof_properties_under_random_traffic(dut):
     # Our own scoreboards saw traffic
     assert bench.fifo_seen > 2000, f"only {bench.fifo_seen} FIFO pops"
     assert bench.route_seen > 2000, f"only {bench.route_seen} routed messages"
+    assert bench.late_seen > 2000, f"only {bench.late_seen} late-push FIFO pops"
 
     # The followed items of the assertion checkers came out often enough to mean something
     seen = {
@@ -350,6 +423,9 @@ async def proof_properties_under_random_traffic(dut):
         "counter steps and sets": counter(dut.u_tod.u_sva.steps_seen),
         "slew steps at the limit": counter(dut.u_tod.u_sva.slew_limit_seen),
         "counter snapshots": counter(dut.u_tod.u_sva.snaps_seen),
+        "stamped events": counter(dut.u_stamp.u_sva.stamp_count),
+        "histogram bin dumps": counter(dut.u_hist.u_sva.dump_count),
+        "late-push FIFO entries": counter(dut.u_fifo_late.u_sva.tracked_count),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
