@@ -279,6 +279,15 @@ module tb_lh_tsu;
   assign stamp2_flags    = stamp_flags[2];
   assign stamp3_flags    = stamp_flags[3];
 
+  // Activity flags for the cocotb monitors, which sleep while their flag is low. Each term is also 1 for X or Z,
+  // so that an unknown value wakes its monitor.
+  logic tb_active;
+  logic tb_tim_tx_active;
+
+  assign tb_active = (rst_n !== 1'b1) || ((|{csr_awvalid, csr_wvalid, csr_arvalid, csr_rvalid, feed_tag_valid,
+                                              evt_valid, stamp_valid}) !== 1'b0);
+  assign tb_tim_tx_active = tim_tx_tvalid !== 1'b0;
+
   // Design under test
   lh_tsu dut (
       .i_clk             (clk),

@@ -51,7 +51,7 @@ from dataclasses import dataclass, field
 from fractions import Fraction
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from .ptp import (
@@ -69,6 +69,21 @@ DEFAULT_GM_PORT = port_id(0x0011_22FF_FE33_4455, 1)
 
 def cycle_now():
     return int(get_sim_time("ps") - FIRST_EDGE_PS) // CLOCK_PS
+
+
+async def until_cycle(clk, cycle):
+    """Return right after rising edge `cycle`, or at once when it has passed, as a loop of RisingEdge would. A
+    Timer covers the edges before the last, so that a long wait costs no Python per cycle."""
+    lead = int(FIRST_EDGE_PS + cycle * CLOCK_PS - get_sim_time("ps")) - CLOCK_PS // 3
+    if lead > 0:
+        await Timer(lead, "ps")
+    while cycle_now() < cycle:
+        await RisingEdge(clk)
+
+
+async def clock_cycles(clk, count):
+    """ClockCycles(clk, count) without a Python wake-up per edge."""
+    await until_cycle(clk, cycle_now() + count)
 
 
 def wire_time(cycle, lane=0, byte_time=BYTE_TIME_DEFAULT):
@@ -127,6 +142,8 @@ class TimingRx:
         self.beats = []
         self.index = 0
         self.idle_after = 0
+        self.quiet = True  # the idle values are on the stream
+        self.wake = Event()
         for name in ("tim_rx_tvalid", "tim_rx_tdata", "tim_rx_tkeep", "tim_rx_tlast", "tim_rx_tuser",
                      "tim_sof_valid", "tim_sof_lane"):
             getattr(dut, name).value = 0
@@ -134,6 +151,7 @@ class TimingRx:
     def send(self, data=None, build=None, earliest=0, lane=None, sideband=True, mac_err=False, label=""):
         frame = RxFrame(None if data is None else bytes(data), build, earliest, lane, sideband, mac_err, label)
         self.queue.append(frame)
+        self.wake.set()
         return frame
 
     def idle(self):
@@ -151,9 +169,33 @@ class TimingRx:
             return anchor.cycle is not None and anchor.cycle + delay <= cycle
         return True
 
+    def _start_cycle(self):
+        """The first cycle in which the frame at the head of the queue may start, or None when it is not known."""
+        frame = self.queue[0]
+        if frame.after is None:
+            return frame.earliest
+        anchor, delay = frame.after
+        return None if anchor.cycle is None else max(frame.earliest, anchor.cycle + delay)
+
+    async def _sleep(self):
+        """Between frames, wait until the cycle before the next one may start instead of waking on every edge. A
+        test may clear the queue and send again meanwhile, so every send wakes us to look again."""
+        while True:
+            self.wake.clear()
+            if not self.queue:
+                await self.wake.wait()
+                continue
+            start = self._start_cycle()
+            if start is None or start <= cycle_now() + 1:
+                return
+            lead = int(FIRST_EDGE_PS + start * CLOCK_PS - get_sim_time("ps")) - CLOCK_PS // 3
+            await First(Timer(lead, "ps"), self.wake.wait())
+
     async def _run(self):
         dut = self.dut
         while True:
+            if self.current is None and self.idle_after <= 0 and self.quiet:
+                await self._sleep()
             await RisingEdge(dut.clk)
             cycle = cycle_now()
             if self.current is None and self.queue and self.idle_after <= 0 and self._due(self.queue[0], cycle):
@@ -169,12 +211,15 @@ class TimingRx:
                 self.current = frame
             self.idle_after -= 1
             if self.current is None:
-                dut.tim_rx_tvalid.value = 0
-                dut.tim_rx_tlast.value = 0
-                dut.tim_rx_tuser.value = 0
-                dut.tim_sof_valid.value = 0
+                if not self.quiet:
+                    dut.tim_rx_tvalid.value = 0
+                    dut.tim_rx_tlast.value = 0
+                    dut.tim_rx_tuser.value = 0
+                    dut.tim_sof_valid.value = 0
+                    self.quiet = True
                 continue
             frame = self.current
+            self.quiet = False
             if self.index > 0 and self.holes and self.rng.random() < self.holes:
                 dut.tim_rx_tvalid.value = 0
                 dut.tim_rx_tlast.value = 0
@@ -244,6 +289,7 @@ class TimingTx:
         self.first_cycle = None
         self.pending_pulses = {}  # cycle -> (frame, lane)
         self.held = None  # (cycle, data, keep, last) of a beat offered and not taken
+        self.wake = Event()
         dut.tim_tx_tready.value = 0
         dut.tim_tx_sof_valid.value = 0
         dut.tim_tx_sof_lane.value = 0
@@ -254,18 +300,30 @@ class TimingTx:
     def stray(self, cycle, lane=0):
         """A sideband pulse in `cycle` that belongs to no frame."""
         self.pending_pulses[cycle] = (None, lane)
+        self.wake.set()
 
     def _delay(self):
         if isinstance(self.sideband_delay, int):
             return self.sideband_delay
         return self.rng.randint(*self.sideband_delay)
 
+    def _quiet(self, valid, pulse):
+        return valid == 0 and pulse is None and not (self.pending_pulses or self.beats or self.offering or self.held)
+
     async def _run(self):
         dut = self.dut
+        # The harness raises tb_tim_tx_active whenever tvalid is not 0. While the stream is quiet the sink waits
+        # for it instead of sampling every edge, and tready keeps its last value.
+        active = getattr(dut, "tb_tim_tx_active", None)
+        quiet = False
         while True:
+            if quiet and active is not None:
+                self.wake.clear()
+                await First(RisingEdge(active), self.wake.wait())
             await RisingEdge(dut.clk)
             cycle = cycle_now() - 1  # values sampled now belong to this cycle
             valid = _bits(dut.tim_tx_tvalid)
+            raw_valid = valid
             if self.in_reset(cycle):
                 # a reset of the block cuts the frame in flight
                 self.beats, self.beat_cycles, self.held, self.offering = [], [], None, False
@@ -310,6 +368,7 @@ class TimingTx:
                 dut.tim_tx_sof_lane.value = 0
             self.ready_now = int(self.rng.random() >= self.backpressure)
             dut.tim_tx_tready.value = self.ready_now
+            quiet = self._quiet(raw_valid, pulse)
 
     def _take(self, cycle, data, keep, last, user):
         if data is None or keep is None or last is None:
@@ -455,8 +514,7 @@ class Grandmaster:
             while count is None or index < count:
                 self.sync_nowait(at_cycle=start + index * interval, **kwargs)
                 index += 1
-                while cycle_now() < start + index * interval - 2:
-                    await RisingEdge(self.dut.clk)
+                await until_cycle(self.dut.clk, start + index * interval - 2)
 
         self._sync_task = cocotb.start_soon(run())
         return self._sync_task
@@ -532,8 +590,7 @@ class Grandmaster:
 
     def _lost_sync(self, ghost, at_cycle, lane):
         async def run():
-            while cycle_now() < at_cycle:
-                await RisingEdge(self.dut.clk)
+            await until_cycle(self.dut.clk, at_cycle)
             ghost.lane = 0 if lane is None else lane
             ghost.cycle = cycle_now()
             ghost.data = ghost.build(ghost.cycle, ghost.lane)

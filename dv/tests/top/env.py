@@ -10,7 +10,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamSource
 
@@ -18,6 +18,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
 from lh_model import records  # noqa: E402
 from lh_model.frames import build_frame, decode_frame  # noqa: E402
+from lh_model.grandmaster import until_cycle  # noqa: E402
 from lh_model.regs import regs  # noqa: E402
 from lh_model.stamper import N_FEED_PORTS, STAMP_LATENCY, ReceivePort, stamp_event  # noqa: E402
 from lh_model.tod import BYTE_TIME_DEFAULT, TodModel, Ts, step_fields  # noqa: E402
@@ -302,6 +303,7 @@ class FeedHandler:
         earliest = max(cycle + delay, self.last_earliest[frame.port])
         self.last_earliest[frame.port] = earliest
         self.queues[frame.port].append(PendingEvent(frame, message, earliest))
+        self.env.poke()
 
     def frame_done(self, frame, cycle):
         """With `batch` set, the events of a frame all become due one cycle after its last beat."""
@@ -310,6 +312,7 @@ class FeedHandler:
             self.last_earliest[frame.port] = earliest
             self.queues[frame.port].append(PendingEvent(frame, message, earliest))
         frame.held = []
+        self.env.poke()
 
     def pending(self):
         return sum(len(q) for q in self.queues) + sum(d is not None for d in self.driven)
@@ -325,6 +328,7 @@ class FeedHandler:
         earliest = max(earliest, self.last_earliest[port])
         self.last_earliest[port] = earliest
         self.queues[port].append(PendingEvent(frame, message, earliest))
+        self.env.poke()
 
     def drop_all(self):
         for q in self.queues:
@@ -636,6 +640,18 @@ class RegisterMirror:
 # Environment
 
 
+class _Hooks(list):
+    """Per-cycle hooks. Adding one wakes the monitor."""
+
+    def __init__(self, on_add):
+        super().__init__()
+        self._on_add = on_add
+
+    def append(self, hook):
+        super().append(hook)
+        self._on_add()
+
+
 class Env:
     """Everything a top-level test drives and checks.
 
@@ -676,7 +692,8 @@ class Env:
         # also check the readies in the first cycle with i_rst_n low, before the reset edge has acted
         self.strict_reset = False
         self.events_in_reset = False
-        self.cycle_hooks = []  # callables(cycle) run after each edge, after sampling
+        self.wake = Event()
+        self.cycle_hooks = _Hooks(self.poke)  # callables(cycle) run after each edge, after sampling
         self.csr_aw_pending = deque()
         self.csr_w_pending = deque()
         self.csr_ar_pending = deque()
@@ -698,6 +715,9 @@ class Env:
 
     def cycle(self):
         return cycle_now()
+
+    def poke(self):
+        self.wake.set()
 
     async def start(self):
         # Verilator builds the harness with LH_EXTERNAL_CLOCK, so the clock comes from here, on the 3 ns grid
@@ -767,7 +787,7 @@ class Env:
         limit = self.cycle() + cycles
 
         async def run():
-            await ClockCycles(self.dut.clk, cycles)
+            await until_cycle(self.dut.clk, limit)
             raise TestbenchError(f"cycle watchdog: test still running at cycle {limit}")
 
         return cocotb.start_soon(run())
@@ -844,6 +864,7 @@ class Env:
                 frame.model_first_index = index
                 frame.dut_tag = None
             self.expected_tags[port].append((cycle + 1, tag, frame))
+            self.poke()
             self.dut_in_frame[port] = True
         frame_len = len(frame.data)
         last_byte = min(frame_len, (index + 1) * BEAT_BYTES) - 1
@@ -870,74 +891,89 @@ class Env:
         reset_outputs = [dut.csr_awready, dut.csr_wready, dut.csr_arready] + ready_sig
         valid_outputs = [dut.csr_bvalid, dut.csr_rvalid, dut.axi_awvalid, dut.axi_wvalid, dut.axi_arvalid,
                          dut.tim_tx_tvalid] + tag_valid + [s["valid"] for s in st]
+        # The harness raises tb_active in every cycle that has a valid the monitor looks at, or the reset. A cycle
+        # without it and without queued work on our side has nothing to check, so the monitor skips it, and it
+        # sleeps through such cycles when no per-cycle hook is installed.
+        active = dut.tb_active
+        asleep = False
         while True:
+            if asleep and not self.cycle_hooks:
+                self.wake.clear()
+                await First(RisingEdge(active), self.wake.wait())
             await RisingEdge(dut.clk)
             edge = self.cycle()
             cycle = edge - 1  # the cycle whose values are sampled now
-            rst_low = self.rst_low(cycle)
-            # Reset: no ready, and no valid once the first reset edge has passed
-            # before the first reset edge the flops hold their random initial state
-            first_reset_cycle = not self.rst_low(cycle - 1)
-            if rst_low and self.check_reset_outputs and cycle >= 0 and (self.strict_reset or not first_reset_cycle):
-                for sig in reset_outputs:
-                    if sample(sig) != 0:
-                        self.reset_errors.append(f"{sig._name} is {sample(sig)} in reset cycle {cycle}")
-                if self.rst_low(cycle - 1):
-                    for sig in valid_outputs:
+            quiet = sample(active) == 0 and not self._busy(cycle)
+            if not quiet:
+                rst_low = self.rst_low(cycle)
+                # Reset: no ready, and no valid once the first reset edge has passed
+                # before the first reset edge the flops hold their random initial state
+                first_reset_cycle = not self.rst_low(cycle - 1)
+                if rst_low and self.check_reset_outputs and cycle >= 0 and (self.strict_reset or not first_reset_cycle):
+                    for sig in reset_outputs:
                         if sample(sig) != 0:
                             self.reset_errors.append(f"{sig._name} is {sample(sig)} in reset cycle {cycle}")
-            # Register handshakes
-            if not rst_low:
-                self._csr_handshakes(cycle)
-            else:
-                self.csr_aw_pending.clear()
-                self.csr_w_pending.clear()
-                self.csr_ar_pending.clear()
-            # Frame tags
-            for port in range(N_FEED_PORTS):
-                valid = sample(tag_valid[port])
-                exp_q = self.expected_tags[port]
-                if valid:
-                    tag = sample(tag_sig[port])
-                    if exp_q and exp_q[0][0] == cycle:
+                    if self.rst_low(cycle - 1):
+                        for sig in valid_outputs:
+                            if sample(sig) != 0:
+                                self.reset_errors.append(f"{sig._name} is {sample(sig)} in reset cycle {cycle}")
+                # Register handshakes
+                if not rst_low:
+                    self._csr_handshakes(cycle)
+                else:
+                    self.csr_aw_pending.clear()
+                    self.csr_w_pending.clear()
+                    self.csr_ar_pending.clear()
+                # Frame tags
+                for port in range(N_FEED_PORTS):
+                    valid = sample(tag_valid[port])
+                    exp_q = self.expected_tags[port]
+                    if valid:
+                        tag = sample(tag_sig[port])
+                        if exp_q and exp_q[0][0] == cycle:
+                            _, exp_tag, frame = exp_q.popleft()
+                            frame.dut_tag = tag
+                            if tag != exp_tag:
+                                self.tag_errors.append(f"port {port}: tag {tag} in cycle {cycle}, expected {exp_tag}")
+                        elif not rst_low:
+                            self.tag_errors.append(f"port {port}: unexpected tag {tag} in cycle {cycle}")
+                    while exp_q and exp_q[0][0] <= cycle:
                         _, exp_tag, frame = exp_q.popleft()
-                        frame.dut_tag = tag
-                        if tag != exp_tag:
-                            self.tag_errors.append(f"port {port}: tag {tag} in cycle {cycle}, expected {exp_tag}")
-                    elif not rst_low:
-                        self.tag_errors.append(f"port {port}: unexpected tag {tag} in cycle {cycle}")
-                while exp_q and exp_q[0][0] <= cycle:
-                    _, exp_tag, frame = exp_q.popleft()
-                    self.tag_errors.append(f"port {port}: no tag in cycle for tag {exp_tag}")
-            # Event handshakes
-            for lane in range(N_FEED_PORTS):
-                event = self.handler.driven[lane]
-                if event is not None and sample(ready_sig[lane]) == 1:
-                    if rst_low:
-                        self.reset_errors.append(f"lane {lane}: event accepted in reset cycle {cycle}")
-                    else:
-                        self.checker.accept(lane, event, cycle)
-                    self.handler.driven[lane] = None
-            # Stamps
-            for lane in range(N_FEED_PORTS):
-                if sample(st[lane]["valid"]) == 1:
-                    raw = sample(st[lane]["time"])
-                    try:
-                        time = Ts.from_bits(raw)
-                    except (ValueError, TypeError):
-                        time = None
-                    seen = StampSeen(lane, cycle, sample(st[lane]["tag"]), sample(st[lane]["seq"]), time, raw,
-                                     sample(st[lane]["epoch"]), sample(st[lane]["flags"]))
-                    if not rst_low and cycle >= 0:
-                        self.handler.stamps[lane].append(seen)
-                        self.checker.observe(lane, seen)
-            if rst_low:
-                for q in self.checker.expected:
-                    q.clear()
+                        self.tag_errors.append(f"port {port}: no tag in cycle for tag {exp_tag}")
+                # Event handshakes
+                for lane in range(N_FEED_PORTS):
+                    event = self.handler.driven[lane]
+                    if event is not None and sample(ready_sig[lane]) == 1:
+                        if rst_low:
+                            self.reset_errors.append(f"lane {lane}: event accepted in reset cycle {cycle}")
+                        else:
+                            self.checker.accept(lane, event, cycle)
+                        self.handler.driven[lane] = None
+                # Stamps
+                for lane in range(N_FEED_PORTS):
+                    if sample(st[lane]["valid"]) == 1:
+                        raw = sample(st[lane]["time"])
+                        try:
+                            time = Ts.from_bits(raw)
+                        except (ValueError, TypeError):
+                            time = None
+                        seen = StampSeen(lane, cycle, sample(st[lane]["tag"]), sample(st[lane]["seq"]), time, raw,
+                                         sample(st[lane]["epoch"]), sample(st[lane]["flags"]))
+                        if not rst_low and cycle >= 0:
+                            self.handler.stamps[lane].append(seen)
+                            self.checker.observe(lane, seen)
+                if rst_low:
+                    for q in self.checker.expected:
+                        q.clear()
             for hook in self.cycle_hooks:
                 hook(edge)
             # Drive events for the cycle that starts now
             self.handler.drive(edge, allow=not self.rst_low(edge) or self.events_in_reset)
+            asleep = quiet and not self._busy(edge)
+
+    def _busy(self, cycle):
+        """Work for the monitor in `cycle` that tb_active does not show."""
+        return self.rst_low(cycle) or self.handler.pending() or any(self.expected_tags)
 
     async def runt_burst(self, port, count, lane=0, now=False):
         """Drive `count` one-beat frames back to back on a feed port, each with its sideband pulse, from the
@@ -963,6 +999,7 @@ class Env:
             receiver.rx_latency = self.rx_latency_level[port].at(cycle)
             tag, _ = receiver.first_beat(bus_time, epoch, True, lane, cycle)
             self.expected_tags[port].append((cycle + 1, tag, SentFrame(port, b"", lane, True)))
+        self.poke()
         await ClockCycles(dut.clk, count)
         for name in ("rx_tvalid", "rx_tlast", "sof_valid"):
             getattr(dut, f"{prefix}_{name}").value = 0
