@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "ptp"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
 from env import bring_up  # noqa: E402
-from lh_model.grandmaster import Grandmaster, wire_time  # noqa: E402
+from lh_model.grandmaster import Grandmaster, clock_cycles, wire_time  # noqa: E402
 from lh_model.servo import Meas, Servo, ServoCfg, phase_correction_ns, wrap_signed  # noqa: E402
 from lh_model.tod import ADDEND_NOMINAL, IVAL_PER_SEC  # noqa: E402
 from ptp_env import ENG, ENG_CTRL_ENABLE, ENG_CTRL_LEARN, OWN_CLOCK, OWN_PORT_NUMBER, TxConfig  # noqa: E402
@@ -117,32 +117,36 @@ class SyncBench:
 
     async def _sampler(self, every):
         while True:
-            await ClockCycles(self.dut.clk, every)
+            await clock_cycles(self.dut.clk, every)
             self.samples.append((self.env.cycle(), self.true_offset()))
 
     async def _measurements(self):
         """Every measurement the engine gives: the exact and the real-number servo take it with the bus epoch of its
         cycle, and the servo's update trace is read in its commit cycle."""
         top = self.top
+        valid = top.meas_valid
         while True:
-            await RisingEdge(self.dut.clk)
-            if int(top.meas_valid.value) != 1:
-                continue
-            cycle = self.env.cycle() - 1
-            meas = Meas(**unpack(int(top.meas.value), MEAS_FIELDS))
-            epoch = self.bus()["epoch"]
-            if self.last_epoch is not None and epoch != self.last_epoch:
-                for servo in (self.fixed, self.real):
-                    if servo.step_wait:
-                        servo.step_done(True)
-            self.last_epoch = epoch
-            fixed = self.fixed.measure(meas, epoch)
-            real = self.real.measure(meas, epoch)
-            cocotb.start_soon(self._trace(cycle, meas, fixed, real))
+            # sleep until meas_valid rises, then sample every edge until it falls
+            await RisingEdge(valid)
+            while True:
+                await RisingEdge(self.dut.clk)
+                if int(valid.value) != 1:
+                    break
+                cycle = self.env.cycle() - 1
+                meas = Meas(**unpack(int(top.meas.value), MEAS_FIELDS))
+                epoch = self.bus()["epoch"]
+                if self.last_epoch is not None and epoch != self.last_epoch:
+                    for servo in (self.fixed, self.real):
+                        if servo.step_wait:
+                            servo.step_done(True)
+                self.last_epoch = epoch
+                fixed = self.fixed.measure(meas, epoch)
+                real = self.real.measure(meas, epoch)
+                cocotb.start_soon(self._trace(cycle, meas, fixed, real))
 
     async def _trace(self, cycle, meas, fixed, real):
         # right after the edge that ends the commit cycle
-        await ClockCycles(self.dut.clk, LATENCY_CYCLES)
+        await clock_cycles(self.dut.clk, LATENCY_CYCLES)
         seen = unpack(int(self.top.u_servo.o_sts.value) & ((1 << 129) - 1), UPD_FIELDS)
         if fixed.drop:
             return
@@ -211,7 +215,7 @@ async def closed_loop(dut, syncs, total_syncs=None, **gm):
     bench.start_probes(INTERVAL_CYCLES // SAMPLES_PER_INTERVAL)
     first = bench.env.cycle() + 4
     bench.gm.start_syncs(count=syncs, first_cycle=first)
-    await ClockCycles(dut.clk, syncs * INTERVAL_CYCLES + 400)
+    await clock_cycles(dut.clk, syncs * INTERVAL_CYCLES + 400)
     return bench, first
 
 

@@ -1,8 +1,8 @@
 """A block reset while the servo is locked, and a register access in the first cycle after it."""
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
+from lh_model.grandmaster import clock_cycles
 from sync_env import INTERVAL_CYCLES, SERVO, check_delay_reqs, check_trace, closed_loop, gm_settings
 
 
@@ -15,7 +15,7 @@ async def test_reset_while_locked(dut):
     status = await bench.read(SERVO["STATUS"])
     assert status & 0x10, f"not locked before the reset, status {status:#x}"
     bench.gm.stop_syncs()
-    await ClockCycles(dut.clk, INTERVAL_CYCLES // 3)
+    await clock_cycles(dut.clk, INTERVAL_CYCLES // 3)
     await bench.env.reset(1)
     # the access starts in the first cycle after reset
     status = await bench.read(SERVO["STATUS"])
@@ -37,7 +37,7 @@ async def test_reset_while_locked(dut):
     bench.real.__init__(bench.cfg, exact=False)
     bench.last_epoch = None
     bench.gm.start_syncs(count=100, first_cycle=bench.env.cycle() + 4)
-    await ClockCycles(dut.clk, 100 * INTERVAL_CYCLES + 400)
+    await clock_cycles(dut.clk, 100 * INTERVAL_CYCLES + 400)
     status = await bench.read(SERVO["STATUS"])
     steps = await bench.read(SERVO["CNT_STEP"])
     assert status & 0x10, f"no lock after the reset, status {status:#x}"
