@@ -34,18 +34,24 @@ Use
     gm.syncs, gm.dreqs             # what was sent and received, with their true times
     gm.master_time_at_cycle(k)     # the true master time at the start of cycle k
     gm.bus_error(ts, k)            # slave minus master for the time bus value ts seen on u_tod.o_tod in cycle k
+    gm.check_delay_reqs(name, clock_id, port_number)   # every transmitted frame through tshark, at the end
 
 Times, delays, variations and the offset are in 2^-16 ns. Everything the grandmaster sends goes through
 ``gm.rx.send``, which tests use as well for raw frames.
 """
 
+import json
+import os
 import random
+import shutil
+import subprocess
+import tempfile
 from collections import deque
 from dataclasses import dataclass, field
 from fractions import Fraction
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from .ptp import (
@@ -63,6 +69,21 @@ DEFAULT_GM_PORT = port_id(0x0011_22FF_FE33_4455, 1)
 
 def cycle_now():
     return int(get_sim_time("ps") - FIRST_EDGE_PS) // CLOCK_PS
+
+
+async def until_cycle(clk, cycle):
+    """Return right after rising edge `cycle`, or at once when it has passed, as a loop of RisingEdge would. A
+    Timer covers the edges before the last, so that a long wait costs no Python per cycle."""
+    lead = int(FIRST_EDGE_PS + cycle * CLOCK_PS - get_sim_time("ps")) - CLOCK_PS // 3
+    if lead > 0:
+        await Timer(lead, "ps")
+    while cycle_now() < cycle:
+        await RisingEdge(clk)
+
+
+async def clock_cycles(clk, count):
+    """ClockCycles(clk, count) without a Python wake-up per edge."""
+    await until_cycle(clk, cycle_now() + count)
 
 
 def wire_time(cycle, lane=0, byte_time=BYTE_TIME_DEFAULT):
@@ -121,6 +142,8 @@ class TimingRx:
         self.beats = []
         self.index = 0
         self.idle_after = 0
+        self.quiet = True  # the idle values are on the stream
+        self.wake = Event()
         for name in ("tim_rx_tvalid", "tim_rx_tdata", "tim_rx_tkeep", "tim_rx_tlast", "tim_rx_tuser",
                      "tim_sof_valid", "tim_sof_lane"):
             getattr(dut, name).value = 0
@@ -128,6 +151,7 @@ class TimingRx:
     def send(self, data=None, build=None, earliest=0, lane=None, sideband=True, mac_err=False, label=""):
         frame = RxFrame(None if data is None else bytes(data), build, earliest, lane, sideband, mac_err, label)
         self.queue.append(frame)
+        self.wake.set()
         return frame
 
     def idle(self):
@@ -145,9 +169,33 @@ class TimingRx:
             return anchor.cycle is not None and anchor.cycle + delay <= cycle
         return True
 
+    def _start_cycle(self):
+        """The first cycle in which the frame at the head of the queue may start, or None when it is not known."""
+        frame = self.queue[0]
+        if frame.after is None:
+            return frame.earliest
+        anchor, delay = frame.after
+        return None if anchor.cycle is None else max(frame.earliest, anchor.cycle + delay)
+
+    async def _sleep(self):
+        """Between frames, wait until the cycle before the next one may start instead of waking on every edge. A
+        test may clear the queue and send again meanwhile, so every send wakes us to look again."""
+        while True:
+            self.wake.clear()
+            if not self.queue:
+                await self.wake.wait()
+                continue
+            start = self._start_cycle()
+            if start is None or start <= cycle_now() + 1:
+                return
+            lead = int(FIRST_EDGE_PS + start * CLOCK_PS - get_sim_time("ps")) - CLOCK_PS // 3
+            await First(Timer(lead, "ps"), self.wake.wait())
+
     async def _run(self):
         dut = self.dut
         while True:
+            if self.current is None and self.idle_after <= 0 and self.quiet:
+                await self._sleep()
             await RisingEdge(dut.clk)
             cycle = cycle_now()
             if self.current is None and self.queue and self.idle_after <= 0 and self._due(self.queue[0], cycle):
@@ -163,12 +211,15 @@ class TimingRx:
                 self.current = frame
             self.idle_after -= 1
             if self.current is None:
-                dut.tim_rx_tvalid.value = 0
-                dut.tim_rx_tlast.value = 0
-                dut.tim_rx_tuser.value = 0
-                dut.tim_sof_valid.value = 0
+                if not self.quiet:
+                    dut.tim_rx_tvalid.value = 0
+                    dut.tim_rx_tlast.value = 0
+                    dut.tim_rx_tuser.value = 0
+                    dut.tim_sof_valid.value = 0
+                    self.quiet = True
                 continue
             frame = self.current
+            self.quiet = False
             if self.index > 0 and self.holes and self.rng.random() < self.holes:
                 dut.tim_rx_tvalid.value = 0
                 dut.tim_rx_tlast.value = 0
@@ -238,6 +289,7 @@ class TimingTx:
         self.first_cycle = None
         self.pending_pulses = {}  # cycle -> (frame, lane)
         self.held = None  # (cycle, data, keep, last) of a beat offered and not taken
+        self.wake = Event()
         dut.tim_tx_tready.value = 0
         dut.tim_tx_sof_valid.value = 0
         dut.tim_tx_sof_lane.value = 0
@@ -248,18 +300,30 @@ class TimingTx:
     def stray(self, cycle, lane=0):
         """A sideband pulse in `cycle` that belongs to no frame."""
         self.pending_pulses[cycle] = (None, lane)
+        self.wake.set()
 
     def _delay(self):
         if isinstance(self.sideband_delay, int):
             return self.sideband_delay
         return self.rng.randint(*self.sideband_delay)
 
+    def _quiet(self, valid, pulse):
+        return valid == 0 and pulse is None and not (self.pending_pulses or self.beats or self.offering or self.held)
+
     async def _run(self):
         dut = self.dut
+        # The harness raises tb_tim_tx_active whenever tvalid is not 0. While the stream is quiet the sink waits
+        # for it instead of sampling every edge, and tready keeps its last value.
+        active = getattr(dut, "tb_tim_tx_active", None)
+        quiet = False
         while True:
+            if quiet and active is not None:
+                self.wake.clear()
+                await First(RisingEdge(active), self.wake.wait())
             await RisingEdge(dut.clk)
             cycle = cycle_now() - 1  # values sampled now belong to this cycle
             valid = _bits(dut.tim_tx_tvalid)
+            raw_valid = valid
             if self.in_reset(cycle):
                 # a reset of the block cuts the frame in flight
                 self.beats, self.beat_cycles, self.held, self.offering = [], [], None, False
@@ -304,6 +368,7 @@ class TimingTx:
                 dut.tim_tx_sof_lane.value = 0
             self.ready_now = int(self.rng.random() >= self.backpressure)
             dut.tim_tx_tready.value = self.ready_now
+            quiet = self._quiet(raw_valid, pulse)
 
     def _take(self, cycle, data, keep, last, user):
         if data is None or keep is None or last is None:
@@ -449,8 +514,7 @@ class Grandmaster:
             while count is None or index < count:
                 self.sync_nowait(at_cycle=start + index * interval, **kwargs)
                 index += 1
-                while cycle_now() < start + index * interval - 2:
-                    await RisingEdge(self.dut.clk)
+                await until_cycle(self.dut.clk, start + index * interval - 2)
 
         self._sync_task = cocotb.start_soon(run())
         return self._sync_task
@@ -526,8 +590,7 @@ class Grandmaster:
 
     def _lost_sync(self, ghost, at_cycle, lane):
         async def run():
-            while cycle_now() < at_cycle:
-                await RisingEdge(self.dut.clk)
+            await until_cycle(self.dut.clk, at_cycle)
             ghost.lane = 0 if lane is None else lane
             ghost.cycle = cycle_now()
             ghost.data = ghost.build(ghost.cycle, ghost.lane)
@@ -577,6 +640,25 @@ class Grandmaster:
             record.responses.append(self.rx.send(frame_for(reply, self.transport), earliest=at,
                                                  label=f"Delay_Resp {reply.seq_id}"))
 
+    def check_delay_reqs(self, name, clock_id, port_number, domain=None):
+        """Every frame taken from the transmit port, written to ``name.pcap`` beside the test results and decoded by
+        tshark. Each must be a Delay_Req from our port identity in `domain` (default the grandmaster's) with the
+        sequenceId the grandmaster read from it, and with good checksums. Raises AssertionError otherwise."""
+        frames = [frame.data for frame in self.tx.frames]
+        assert frames, "no frame was taken from the timing transmit port"
+        domain = self.domain if domain is None else domain
+        expected = []
+        for data in frames:
+            try:
+                seq = decode(_ptp_payload(data)).seq_id
+            except (ValueError, IndexError):
+                seq = None
+            expected.append(dict(seq=seq, domain=domain, clock=clock_id, port=port_number))
+        problems = tshark_check(frames, expected, capture_path(name))
+        assert not problems, f"{len(problems)} problems in the tshark decode of {len(frames)} frames; first: " + \
+            " | ".join(problems[:12])
+        return len(frames)
+
     def delay_resp(self, record, **changes):
         """The correct Delay_Resp for a Delay_Req record, with field `changes` applied."""
         t4 = record.t4
@@ -606,3 +688,80 @@ def _ptp_payload(data):
     if ethertype == 0x86DD:
         return data[offset + 48:]
     raise ValueError(f"ethertype {ethertype:#06x}")
+
+
+# tshark decode of the transmitted frames
+
+
+def capture_path(name):
+    """``name.pcap`` in the folder of the test results."""
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = os.path.dirname(os.path.abspath(results)) if results else tempfile.gettempdir()
+    return os.path.join(folder, f"{name}.pcap")
+
+
+def _flatten(tree, out=None):
+    """Every field of a tshark JSON layer, nested trees included, by name."""
+    out = {} if out is None else out
+    for key, value in tree.items():
+        if isinstance(value, dict):
+            _flatten(value, out)
+        elif isinstance(value, str):
+            out.setdefault(key, value)
+    return out
+
+
+def tshark_check(frames, expected, path):
+    """Write `frames` to the capture `path` and decode each with tshark's PTP dissector as a Delay_Req, comparing
+    its fields with `expected` (a dict per frame with seq, domain, clock and port) and checking the IPv4 and UDP
+    checksums. Returns a list of problems. A missing tshark, a failed run and an undecoded frame are problems."""
+    tshark = shutil.which("tshark")
+    if tshark is None:
+        return ["tshark is not installed, so the Delay_Req frames could not be decoded"]
+    from scapy.layers.l2 import Ether
+    from scapy.utils import wrpcap
+
+    problems = []
+    if len(expected) != len(frames):
+        problems.append(f"{len(expected)} expectations for {len(frames)} frames")
+    wrpcap(path, [Ether(data) for data in frames])
+    run = subprocess.run([tshark, "-r", path, "-o", "ip.check_checksum:TRUE", "-o", "udp.check_checksum:TRUE",
+                          "-T", "json"], capture_output=True, text=True, timeout=120)
+    if run.returncode != 0:
+        return problems + [f"tshark failed ({run.returncode}): {run.stderr.strip()[:300]}"]
+    try:
+        packets = json.loads(run.stdout)
+    except json.JSONDecodeError as error:
+        return problems + [f"tshark output is not JSON: {error}"]
+    if len(packets) != len(frames):
+        problems.append(f"tshark decoded {len(packets)} packets of {len(frames)}")
+    for index, (packet, exp) in enumerate(zip(packets, expected)):
+        layers = packet.get("_source", {}).get("layers", {})
+        where = f"Delay_Req {index} (seq {exp['seq']})"
+        if "ptp" not in layers:
+            problems.append(f"{where}: tshark found no PTP layer (layers {list(layers)})")
+            continue
+        fields = _flatten(layers["ptp"])
+        want = {
+            "ptp.v2.messagetype": 1, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 44,
+            "ptp.v2.domainnumber": exp["domain"], "ptp.v2.sequenceid": exp["seq"],
+            "ptp.v2.clockidentity": exp["clock"], "ptp.v2.sourceportid": exp["port"], "ptp.v2.controlfield": 1,
+            "ptp.v2.logmessageperiod": 127,
+        }
+        for field_name, value in want.items():
+            seen = fields.get(field_name)
+            if seen is None:
+                problems.append(f"{where}: tshark gave no {field_name}")
+                continue
+            if int(seen, 0) != value:
+                problems.append(f"{where}: {field_name} is {seen}, expected {value}")
+        if "ip" in layers:
+            status = _flatten(layers["ip"]).get("ip.checksum.status")
+            if status != "1":
+                problems.append(f"{where}: IPv4 header checksum status {status}")
+        if "udp" in layers:
+            status = _flatten(layers["udp"]).get("udp.checksum.status")
+            good = ("1",) if "ipv6" in layers else ("1", "3")
+            if status not in good:
+                problems.append(f"{where}: UDP checksum status {status}")
+    return problems
