@@ -58,7 +58,23 @@ that point are still written.
 ``dv/scripts/coverage_report.py`` merges the counts with ``verilator_coverage`` and applies the exclusions. It
 fails the target when a suite cannot be built or run, when a test fails that is not in the known-issues list, when
 an exclusion rule drops nothing, or when lines or branch arms fall below the requirement's 90%. A suite that cannot
-run in Verilator at all may be listed in ``dv/coverage/unsupported.txt`` with its reason. The list is empty.
+run in Verilator at all, or that adds nothing to the merge, may be listed in ``dv/coverage/unsupported.txt``
+with its reason, and the summary prints it as not run.
+
+``dv/scripts/coverage_gain.py`` tells what each suite adds. It reads the counts that the suites left under
+``build/coverage``, applies the exclusions and prints, for each suite, the lines and branch arms that it hits and
+no other suite in the list does::
+
+   dv/scripts/coverage_gain.py --out build/coverage --suites 'sync sync_var sync_reset system' \
+     --exclusions dv/coverage/exclusions.txt
+
+At seed 1 the four closed-loop suites hit 4,062 lines and 1,464 branch arms of the whole design together, and
+``sync_reset`` and ``system`` alone hit the same ones. ``system`` adds 295 lines and 210 arms to the other
+three, ``sync_reset`` 12 and 12, and ``sync`` and ``sync_var`` nothing, so the last two leave the coverage run.
+A suite that adds nothing to a subset of the suites adds nothing to all of them, so the merged figures below do
+not change. Both suites still run in ``make test``. Note that
+this holds for the tests as they are at seed 1, so a change to the closed-loop scenarios should be measured
+again before the list is trusted.
 
 .. list-table:: Outputs in ``build/coverage/``
    :header-rows: 1
