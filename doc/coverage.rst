@@ -48,7 +48,7 @@ its clock to the test. Verilator shows cocotb the values after the edge of a clo
 driver that samples ``ready`` at the rising edge sees each handshake one cycle late.
 
 Suites whose harness and file list are the same share that model, and ``coverage_suite.sh run`` runs each of them
-from it into a folder of its own. The ten top-level suites thus share one build of the whole design, where each
+from it into a folder of its own. The eight top-level suites in the run thus share one build of the whole design, where each
 used to build its own. The C++ compile of a build takes its jobs from the make that runs the target, so
 ``make -j2 coverage`` never runs more than two compilers and simulations together.
 
@@ -94,7 +94,7 @@ again before the list is trusted.
      - sources annotated with their counts by ``verilator_coverage``
    * - ``build/<suite>/``
      - one Verilator build, shared by every suite with the same harness and files and named after the first of
-       them (``build/sync`` holds the whole-design harness of the ten top-level suites)
+       them (``build/sync_reset`` holds the whole-design harness of the eight top-level suites in the run)
    * - ``<suite>/``
      - ``sim.log``, ``results.xml``, ``time.txt`` and the suite's own counts
 
