@@ -34,6 +34,15 @@ every pair of signals with the same name and proves each piece on its own with S
 contains it is proved over time. As a check that such a proof can fail, the M21 setup run against a mutant of
 the neighbouring ``chk_valid_r`` reset value reported two pieces not equivalent.
 
+A proof reads its top with the hierarchy kept and turns every unit that the mutant leaves unchanged into a
+black box, so only the mutated module and the units above it are compared as logic. The boxes are the same
+in both copies and eqy compares them at their pins, so this is no weaker than comparing them inside. A proof
+that needed their behaviour would fail rather than pass. This keeps the number of pieces small, which sets the
+run time, because each piece is a SymbiYosys run of its own of about a second. Before this, the ``M05``
+proof on the whole record writer had 750 pieces and ``M40`` ran for over 15 minutes. The ``M05`` setup
+with its boxes, run against a visible mutant of the line that registers the error flag, reported the error
+count, code, flag and event pieces not equivalent.
+
 Outcomes
 --------
 
