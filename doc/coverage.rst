@@ -48,7 +48,7 @@ its clock to the test. Verilator shows cocotb the values after the edge of a clo
 driver that samples ``ready`` at the rising edge sees each handshake one cycle late.
 
 Suites whose harness and file list are the same share that model, and ``coverage_suite.sh run`` runs each of them
-from it into a folder of its own. The eight top-level suites in the run thus share one build of the whole design, where each
+from it into a folder of its own. The seven top-level suites in the run thus share one build of the whole design, where each
 used to build its own. The C++ compile of a build takes its jobs from the make that runs the target, so
 ``make -j2 coverage`` never runs more than two compilers and simulations together.
 
@@ -68,13 +68,79 @@ no other suite in the list does::
    dv/scripts/coverage_gain.py --out build/coverage --suites 'sync sync_var sync_reset system' \
      --exclusions dv/coverage/exclusions.txt
 
-At seed 1 the four closed-loop suites hit 4,062 lines and 1,464 branch arms of the whole design together, and
-``sync_reset`` and ``system`` alone hit the same ones. ``system`` adds 295 lines and 210 arms to the other
-three, ``sync_reset`` 12 and 12, and ``sync`` and ``sync_var`` nothing, so the last two leave the coverage run.
+We ran nine of the ten top-level suites once each at seed 1 (all but ``rec_long``). Together they hit 4,545
+lines and 1,821 branch arms of the whole design, and ``sync_reset``, ``ptp``, ``top``, ``stress_short``, ``rec``
+and ``stress`` alone hit exactly the same ones. So ``sync``, ``sync_var`` and ``system`` leave the coverage run
+and save 1,800 s of CPU, nearly two thirds of the 2,807 s that the nine runs took.
+
+.. list-table:: What each top-level suite adds to the other eight, seed 1
+   :header-rows: 1
+
+   * - suite
+     - lines hit
+     - branch arms hit
+     - lines only it hits
+     - arms only it hits
+     - run CPU
+   * - ``sync``
+     - 3,753
+     - 1,240
+     - 0
+     - 0
+     - 616 s
+   * - ``sync_var``
+     - 3,732
+     - 1,219
+     - 0
+     - 0
+     - 560 s
+   * - ``sync_reset``
+     - 3,767
+     - 1,254
+     - 0
+     - 0
+     - 319 s
+   * - ``system``
+     - 4,028
+     - 1,430
+     - 0
+     - 0
+     - 624 s
+   * - ``ptp``
+     - 3,537
+     - 1,144
+     - 74
+     - 34
+     - 189 s
+   * - ``top``
+     - 4,260
+     - 1,659
+     - 188
+     - 168
+     - 141 s
+   * - ``stress_short``
+     - 3,194
+     - 918
+     - 0
+     - 0
+     - 11 s
+   * - ``rec``
+     - 3,483
+     - 1,120
+     - 6
+     - 3
+     - 227 s
+   * - ``stress``
+     - 3,550
+     - 1,170
+     - 4
+     - 2
+     - 120 s
+
+Without ``sync``, ``sync_var`` and ``system``, ``sync_reset`` alone hits 59 lines and 35 arms, so it stays.
 A suite that adds nothing to a subset of the suites adds nothing to all of them, so the merged figures below do
-not change. Both suites still run in ``make test``. Note that
-this holds for the tests as they are at seed 1, so a change to the closed-loop scenarios should be measured
-again before the list is trusted.
+not change. The three suites still run in ``make test``. Note that this holds for the tests as they are at
+seed 1, so a change to the top-level scenarios should be measured again before the list is trusted.
 
 .. list-table:: Outputs in ``build/coverage/``
    :header-rows: 1
@@ -94,7 +160,7 @@ again before the list is trusted.
      - sources annotated with their counts by ``verilator_coverage``
    * - ``build/<suite>/``
      - one Verilator build, shared by every suite with the same harness and files and named after the first of
-       them (``build/sync_reset`` holds the whole-design harness of the eight top-level suites in the run)
+       them (``build/sync_reset`` holds the whole-design harness of the seven top-level suites in the run)
    * - ``<suite>/``
      - ``sim.log``, ``results.xml``, ``time.txt`` and the suite's own counts
 
