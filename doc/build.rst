@@ -191,15 +191,82 @@ time is user plus system time of every process below the target.
      - ``make -j2 build/coverage/build/sync/status``
      - 216 s
      - 317 s
+   * - the same build again, after the top-level testbench was sped up
+     - ``make -j2 build/coverage/sync/exit_code`` (its build step)
+     - 246 s
+     - 303 s
+   * - coverage run of ``sync``, seed 1
+     - ``make -j2 build/coverage/sync/exit_code``
+     - 786 s
+     - 616 s
+   * - coverage run of ``system``, seed 1
+     - ``make -j2 build/coverage/system/exit_code``
+     - 794 s
+     - 624 s
+   * - coverage run of ``sync_var``, seed 1
+     - ``make -j2 build/coverage/sync_var/exit_code``
+     - 571 s
+     - 560 s
+   * - coverage run of ``sync_reset``, seed 1
+     - ``make -j2 build/coverage/sync_reset/exit_code``
+     - 328 s
+     - 319 s
+   * - coverage run of ``ptp``, seed 1
+     - ``make -j2 build/coverage/ptp/exit_code``
+     - 201 s
+     - 189 s
+   * - coverage run of ``top``, seed 1
+     - ``make -j2 build/coverage/top/exit_code``
+     - 149 s
+     - 141 s
+   * - coverage run of ``stress_short``, seed 1
+     - ``make -j2 build/coverage/stress_short/exit_code``
+     - 11 s
+     - 11 s
+   * - coverage run of ``rec``, seed 1
+     - ``make -j2 build/coverage/rec/exit_code``
+     - 230 s
+     - 227 s
+   * - coverage run of ``stress``, seed 1
+     - ``dv/scripts/coverage_suite.sh run --suite stress`` on the same build
+     - 120 s
+     - 120 s
+   * - equivalence proof of M05 (99 pieces)
+     - ``dv/mutants/equiv/run.sh --ids M05 --jobs 1``
+     - 84 s
+     - 85 s
+   * - equivalence proof of M42 (385 pieces)
+     - ``dv/mutants/equiv/run.sh --ids M42 --jobs 1``
+     - 290 s
+     - 261 s
+   * - equivalence proof of M40 (212 pieces)
+     - ``dv/mutants/equiv/run.sh --ids M40 --jobs 1``
+     - 237 s
+     - 229 s
+   * - equivalence proof of M26 (113 pieces)
+     - ``dv/mutants/equiv/run.sh --ids M26 --jobs 1``
+     - 145 s
+     - 127 s
+   * - equivalence proof of M21 (71 pieces, unchanged)
+     - ``dv/mutants/equiv/run.sh --ids M21 --jobs 1``
+     - 90 s
+     - 87 s
 
 Before the test column, every mutant row ran its whole suite at both seeds, about twice the 1,488 s of the search
 run. The rows now cost 182 s. The five proofs of the equivalent rows are not part of that figure. They run again on
-every ``make mutants``, each on one job slot, and two of them (M05 and M40) were still running after 15 minutes
-when we stopped them. Sharing the coverage builds saves nine builds of the whole design, about 2,850 s (48 core-minutes) of CPU time.
+every ``make mutants``, each on one job slot. Each piece that eqy cuts is a SymbiYosys run of about a second, so
+the number of pieces sets the time. On the whole unit M05 had 750 pieces, and it and M40 were still running after
+15 minutes. With the unchanged units boxed (see the mutant page) the proofs above take between 1 and 5 minutes of
+CPU each. Sharing the coverage builds saves nine builds of the whole design, about 2,850 s (48 core-minutes) of
+CPU time.
 
-The following is a projection for 2 cores, not a measurement. The closed-loop runs need 200 to 400 Sync
-intervals of 5,086 cycles each, 1 to 2 million cycles, and the top-level testbench runs at about 1,800 cycles/s, so
-each of their eight runs in ``make test`` costs roughly 10 to 20 minutes of CPU, 80 to 160 core-minutes together.
-On 2 cores that alone fills most of the 150 core-minutes that fit in 90 minutes, before coverage runs the same
-scenarios once more in Verilator. So the 2-core limit holds only with a faster top-level testbench or fewer
-closed-loop runs, and ``.ci/run`` on 2 cores has to be measured once those land.
+The coverage runs of ``sync``, ``sync_var`` and ``system`` left ``make coverage``, because they add no line or
+branch arm to the merge (see the coverage page). That saves 1,800 s of CPU, 30 core-minutes.
+
+The following is a projection for 2 cores, not a measurement. The coverage step now costs about 300 s for the
+whole-design build, about 65 s for each of the 14 unit builds (910 s), 1,007 s for the top-level runs measured
+above that remain, plus ``rec_long`` and the unit runs, which we did not measure here. The mutant step costs 182 s
+for the rows and 789 s for the five proofs. We have not measured the runs of ``make test`` since the
+top-level testbench was sped up, and they remain the largest unknown. The earlier estimate of 10 to 20 minutes of
+CPU for each of the eight closed-loop runs would fill most of the 150 core-minutes that fit in 90 minutes on
+2 cores, so ``.ci/run`` on 2 cores has to be measured once before the limit can be called met.
