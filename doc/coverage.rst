@@ -71,7 +71,8 @@ no other suite in the list does::
 We ran nine of the ten top-level suites once each at seed 1 (all but ``rec_long``). Together they hit 4,545
 lines and 1,821 branch arms of the whole design, and ``sync_reset``, ``ptp``, ``top``, ``stress_short``, ``rec``
 and ``stress`` alone hit exactly the same ones. So ``sync``, ``sync_var`` and ``system`` leave the coverage run
-and save 1,800 s of CPU, nearly two thirds of the 2,807 s that the nine runs took.
+and save 1,800 s of CPU, nearly two thirds of the 2,807 s that the nine runs took. A later run of ``rec_long`` (246 s)
+brought the merge of all ten to 4,547 lines and 1,822 arms, again the same with or without those three.
 
 .. list-table:: What each top-level suite adds to the other eight, seed 1
    :header-rows: 1
