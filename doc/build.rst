@@ -265,7 +265,7 @@ branch arm to the merge (see the coverage page). That saves 1,800 s of CPU, 30 c
 
 The following is a projection for 2 cores, not a measurement. The coverage step now costs about 300 s for the
 whole-design build, about 65 s for each of the 14 unit builds (910 s), 1,007 s for the top-level runs measured
-above that remain, plus ``rec_long`` and the unit runs, which we did not measure here. The mutant step costs 182 s
+above that remain, 246 s for ``rec_long``, and the unit runs, which we did not measure here. The mutant step costs 182 s
 for the rows and 789 s for the five proofs. We have not measured the runs of ``make test`` since the
 top-level testbench was sped up, and they remain the largest unknown. The earlier estimate of 10 to 20 minutes of
 CPU for each of the eight closed-loop runs would fill most of the 150 core-minutes that fit in 90 minutes on
