@@ -16,14 +16,14 @@ cover: depth 36
 smtbmc bitwuzla
 
 [script]
-bounds: read_slang --top lh_rec_dma_burst lh_pkg.sv lh_rec_dma_pkg.sv lh_rec_dma_late_queue.sv lh_rec_dma_burst.sv lh_rec_dma_burst_fv.sv
-records: read_slang -D BURST_RECORDS --top lh_rec_dma_burst lh_pkg.sv lh_rec_dma_pkg.sv lh_rec_dma_late_queue.sv lh_rec_dma_burst.sv lh_rec_dma_burst_fv.sv
-cover: read_slang -D BURST_RECORDS --top lh_rec_dma_burst lh_pkg.sv lh_rec_dma_pkg.sv lh_rec_dma_late_queue.sv lh_rec_dma_burst.sv lh_rec_dma_burst_fv.sv
+bounds: read_slang --top lh_rec_dma_burst lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_burst.sv lh_rec_dma_burst_fv.sv
+records: read_slang -D BURST_RECORDS --top lh_rec_dma_burst lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_burst.sv lh_rec_dma_burst_fv.sv
+cover: read_slang -D BURST_RECORDS --top lh_rec_dma_burst lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_burst.sv lh_rec_dma_burst_fv.sv
 prep -top lh_rec_dma_burst
 
 [files]
 ../../rtl/pkg/lh_pkg.sv
 ../../rtl/dma/lh_rec_dma_pkg.sv
-../../rtl/dma/lh_rec_dma_late_queue.sv
+../../rtl/common/lh_fifo.sv
 ../../rtl/dma/lh_rec_dma_burst.sv
 lh_rec_dma_burst_fv.sv
