@@ -59,6 +59,12 @@ build_model() {
   lib_dir=$(python -m cocotb_tools.config --lib-dir)
   main_cpp=$(python -m cocotb_tools.config --share)/lib/verilator/verilator.cpp
 
+  # The Verilator runtime and cocotb's main are the same in every build, so a compiler cache shares them
+  if command -v ccache > /dev/null; then
+    export OBJCACHE=ccache
+    export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  fi
+
   # Under a parent make the C++ compile joins its job slots, so it takes no -j of its own
   local parallel=(-j "$jobs")
   [[ ${MAKEFLAGS:-} == *jobserver* ]] && parallel=()
