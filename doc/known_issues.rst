@@ -14,16 +14,20 @@ egress correction, dual timing ports, best-master selection, 100GbE ports) is ou
 Checks not run
 --------------
 
-* Place and route, equivalence of the routed netlist, the gate-level test and the check that the netlist leaves reset
-  with every control output known (``make pnr``) are not written. They belong to a release.
-* Timing has been checked by synthesis only. The last ``make synth`` run leaves at least 255 ps in every unit, but
-  the synthesis tool's own layout estimate leaves 3 ps, on a path from the reset input to an AXI4-Lite ready
-  output, and the figures of a unit move by up to about 170 ps between runs in which its own text did not change.
-  Whether the margins hold after layout is not known until ``make pnr`` exists and runs.
-
-* CI aims at half an hour. Its last full run (``bash .ci/run``) took 36 minutes on this machine, with the tests,
-  mutants, formal proofs and coverage running side by side. The closed-loop target runs and the system test set the
-  length.
+* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen meet every check.
+  ``lh_ab_match`` did not finish detailed routing in two attempts: the second was stopped after eight passes and 21
+  minutes with about 6,000 router violations left, after hold repair had added 25,201 buffers. Its best figures,
+  after global routing, are +28.3 ps setup and +20.0 ps hold. The layouts ran on the RTL before the last changes to
+  the PTP engine, the servo's reciprocal table, the record writer and the histogram parameter, and have not been
+  run again since, so the figures on the build page are of that RTL.
+* ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
+  block is laid out unit by unit.
+* The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
+  unit's own text did not change. The last run's figures are in the README. The synthesis tool's own layout
+  estimate is no longer the figure we hold the reset-to-ready path to. In the routed register block that path keeps
+  178.7 ps at the slow corner.
+* Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``, and the checks in the README's results table
+  have not all run on one commit.
 
 Weaknesses
 ----------
@@ -37,18 +41,21 @@ Weaknesses
   their age-out, and only the matcher testbench checks the scrubber cycle by cycle.
 * The rule for when ``o_evt_ready`` falls (every event in flight holds a lane FIFO entry) is checked in the stamper's
   testbench, not at the top, because the FIFO pops cannot be seen from the ports.
-* The system test starts the feed traffic just after the servo's first step. The top-level record model does not
-  follow the scrubber's retirement order when a step ages every pending entry at once, so records around a servo
-  step under traffic are not compared. Frequency acquisition and lock do run under line-rate traffic.
+* The system suite compares every record across a forward and a backward servo step of about 387 us under
+  line-rate traffic. The scrubber's pointer cannot be seen from the ports, so the matcher model places its visits
+  by the aged records. It checks the pointer's order, the free cycles and the cutoff, but it does not model the
+  scrubber's pause.
+* While the record writer's main FIFO holds 16 records or more, every matcher's scrubber pauses. If the memory side
+  stays behind for long, pending entries wait past their age-out and leave only when their slot is needed.
+* In the system lock test, line B can stop up to three frames short when line A stops. Those messages are then
+  reported one-sided at the drain, as the model expects.
 * Lock gating of the pulse per second while lock is held is checked only in the system test, on one boundary.
-* Same-cycle meetings inside the PTP engine (a restart against a decision, a Delay_Resp against the due time, a
-  transmitter report against the due time) are modelled as the specification orders them but not aimed at by a
-  directed test. Only the random-fault test can hit them. The engine's ``OVERFLOW`` and ``OTHER`` counters cannot be
-  reached through the parser and are checked only as staying zero.
+* The engine's same-cycle meetings are aimed at by directed tests in its testbench, each checked by a probe that
+  counts the meeting. At the top only the random-fault test can hit them.
+* The engine has no counter for an unknown message type or a full queue, because the parser passes on neither.
+  Two assertions at the engine's input check this in simulation only.
 * A Delay_Resp that arrives before the transmitter has reported its request's t3 is counted as unknown, as the
   engine's section specifies. With a real network the response comes microseconds after the sideband.
-* The engine's Delay_Req timeout fires on an exact count, so lowering ``DREQ_TIMEOUT`` below the age of an
-  outstanding request means that request expires only when the next one is due.
 * At an addend other than nominal the pulse per second can rise one cycle late in fewer than 1 in 190,000 seconds,
   and during a slew or just after an addend change it can move by a cycle, as the pulse-per-second section says.
 * The servo keeps its values at 64 bits. They wrap only for settings or inputs outside the ranges the servo section
@@ -56,8 +63,33 @@ Weaknesses
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
-* The formal proofs do not cover the counter, the stampers, the histograms, the record writer past its intake, or
-  any unit of the timing path.
+* The formal proofs cover the counter, the stampers, the histograms, the Delay_Req scheduler, and the record
+  writer's intake, source queues, burst writer and descriptor fetch, each on its own with the assumptions the
+  formal page lists. The record writer's completion unit and top (B matching, crediting records to buffers,
+  write-backs in ring order, counting discards as lost) and the other timing-path units have no proof. The stamper
+  proof checks when each stamp leaves and whose it is, not its time or flags. The histogram proof runs at 8 bins
+  and 3-bit counts and follows bin counts, not the header's totals, flags or time. The counter proof checks the
+  slew bound on each cycle's increment, not the slew rate register, the addend clamp or the UTC offset.
+* The burst writer's ``records`` proof task takes about three and a half minutes of CPU, more than the two minutes
+  we allow a proof task in CI.
+* The mutant equivalence proofs of M40 and M42 take about four minutes of CPU each.
+* ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
+  measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
+  scenarios needs ``dv/scripts/coverage_gain.py`` run again.
+* The top-level monitors sleep in cycles that the harness marks idle (``tb_active``, ``tb_tim_tx_active``). A new
+  valid that the monitor checks must also be added to ``tb_active``, or the cycles in which only it is high are
+  skipped.
+* While the timing transmit stream is idle the grandmaster holds its ready at its last value, so with backpressure
+  the first beat of a frame sees the ready drawn in the last active cycle.
+* The gate-level PTP test sees only the ports and registers, so the parser's descriptors and each measurement are
+  not compared there. Synthesis turned 963 register bits that no reset sets into constants, so the start from X
+  cannot show them unknown.
+* Where the reference of a layout's equivalence check holds an x constant, the routed netlist may take any value
+  there. Eight units have such places, listed per run in ``build/pnr/NAME/equiv_dont_care.txt``.
+* The layouts use a 50 ps minimum input delay, shorter than the clock tree's insertion delay, so hold repair buffers
+  most input paths. Hold uncertainty is 20 ps against 50 ps for setup, because at 50 ps hold repair ran out of
+  buffers on the fast corner. The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those
+  of their neighbours, and ``lh_hist`` is laid out at ``CNT_W = 20``.
 * The shared adder ``lh_ts_add`` builds its seconds plus and minus one as 48-bit ripple chains. They set the worst
   path of the stampers and the timing receive unit, which still keep more than 150 ps by the synthesis report.
 * CI uses the simulator, the synthesis tool, Verilator, slang and the formal tools preinstalled on the build machine.
