@@ -35,10 +35,10 @@ help:
 	@echo "make test-NAME   one suite ($(SUITES))"
 	@echo "make elab        synthesis lint of the whole design, failing on any warning not waived"
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
-	@echo "make coverage    line and branch coverage of every suite in Verilator at one seed (outside CI)"
+	@echo "make coverage    line and branch coverage in Verilator at one seed, less the suites in dv/coverage/unsupported.txt"
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
 	@echo "make gls         gate-level test of the synthesized block, started from X (outside CI)"
-	@echo "make formal      SymbiYosys proofs and the same properties in simulation (outside CI)"
+	@echo "make formal      SymbiYosys proofs and the same properties in simulation"
 	@echo "make pnr         place and route of every unit at both corners, with equivalence (outside CI)"
 
 # Lint
@@ -119,7 +119,7 @@ mutants:
 mutants-ci:
 	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants
 
-# Line and branch coverage in Verilator (outside CI): every suite at one seed, merged and summarized by unit
+# Line and branch coverage in Verilator: every suite at one seed, less the unsupported ones, merged and summarized by unit
 
 COVERAGE_SEED ?= 1
 COVERAGE_OUT := $(BUILD)/coverage
