@@ -35,8 +35,7 @@ Ports
        is taken, dropped or counted lost in the cycle it is offered.
    * - ``o_mrec_level[f]``
      - out
-     - Records held in the 16-entry queue of matcher f (0 to 16), or 16 while the main FIFO
-       holds 16 records or more. It depends on registers only.
+     - Records held in the 16-entry queue of matcher f (0 to 16), registered.
    * - ``i_hrec_valid[f]``, ``o_hrec_ready[f]``, ``i_hrec[f]``
      - in/out
      - Histogram records of feed f, valid/ready. ``o_hrec_ready`` depends on the current
@@ -162,15 +161,6 @@ epoch of the last drop, ``count``, ``first_drop`` and ``last_drop``, and zero el
 The loss slot takes no queue entry, so ``o_mrec_level`` counts records only. The matcher queues
 drain in every state. Outside ``RUNNING`` their records and loss records are discarded and
 counted as described under Accounting.
-
-The matchers' scrubbers read ``o_mrec_level`` and hold their one-sided records back while it is
-8 or more. A queue level alone protects the queue, not the memory side. With a 1 us write latency
-the 32 data bursts in flight carry about 0.75 records per cycle, and line-rate lookups already
-take 0.53 of that. When a servo step ages every pending entry at once, the two scrubbers fill the
-rest, the main FIFO stays full, and each queue drains only at its share of the memory rate. A
-frame of pairs then overflows the 8 entries the gate keeps free. So while the main FIFO holds 16
-records or more (two full bursts waiting for the memory side) every matcher level reads 16. Both
-gates close and the write bandwidth goes to lookup records until the memory side catches up.
 
 Arbitration and the main FIFO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
