@@ -117,7 +117,7 @@ mutants:
 	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --out $(BUILD)/mutants
 
 mutants-ci:
-	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants
+	+dv/mutants/run.sh --table dv/mutants/mutants.tsv --joined dv/mutants/joined.txt --out $(BUILD)/mutants --no-reprove
 
 # Line and branch coverage in Verilator: every suite at one seed, less the unsupported ones, merged and summarized by unit
 

@@ -1,16 +1,18 @@
 #!/usr/bin/env bash
 # Runs deliberate one-line test bugs from the mutant table, each on its own copy of the tree under --out,
 # and reports killed or survived.
-#   dv/mutants/run.sh --table FILE [--joined FILE] [--ids 'M01 M02'] [--out DIR] [--jobs N] [--find]
+#   dv/mutants/run.sh --table FILE [--joined FILE] [--ids 'M01 M02'] [--out DIR] [--jobs N] [--find] [--no-reprove]
 # A row runs the one test its test column names (module.test) at seed MUTANT_SEED (1), or its whole suite at
 # every seed when the column holds '-'. With --find every row runs its whole suite at MUTANT_SEED, so that
 # dv/mutants/pick_tests.py can then name the shortest test that kills it. Rows whose status is 'waived' are reported and not run,
 # and rows whose status is 'equivalent' are proved again with dv/mutants/equiv/run.sh instead of simulated.
+# With --no-reprove they are reported as equivalent by an earlier proof and not proved again (CI does this to fit
+# its time, and make mutants proves them).
 # The script fails if a row that runs is not killed or proved, if its line no longer matches, or if the
 # unchanged tree fails what a row runs.
 set -euo pipefail
 
-table="" joined="" ids="" out=build/mutants jobs=${MUTANT_JOBS:-1} find=0 one=""
+table="" joined="" ids="" out=build/mutants jobs=${MUTANT_JOBS:-1} find=0 one="" reprove=1
 while [[ $# -gt 0 ]]; do
   case "$1" in
     --table) table=$2; shift 2 ;;
@@ -19,6 +21,7 @@ while [[ $# -gt 0 ]]; do
     --out) out=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --find) find=1; shift ;;
+    --no-reprove) reprove=0; shift ;;
     --one) one=$2; shift 2 ;;
     *) echo "usage: $0 --table FILE [--joined FILE] [--ids 'M..'] [--out DIR] [--jobs N] [--find]" >&2; exit 2 ;;
   esac
@@ -134,6 +137,8 @@ while IFS=$'\t' read -r id file line old new unit suite status test; do
     printf '%s\twaived\tsee the table\n' "$id" > "$out/$id.result"
   elif [[ $status == equivalent && $find -eq 1 ]]; then
     printf '%s\tequivalent\tnot proved again by a search run\n' "$id" > "$out/$id.result"
+  elif [[ $status == equivalent && $reprove -eq 0 ]]; then
+    printf '%s\tequivalent-earlier\tproved by make mutants, not proved again in this run\n' "$id" > "$out/$id.result"
   fi
 done < "$selected"
 
@@ -146,7 +151,7 @@ rows=$out/rows.mk
   echo ".PHONY: all"
   echo "all:"
   while IFS=$'\t' read -r id file line old new unit suite status test; do
-    [[ $status == waived || ($status == equivalent && $find -eq 1) ]] && continue
+    [[ $status == waived || ($status == equivalent && ($find -eq 1 || $reprove -eq 0)) ]] && continue
     if [[ $status == equivalent ]]; then
       printf 'all: %s\n%s:\n\t+@echo "mutant %s: eqy"; $(runner) --one %s\n' "$id" "$id" "$id" "$id"
       continue
@@ -169,7 +174,7 @@ else
 fi
 
 # Report
-killed=0 survived=0 equivalent=0 waived=0 other=0
+killed=0 survived=0 equivalent=0 earlier=0 waived=0 other=0
 {
   printf 'id\tunit\tsuite\ttest\toutcome\tdetail\n'
   while IFS=$'\t' read -r id file line old new unit suite status test; do
@@ -188,9 +193,11 @@ while IFS=$'\t' read -r id unit suite test outcome detail; do
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
+    equivalent-earlier) earlier=$((earlier + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done < "$out/results.tsv"
-echo "$killed killed, $equivalent proved equivalent, $waived waived, $survived survived, $other not run or not built"
+echo "$killed killed, $equivalent proved equivalent, $earlier equivalent by an earlier proof and not proved again," \
+  "$waived waived, $survived survived, $other not run or not built"
 [[ $survived -eq 0 && $other -eq 0 ]]
