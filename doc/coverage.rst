@@ -138,9 +138,12 @@ brought the merge of all ten to 4,547 lines and 1,822 arms, again the same with 
      - 2
      - 120 s
 
-Without ``sync``, ``sync_var`` and ``system``, ``sync_reset`` alone hits 59 lines and 35 arms, so it stays.
-A suite that adds nothing to a subset of the suites adds nothing to all of them, so the merged figures below do
-not change. The three suites still run in ``make test``. Note that this holds for the tests as they are at
+Without ``sync``, ``sync_var`` and ``system``, ``sync_reset`` alone hits 59 lines and 35 arms among the top-level
+suites. A later full coverage run compared every suite, unit suites included. Without ``stress``, ``stress_short``,
+``rec`` and ``sync_reset`` the other 17 suites (every unit suite, ``ptp``, ``top`` and ``rec_long``) hit 4,603 lines
+and 1,868 arms, the same as all 21, so those four left the coverage run too and save about 630 s of CPU. A suite
+that adds nothing to a subset of the suites adds nothing to all of them, so the merged figures below do not change.
+The seven suites still run in ``make test``. Note that this holds for the tests as they are at
 seed 1, so a change to the top-level scenarios should be measured again before the list is trusted.
 
 .. list-table:: Outputs in ``build/coverage/``

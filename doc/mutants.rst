@@ -123,9 +123,9 @@ by tests added after the first run of the first draw, and M39 by a test added af
      - killed
      - ``test_lh_rec_dma.test_bresp_error_ring_order``
    * - M15
-     - ``lh_fifo``: push inverted
+     - ``lh_fifo``: storage enable inverted (the line that held the push before the late-push style was merged in)
      - killed
-     - ``test_lh_common.test_fifo``
+     - ``test_lh_common.test_fifo_reset_first_cycle``
    * - M16
      - ``lh_rec_dma_burst``: data bursts in flight counted down on issue
      - killed
@@ -272,7 +272,10 @@ because a run of forwards to one bin whose writes are masked by a dump clear kee
 
 Rows proved equivalent have the status ``equivalent`` in the table, and waived rows the status ``waived``.
 ``dv/mutants/run.sh`` skips waived rows and proves the equivalent rows again with eqy on the current tree instead
-of simulating them, so a change to the RTL that makes one of them visible fails ``make mutants-ci``. The lines of
+of simulating them, so a change to the RTL that makes one of them visible fails ``make mutants``. ``make
+mutants-ci`` passes ``--no-reprove``, because the five proofs take about 13 minutes of CPU together and CI has to fit
+two cores. CI then reports them as equivalent by an earlier proof, and a change to the RTL of those units is caught
+only by the next ``make mutants``. The lines of
 M17 and M30 moved when the receive unit and the stamper were reworked for short resets, and many rows moved again
 when units were pipelined for timing margin. ``mutate.py relocate`` moves a row to the one line of its file, or of
 its folder when a module was split, that still holds its old text. Three rows follow a line whose operands were
