@@ -45,8 +45,6 @@ Weaknesses
   line-rate traffic. The scrubber's pointer cannot be seen from the ports, so the matcher model places its visits
   by the aged records. It checks the pointer's order, the free cycles and the cutoff, but it does not model the
   scrubber's pause.
-* While the record writer's main FIFO holds 16 records or more, every matcher's scrubber pauses. If the memory side
-  stays behind for long, pending entries wait past their age-out and leave only when their slot is needed.
 * In the system lock test, line B can stop up to three frames short when line A stops. Those messages are then
   reported one-sided at the drain, as the model expects.
 * Lock gating of the pulse per second while lock is held is checked only in the system test, on one boundary.
@@ -111,5 +109,12 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-None. The short-reset faults that the stress suite found are fixed, and ``test_short_resets`` in the receive,
-register and counter testbenches now covers resets of one and two cycles.
+* ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups`` fails at both seeds. With a 1 us memory latency and both
+  scrubbers retiring one-sided records behind line-rate lookups, the memory side falls behind, the main FIFO stays
+  full and the matcher queues overflow, so records are dropped and counted in loss records. The scrubber gate reads
+  only the matcher's own queue level. A forward servo step under line-rate traffic ages every pending entry at once
+  and makes exactly this load: ``system:test_system.test_servo_step_forward_under_line_rate`` dropped one pair
+  record at seed 1 on an earlier RTL and passes on this one. A fix that also closed the gate while the record
+  writer's main FIFO held 16 records or more removed the drops in both tests but made the stress suite fail at
+  seeds 1 and 3 (a loss record whose first drop time is after its last, and a record in an unexpected epoch). It
+  was taken back, and whether the design or the stress suite's model is at fault there is not known yet.
