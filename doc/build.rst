@@ -150,133 +150,47 @@ each row is still killed by that test alone::
 Run time
 --------
 
-CI must finish in under 90 minutes on 2 cores and under 30 minutes on 8. The last full ``bash .ci/run`` before
-the job slots were shared took 72 minutes on the 8-core build machine, about 550 core-minutes, with a load
-average near 21: ``make test`` 3,868 s, ``make mutants-ci`` 2,111 s, ``make formal`` 952 s and ``make coverage``
-4,303 s of wall time. The closed-loop suites (``sync``, ``sync_var``, ``sync_reset`` and ``system``) took 2,000
-to 3,200 s per seed under that load. That run is not repeated here.
+CI must finish in under 90 minutes on 2 cores and under 30 minutes on 8. A full ``bash .ci/run`` took 72 minutes
+and about 550 core-minutes on the 8-core build machine before the changes below. Most of that went to the
+closed-loop runs at two seeds, to a Verilator build of the whole design for every top-level suite, to the
+coverage runs of the closed-loop suites, and to mutant rows that ran whole suites at both seeds.
 
-The figures below were measured on the same machine, shared with other work, with at most two job slots. CPU
-time is user plus system time of every process below the target.
+What changed, each measured as CPU time (user plus system) of the runs it removes or shortens:
 
-.. list-table::
+* The top-level monitors sleep in idle cycles (``tb_active`` in the harness). ``sync_reset`` at seed 1 went from
+  817 s to 334 s.
+* Suites with the same top and files share one Verilator build (saving nine builds of about 300 s), and ccache
+  shares the Verilator runtime between the other builds (a unit build went from 94 s to 58 s).
+* Each mutant row runs the one test that kills it, at seed 1 (35 rows in 182 s, against about 3,000 s for whole
+  suites at both seeds). CI no longer proves the five equivalent rows again (about 790 s), ``make mutants`` does.
+* ``sync``, ``sync_var``, ``sync_reset``, ``system`` and ``rec`` run at one seed, and seven top-level suites are
+  left out of the coverage run, on the measurements the coverage page gives.
+* All four steps share one job slot per core, and within a step the longest runs start first.
+
+.. list-table:: Full ``.ci/run`` in a clean clone, each pinned to its cores with taskset
    :header-rows: 1
 
-   * - what ran
-     - make target or command
+   * - commit
+     - cores
      - wall
      - CPU
-   * - the 13 unit suites at both seeds (26 runs, 314 tests)
-     - ``make -j2 test-csr test-dma ... test-ptp_parse``
-     - 647 s
-     - 972 s
-   * - the longest of those runs
-     - ``make test-servo``, per seed
-     - 130 s
-     - 122 s
-   * - synthesis lint
-     - ``make elab``
-     - 0.7 s
-     - 0.7 s
-   * - one proof, five tasks
-     - ``make formal-proofs FORMAL_PROOFS=lh_rr_arb``
-     - 9 s
-     - 6 s
-   * - the 35 drawn mutant rows, whole suite at seed 1, with 13 baselines
-     - ``dv/mutants/run.sh --find --jobs 2``
-     - 1,162 s
-     - 1,488 s
-   * - the same rows, each against its one named test, with 35 baselines
-     - ``dv/mutants/run.sh --jobs 2`` (the rows that ``make mutants`` simulates)
-     - 142 s
-     - 182 s
-   * - Verilator builds of the ``servo_csr`` and ``hist`` harnesses
-     - ``make -j2 build/coverage/servo_csr/exit_code build/coverage/hist/exit_code``
-     - 108 s
-     - 133 s
-   * - Verilator build of the whole-design harness, shared by ten suites
-     - ``make -j2 build/coverage/build/sync/status``
-     - 216 s
-     - 317 s
-   * - the same build again, after the top-level testbench was sped up
-     - ``make -j2 build/coverage/sync/exit_code`` (its build step)
-     - 246 s
-     - 303 s
-   * - coverage run of ``sync``, seed 1
-     - ``make -j2 build/coverage/sync/exit_code``
-     - 786 s
-     - 616 s
-   * - coverage run of ``system``, seed 1
-     - ``make -j2 build/coverage/system/exit_code``
-     - 794 s
-     - 624 s
-   * - coverage run of ``sync_var``, seed 1
-     - ``make -j2 build/coverage/sync_var/exit_code``
-     - 571 s
-     - 560 s
-   * - coverage run of ``sync_reset``, seed 1
-     - ``make -j2 build/coverage/sync_reset/exit_code``
-     - 328 s
-     - 319 s
-   * - coverage run of ``ptp``, seed 1
-     - ``make -j2 build/coverage/ptp/exit_code``
-     - 201 s
-     - 189 s
-   * - coverage run of ``top``, seed 1
-     - ``make -j2 build/coverage/top/exit_code``
-     - 149 s
-     - 141 s
-   * - coverage run of ``stress_short``, seed 1
-     - ``make -j2 build/coverage/stress_short/exit_code``
-     - 11 s
-     - 11 s
-   * - coverage run of ``rec``, seed 1
-     - ``make -j2 build/coverage/rec/exit_code``
-     - 230 s
-     - 227 s
-   * - coverage run of ``stress``, seed 1
-     - ``dv/scripts/coverage_suite.sh run --suite stress`` on the same build
-     - 120 s
-     - 120 s
-   * - equivalence proof of M05 (99 pieces)
-     - ``dv/mutants/equiv/run.sh --ids M05 --jobs 1``
-     - 84 s
-     - 85 s
-   * - equivalence proof of M42 (385 pieces)
-     - ``dv/mutants/equiv/run.sh --ids M42 --jobs 1``
-     - 290 s
-     - 261 s
-   * - equivalence proof of M40 (212 pieces)
-     - ``dv/mutants/equiv/run.sh --ids M40 --jobs 1``
-     - 237 s
-     - 229 s
-   * - equivalence proof of M26 (113 pieces)
-     - ``dv/mutants/equiv/run.sh --ids M26 --jobs 1``
-     - 145 s
-     - 127 s
-   * - equivalence proof of M21 (71 pieces, unchanged)
-     - ``dv/mutants/equiv/run.sh --ids M21 --jobs 1``
-     - 90 s
-     - 87 s
+     - steps (wall, CPU)
+   * - before the coverage run and the mutant step were cut, with a record writer change later taken back
+     - 6
+     - 2,085 s (34.8 min)
+     - 11,548 s (192.5 core-min)
+     - test 2,055 s, 6,747 s; coverage 1,692 s, 2,442 s; mutants-ci 998 s, 986 s; formal 1,177 s, 1,343 s
+   * - after those cuts, before ``sync_reset`` and ``rec`` went to one seed
+     - 6
+     - 1,779 s (29.7 min)
+     - 9,905 s (165.1 core-min)
+     - test 1,746 s, 6,489 s; coverage 1,381 s, 1,774 s; mutants-ci 272 s, 226 s; formal 1,034 s, 1,383 s
 
-Before the test column, every mutant row ran its whole suite at both seeds, about twice the 1,488 s of the search
-run. The rows now cost 182 s. The five proofs of the equivalent rows are not part of that figure. They run again on
-every ``make mutants``, each on one job slot. Each piece that eqy cuts is a SymbiYosys run of about a second, so
-the number of pieces sets the time. On the whole unit M05 had 750 pieces, and it and M40 were still running after
-15 minutes. With the unchanged units boxed (see the mutant page) the proofs above take between 1 and 5 minutes of
-CPU each. Sharing the coverage builds saves nine builds of the whole design, about 2,850 s (48 core-minutes) of
-CPU time.
-
-The coverage runs of ``sync``, ``sync_var`` and ``system`` left ``make coverage``, because they add no line or
-branch arm to the merge (see the coverage page). That saves 1,800 s of CPU, 30 core-minutes.
-
-The following is a projection for 2 cores, not a measurement. The coverage step now costs about 300 s for the
-whole-design build, about 65 s for each of the 14 unit builds (910 s), 1,007 s for the top-level runs measured
-above that remain, 246 s for ``rec_long``, and the unit runs, which we did not measure here. The mutant step costs 182 s
-for the rows and 789 s for the five proofs. We have not measured the runs of ``make test`` since the
-top-level testbench was sped up, and they remain the largest unknown. The earlier estimate of 10 to 20 minutes of
-CPU for each of the eight closed-loop runs would fill most of the 150 core-minutes that fit in 90 minutes on
-2 cores, so ``.ci/run`` on 2 cores has to be measured once before the limit can be called met.
+The first of those runs failed on the stress suite, which the record writer change had broken. The second passed. The second run's steps took 9,870 s of CPU, and its longest single runs were ``system``
+(1,249 s), ``sync_var`` and ``sync`` (about 655 s each) and the whole-design Verilator build (about 350 s). One
+seed less of ``sync_reset`` and ``rec`` takes about 590 s off, which leaves about 9,300 s, or 78 minutes on two
+cores if the two slots stay busy, plus about two minutes of package installs, lint and elab. This is a projection.
+A run on two cores of the last commit was started, and its figure is given in the known issues if it finished.
 
 Layout
 ------
