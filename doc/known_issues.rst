@@ -23,7 +23,9 @@ Checks not run
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
-  unit's own text did not change. The last run's figures are in the README. The synthesis tool's own layout
+  unit's own text did not change. In the last run the PTP parser keeps 34.2 ps, under the 150 ps margin the
+  README's timing row asks for, on a path inside the parser (its own layout keeps 1,151 ps). The other units keep
+  at least 270 ps. The synthesis tool's own layout
   estimate is no longer the figure we hold the reset-to-ready path to. In the routed register block that path keeps
   178.7 ps at the slow corner.
 * Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``, and the checks in the README's results table
@@ -74,6 +76,9 @@ Weaknesses
 * ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
   measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
   scenarios needs ``dv/scripts/coverage_gain.py`` run again.
+* In Verilator at seed 2, a coverage run of ``sync_reset`` stopped at time 0 on the matcher's ``a_wr_copy``
+  assertion, before the test had driven the reset. CI runs coverage at seed 1 only, and the cause is not
+  investigated.
 * The top-level monitors sleep in cycles that the harness marks idle (``tb_active``, ``tb_tim_tx_active``). A new
   valid that the monitor checks must also be added to ``tb_active``, or the cycles in which only it is high are
   skipped.
