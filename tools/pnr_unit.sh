@@ -27,7 +27,10 @@ out=$(cd "$out" && pwd -P)
 results="$out/results/asap7/$top/base"
 equiv="$out/equiv"
 
-flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+# The flow's makefile leaves some files as side effects with no rule of their own, so it must not inherit the
+# calling make's -j or jobserver: it runs serially, and NUM_CORES sets the threads of each step.
+flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -j1 -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG="$root/syn/config.mk"
   LH_ROOT="$root" LH_FILES="$files" LH_TOP="$top" LH_PARAMS="$params" WORK_HOME="$out"
   NUM_CORES="$cores")
 
