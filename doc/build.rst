@@ -244,8 +244,9 @@ array (for example the reciprocal table in ``lh_servo_operands``). Each such run
 Results
 ~~~~~~~
 
-The figures below come from the unit runs of ``make pnr``. Seventeen of the 18 layouts meet every check, and
-``lh_ab_match`` has not finished (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
+The figures below come from ``make pnr-units`` on the current RTL, with ``lh_ab_match`` left out
+of the run after its two attempts. Seventeen of the 18 layouts meet every check, and ``lh_ab_match`` has not
+finished (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
 layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
 adds.
 
@@ -279,53 +280,53 @@ adds.
      - yes
      - met
    * - ``lh_servo``
-     - 18,790
+     - 18,918
      - 0
-     - 2,363
-     - 49.4
-     - 676.0
-     - 18.6
-     - 1222.3
-     - 61.6
+     - 2,375
+     - 49.6
+     - 677.8
+     - 18.8
+     - 1222.0
+     - 60.5
      - 0
      - 0
      - yes
      - met
    * - ``lh_ptp_engine``
-     - 32,628
+     - 33,499
      - 0
-     - 4,261
-     - 52.6
-     - 414.2
-     - 16.4
-     - 484.8
-     - 57.2
+     - 4,289
+     - 53.6
+     - 338.3
+     - 16.9
+     - 451.1
+     - 56.8
      - 0
      - 0
      - yes
      - met
    * - ``lh_csr``
-     - 38,984
+     - 39,517
      - 0
-     - 4,435
-     - 33.4
-     - 178.3
-     - 16.1
-     - 370.2
-     - 60.1
+     - 4,468
+     - 33.9
+     - 144.1
+     - 15.0
+     - 355.9
+     - 57.1
      - 0
      - 0
      - yes
      - met
    * - ``lh_rec_dma_cpl``
-     - 24,105
+     - 24,253
      - 0
-     - 3,285
-     - 45.3
-     - 108.0
-     - 20.1
-     - 338.4
-     - 64.6
+     - 3,289
+     - 45.4
+     - 133.6
+     - 20.7
+     - 348.2
+     - 60.9
      - 0
      - 0
      - yes
@@ -422,14 +423,14 @@ adds.
      - yes
      - met
    * - ``lh_rec_dma_burst``
-     - 7,891
+     - 8,372
      - 0
-     - 953
-     - 54.2
-     - 121.8
-     - 19.5
-     - 345.4
-     - 51.7
+     - 987
+     - 56.1
+     - 110.2
+     - 20.9
+     - 340.1
+     - 59.0
      - 0
      - 0
      - yes
@@ -488,7 +489,7 @@ adds.
      - met
 
 The path from ``i_rst_n`` to the AXI4-Lite ready outputs of ``lh_csr`` (``o_csr_awready``, ``o_csr_wready`` and
-``o_csr_arready`` are gated by the reset) keeps 178.7 ps at the slow corner in the routed layout, where the reset
+``o_csr_arready`` are gated by the reset) keeps 144.1 ps at the slow corner in the routed layout, where the reset
 input drives one input buffer and an inverter tree. The synthesis estimate gave 3 ps for it.
 
 ``lh_ab_match`` was stopped in detailed routing, with about 6,000 router violations left after eight passes and

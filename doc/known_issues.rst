@@ -17,9 +17,8 @@ Checks not run
 * ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen meet every check.
   ``lh_ab_match`` did not finish detailed routing in two attempts: the second was stopped after eight passes and 21
   minutes with about 6,000 router violations left, after hold repair had added 25,201 buffers. Its best figures,
-  after global routing, are +28.3 ps setup and +20.0 ps hold. The layouts ran on the RTL before the last changes to
-  the PTP engine, the servo's reciprocal table, the record writer and the histogram parameter, and have not been
-  run again since, so the figures on the build page are of that RTL.
+  after global routing, are +28.3 ps setup and +20.0 ps hold. The other 17 were laid out again on the current RTL,
+  and ``lh_ab_match`` was not.
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
@@ -27,7 +26,7 @@ Checks not run
   README's timing row asks for, on a path inside the parser (its own layout keeps 1,151 ps). The other units keep
   at least 270 ps. The synthesis tool's own layout
   estimate is no longer the figure we hold the reset-to-ready path to. In the routed register block that path keeps
-  178.7 ps at the slow corner.
+  144.1 ps at the slow corner.
 * Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``, and the checks in the README's results table
   have not all run on one commit.
 
