@@ -185,12 +185,15 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
      - 1,779 s (29.7 min)
      - 9,905 s (165.1 core-min)
      - test 1,746 s, 6,489 s; coverage 1,381 s, 1,774 s; mutants-ci 272 s, 226 s; formal 1,034 s, 1,383 s
+   * - the last commit that changed what CI runs (``sync_reset`` and ``rec`` at one seed)
+     - 2
+     - 4,891 s (81.5 min)
+     - 9,669 s (161.2 core-min)
+     - test 4,857 s, 6,295 s; coverage 1,824 s, 1,810 s; mutants-ci 205 s, 203 s; formal 1,345 s, 1,326 s
 
-The first of those runs failed on the stress suite, which the record writer change had broken. The second passed. The second run's steps took 9,870 s of CPU, and its longest single runs were ``system``
-(1,249 s), ``sync_var`` and ``sync`` (about 655 s each) and the whole-design Verilator build (about 350 s). One
-seed less of ``sync_reset`` and ``rec`` takes about 590 s off, which leaves about 9,300 s, or 78 minutes on two
-cores if the two slots stay busy, plus about two minutes of package installs, lint and elab. This is a projection.
-A run on two cores of the last commit was started, and its figure is given in the known issues if it finished.
+The first of those runs failed on the stress suite, which the record writer change had broken. The second and
+third passed. On two cores the run took 81.5 minutes, under the 90-minute limit. No run on eight cores was made at
+the last commit; the six-core run of the commit before it, with more work, took 29.7 minutes.
 
 Layout
 ------
