@@ -55,9 +55,14 @@ class StressMem(AxiMem):
         self.b_extra = lambda kind: 0
         self.r_extra = lambda: 0
         self.strict_stream = True
+        self.pair_errors = False
+        self.errors_with_reset = False
+        self.reset_now = False
+        self.reset_cycles = []
 
         # totals since the hard reset
         self.b_errors = 0
+        self.failed_writes = []
         self.r_errors = 0
         self.credited_beats = 0
         self.err_cycles = set()
@@ -107,15 +112,29 @@ class StressMem(AxiMem):
         dut.axi_wready.value = self.w_ready.next()
         dut.axi_arready.value = self.ar_ready.next()
 
+        # Error responses can be held back to meet another error or a ring reset pulse in one cycle
+        b_error = bool(self.b_q) and self.b_q[0][0] <= cycle and self.b_q[0][1] != RESP_OKAY
+        r_error = bool(self.r_q) and self.r_q[0][0] <= cycle and self.r_q[0][2] != RESP_OKAY
+        b_hold = r_hold = force = False
+        if self.pair_errors:
+            force = b_error and r_error
+            b_hold = b_error and not r_error
+            r_hold = r_error and not b_error
+            self.pair_errors = not force
+        if self.errors_with_reset and b_error and self.b_drive is None:
+            force = self.reset_now
+            b_hold = not self.reset_now
+
         # a raised valid stays up until its handshake
-        if self.b_drive is None and self.b_q and self.b_q[0][0] <= cycle and self.b_valid.next():
+        if (self.b_drive is None and self.b_q and self.b_q[0][0] <= cycle and not b_hold
+                and (force or self.b_valid.next())):
             self.b_drive = self.b_q[0]
         dut.axi_bvalid.value = int(self.b_drive is not None)
         dut.axi_bid.value = 0
         dut.axi_bresp.value = self.b_drive[1] if self.b_drive else self.rng.getrandbits(2)
 
         self.r_drive = None
-        if self.r_q and self.r_q[0][0] <= cycle and self.r_valid.next():
+        if self.r_q and self.r_q[0][0] <= cycle and not r_hold and (force or self.r_valid.next()):
             self.r_drive = self.r_q[0]
         dut.axi_rvalid.value = int(self.r_drive is not None)
         dut.axi_rid.value = 0
@@ -321,8 +340,10 @@ class StressMem(AxiMem):
         if resp != RESP_OKAY:
             self.b_errors += 1
             self.err_cycles.add(cycle)
+            self.failed_writes.append(entry["addr"])
             code = (0x20 if entry["kind"] == "wb" else 0x10) | resp
-            self.note_error(code, entry["addr"])
+            if not self.reset_now:
+                self.note_error(code, entry["addr"])
         if entry["kind"] == "wb":
             self.wb_since_restart += 1
             if resp != RESP_OKAY:
@@ -415,6 +436,14 @@ async def start(dut, salt, log2=3, cfg_log2=None, watchdog=60000, tail_noise=Fal
     env.mem = StressMem(env, RING_BASE, RING_BASE + (DESC_BYTES << log2))
     env.ring = RaggedRing(env, RING_BASE, log2, BUF_BASE, tail_noise)
     env.set_cfg(ring_log2=log2 if cfg_log2 is None else cfg_log2, irq_count=1, irq_time=0)
+    apply_cfg = env.apply_cfg
+
+    def apply_and_note():
+        env.mem.reset_now = bool(env.pulses.get("ring_reset"))
+        if env.mem.reset_now:
+            env.mem.reset_cycles.append(env.cycle)
+        apply_cfg()
+    env.apply_cfg = apply_and_note
     cocotb.start_soon(env.run())
     await env.hard_reset(10)
     return env
@@ -440,12 +469,17 @@ async def ring_reset(env, limit=20000):
     env.ring.reap()
 
 
-async def settle(env, limit=20000):
-    """Wait until nothing is in flight on any channel and the counters have caught up."""
+async def settle(env, limit=20000, quiet=60):
+    """Wait until no channel has had anything in flight for quiet cycles, so that a write-back that follows
+    the last data response has been issued and answered, and the counters have caught up."""
     mem = env.mem
-    await env.wait_for(lambda: not (mem.out_data or mem.out_wb or mem.ar_out or mem.aw_q or mem.w_q),
-                       limit, "AXI idle")
-    await env.cycles(8)
+    idle = [0]
+
+    def quiet_for():
+        busy = mem.out_data or mem.out_wb or mem.ar_out or mem.aw_q or mem.w_q
+        idle[0] = 0 if busy else idle[0] + 1
+        return idle[0] >= quiet
+    await env.wait_for(quiet_for, limit, "AXI idle")
 
 
 def check_registers(env, state, lossless):
@@ -788,6 +822,155 @@ async def test_error_during_ring_reset(dut):
     await settle(env)
     env.ring.reap()
     assert mem.credited_beats > credited + 100
+    check_registers(env, RUNNING, lossless=False)
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_b_and_r_errors_in_one_cycle(dut):
+    """A data burst answered with SLVERR in the cycle in which a descriptor read is answered with DECERR.
+    Both are counted, and evt_err pulses once. Which of the two the error report names is not specified."""
+    env = await start(dut, 7, log2=4)
+    mem = env.mem
+    mem.strict_stream = False
+    mem.wlat = mem.rlat = 40
+    env.set_cfg(flush_time=32, buf_timeout=1000)
+    await enable(env, 3)
+    env.auto_repost = 3
+    env.m_rate = [0.2, 0.2]
+    await env.cycles(600)
+    # The read fails first and is held. The first burst issued after it fails too, so that neither waits on
+    # the other: the writer keeps writing into cached buffers while the read is out.
+    fail_read = mem.ar_index
+    fail_burst = []
+
+    def burst_response(kind, addr, index):
+        if kind == "data" and mem.ar_index > fail_read and not fail_burst:
+            fail_burst.append(index)
+            return RESP_SLVERR
+        return RESP_OKAY
+    mem.r_resp = lambda addr, index: RESP_DECERR if index == fail_read else RESP_OKAY
+    mem.w_resp = burst_response
+    mem.pair_errors = True
+    env.auto_repost = 0
+    env.ring.post(4)
+    await idle_after_error(env)
+    assert not mem.pair_errors, "test set-up: the two errors did not meet"
+    assert mem.b_errors == 1 and mem.r_errors == 1 and len(mem.err_cycles) == 1, \
+        f"test set-up: {mem.b_errors} B and {mem.r_errors} R errors in cycles {sorted(mem.err_cycles)}"
+    code, addr = env.status("err_code"), env.status("err_addr")
+    read_addr = env.ring.desc_addr(fail_read % 16)
+    assert (code, addr) == mem.first_error or (code, addr) == (0x33, read_addr), \
+        f"error report {code:#x} at {addr:#x}, the burst was {mem.first_error}, the read at {read_addr:#x}"
+    mem.first_error = (code, addr)
+    done = completions(env)
+    assert done and done[-1][3] & ST_ERROR, f"the buffer with the failed burst did not complete, completions {done}"
+    await env.quiesce()
+    check_registers(env, ERROR, lossless=False)
+    await ring_reset(env)
+    mem.restart_ring(env.ring.base, env.ring.size)
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_ring_reset_meets_error(dut):
+    """A data burst answered with SLVERR in the cycle of a ring reset pulse. The ring reset wins, so the ring
+    resets instead of stopping on the error, and the error report stays clear. The response is still an error,
+    so it is counted, pulses evt_err and fails its buffer."""
+    env = await start(dut, 8, log2=3)
+    mem = env.mem
+    mem.strict_stream = False
+    mem.wlat = mem.rlat = 30
+    env.set_cfg(flush_time=32, buf_timeout=2000)
+    await enable(env, 7)
+    env.auto_repost = 7
+    env.m_rate = [0.25, 0.25]
+    await env.cycles(500)
+    failed = mem.data_index + 4
+    mem.w_resp = lambda kind, addr, index: RESP_SLVERR if kind == "data" and index == failed else RESP_OKAY
+    mem.errors_with_reset = True
+    await env.wait_for(lambda: mem.b_q and mem.b_q[0][1] != RESP_OKAY and mem.b_q[0][0] <= env.cycle, 3000,
+                       "the failing response due")
+    env.auto_repost = 0
+    env.m_rate = [0.0, 0.0]
+    env.set_cfg(enable=0)
+    env.ring_reset()
+    mem.first_error = None
+    await env.wait_for(lambda: env.status("state") != RUNNING, 10, "the ring reset")
+    assert mem.b_errors == 1 and sorted(mem.err_cycles) == mem.reset_cycles[-1:], \
+        f"test set-up: failed bursts in cycles {sorted(mem.err_cycles)}, ring reset pulses in {mem.reset_cycles}"
+    assert env.status("state") == RESETTING, f"state {env.status('state')} after the ring reset met the error"
+
+    def stopped():
+        env.ring.reap()
+        return env.status("state") == STOPPED
+    await env.wait_for(stopped, 20000, "stopped state")
+    env.ring.reap()
+    errored = [idx for idx, _, _, status in completions(env) if status & ST_ERROR]
+    assert len(errored) == 1, f"completions with ERROR {errored}"
+    mem.restart_ring(env.ring.base, env.ring.size)
+    await env.cycles(10)
+    burst = mem.failed_writes[0]
+    dut._log.info("ring reset met a failed burst to %#x in cycle %d: error report %#x at %#x, evt_err in %s, "
+                  "%d B errors counted", burst, sorted(mem.err_cycles)[0], env.status("err_code"),
+                  env.status("err_addr"), mem.evt_err_cycles, env.status("cnt_bresp_err"))
+    check_registers(env, STOPPED, lossless=False)
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_tail_write_while_resetting(dut):
+    """A tail write during a ring reset is lost, so nothing is fetched until software writes the tail again
+    after the ring has stopped. Fetching then starts at descriptor 0."""
+    env = await start(dut, 9, log2=3)
+    mem = env.mem
+    mem.strict_stream = False
+    mem.wlat = mem.rlat = 30
+    env.set_cfg(flush_time=32, buf_timeout=2000)
+    await enable(env, 5)
+    env.auto_repost = 5
+    env.m_rate = [0.25, 0.25]
+    await env.cycles(500)
+    mem.b_extra = lambda kind: 300
+    await env.cycles(200)
+    env.auto_repost = 0
+    env.m_rate = [0.0, 0.0]
+    env.set_cfg(enable=0)
+    env.ring_reset()
+    mem.first_error = None
+    await env.wait_for(lambda: env.status("state") == RESETTING, 10, "resetting state")
+    env.tail_write(3)
+    await env.cycles(4)
+    assert env.status("state") == RESETTING, "test set-up: the tail write came after the ring reset ended"
+
+    def stopped():
+        env.ring.reap()
+        return env.status("state") == STOPPED
+    await env.wait_for(stopped, 20000, "stopped state")
+    await env.cycles(10)
+    env.ring.reap()
+
+    # descriptors posted without a tail write
+    env.ring.reset()
+    mem.restart_ring(env.ring.base, env.ring.size)
+    env.ring.post(3)
+    env.pulses.pop("tail_wr")
+    mem.b_extra = lambda kind: 0
+    reads = mem.ar_index
+    env.set_cfg(enable=1)
+    await env.cycles(300)
+    assert mem.ar_index == reads, f"{mem.ar_index - reads} descriptors read after a lost tail write"
+    env.tail_write(env.ring.tail)
+    env.auto_repost = 5
+    env.m_rate = [0.25, 0.25]
+    await env.cycles(1000)
+    await env.drain()
+    await settle(env)
+    env.ring.reap()
+    assert env.ring.completed, "nothing completed after the tail was written again"
     check_registers(env, RUNNING, lossless=False)
     env.check_identity()
     env.check_order(strict_gaps=False)
