@@ -96,6 +96,56 @@ Cases
    * - the design-review rows
      - the last column of the design review table
 
+The record writer's memory side
+-------------------------------
+
+The record writer's testbench answers in order and mostly on time. The tests in ``test_lh_rec_dma_axi`` of the
+``dma`` suite put a harsher memory behind the same harness. It holds AWREADY, WREADY and ARREADY low for random
+stretches of up to 300 cycles, each channel on its own, so that write data is taken long before or long after its
+address. It delays every response by its own amount, leaves gaps in BVALID and RVALID, and answers chosen
+transactions with SLVERR or DECERR. Every transaction uses ID 0, so responses stay in issue order and there is no
+out-of-order case to test. Besides the AXI rules of the record writer's section, its monitor checks that
+
+* a valid that is not taken stays high with the same payload, and BREADY is high whenever a response waits,
+* WSTRB is all ones on data beats and ``0x00FF0000`` on write-backs,
+* at most eight descriptor reads are in flight, and descriptors are read and written back in ring order,
+* data bursts fill the fetched buffers in fetch order, each from its start and without gaps, never past the
+  buffer's end, never after its write-back and never into a buffer whose descriptor read failed,
+* a write-back is issued only once every burst into its buffer has been answered, and its byte count equals the
+  bytes answered OKAY before the first write error, with ``ERROR`` wherever a burst failed,
+* every record crosses the W channel at most once and in order per source, and where nothing is discarded every
+  gap is covered exactly by the loss records before it,
+* no data burst or descriptor read starts once the ring has been in the error state for two cycles,
+* the head, the completion, burst, record, drop, loss record and error counters, the error code and address, and
+  every ``evt_done`` and ``evt_err`` pulse, to the cycle, agree with what the memory saw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Memory behaviour
+   * - ``test_ready_stalls``
+     - stalls on every channel, a ring of 8 wrapped with noise above the index bits of every tail write, drops
+       at the stalls
+   * - ``test_burst_limit``
+     - back-to-back full bursts against responses held for 2 us (32 data bursts in flight), then short buffers
+       with write-back responses held longer (4 write-backs in flight)
+   * - ``test_ring_wrap_sizes``
+     - the ring wrapped twice at ``RING_LOG2`` 0 (acting as 1), 1, 2 and 4, with the low bits of ``RING_BASE`` set
+       in two of them, and the head compared after every completion
+   * - ``test_bresp_errors``
+     - DECERR then SLVERR on data bursts under stalls, a ring reset, then DECERR on a write-back
+   * - ``test_rresp_gaps_and_error``
+     - descriptor reads delayed by up to 440 cycles with RVALID gaps, then DECERR on one read in mid-traffic
+   * - ``test_error_during_ring_reset``
+     - SLVERR on a burst while the ring resets: reported and counted, the ring still ends in ``STOPPED``
+   * - ``test_b_and_r_errors_in_one_cycle``
+     - a failed burst and a failed descriptor read answered in one cycle, with one ``evt_err`` pulse
+   * - ``test_ring_reset_meets_error``
+     - a failed burst answered in the cycle of the ring reset pulse, which must win (a known issue)
+   * - ``test_tail_write_while_resetting``
+     - a tail write during a ring reset is lost, and fetching starts at descriptor 0 after the next one
+
 Cover points
 ------------
 
