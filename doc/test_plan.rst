@@ -141,8 +141,9 @@ out-of-order case to test. Besides the AXI rules of the record writer's section,
      - SLVERR on a burst while the ring resets: reported and counted, the ring still ends in ``STOPPED``
    * - ``test_b_and_r_errors_in_one_cycle``
      - a failed burst and a failed descriptor read answered in one cycle, with one ``evt_err`` pulse
-   * - ``test_ring_reset_meets_error``
-     - a failed burst answered in the cycle of the ring reset pulse, which must win (a known issue)
+   * - ``test_ring_reset_meets_error``, ``test_ring_reset_meets_read_error``
+     - a failed burst, and then a failed descriptor read, answered in the cycle of the ring reset pulse, which
+       must win (both known issues)
    * - ``test_tail_write_while_resetting``
      - a tail write during a ring reset is lost, and fetching starts at descriptor 0 after the next one
 

@@ -124,6 +124,9 @@ class StressMem(AxiMem):
         if self.errors_with_reset and b_error and self.b_drive is None:
             force = self.reset_now
             b_hold = not self.reset_now
+        if self.errors_with_reset and r_error:
+            force = self.reset_now
+            r_hold = not self.reset_now
 
         # a raised valid stays up until its handshake
         if (self.b_drive is None and self.b_q and self.b_q[0][0] <= cycle and not b_hold
@@ -384,7 +387,8 @@ class StressMem(AxiMem):
         if resp != RESP_OKAY:
             self.r_errors += 1
             self.err_cycles.add(cycle)
-            self.note_error(0x30 | resp, addr)
+            if not self.reset_now:
+                self.note_error(0x30 | resp, addr)
             self.fetch_error = True
             return
         base = data & ((1 << 64) - 1)
@@ -916,6 +920,49 @@ async def test_ring_reset_meets_error(dut):
     dut._log.info("ring reset met a failed burst to %#x in cycle %d: error report %#x at %#x, evt_err in %s, "
                   "%d B errors counted", burst, sorted(mem.err_cycles)[0], env.status("err_code"),
                   env.status("err_addr"), mem.evt_err_cycles, env.status("cnt_bresp_err"))
+    check_registers(env, STOPPED, lossless=False)
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_ring_reset_meets_read_error(dut):
+    """A descriptor read answered with DECERR in the cycle of a ring reset pulse. As with a write error, the
+    ring reset wins and the error report stays clear, but the error is counted and pulses evt_err."""
+    env = await start(dut, 10, log2=3)
+    mem = env.mem
+    mem.strict_stream = False
+    mem.wlat = mem.rlat = 30
+    env.set_cfg(flush_time=32, buf_timeout=2000)
+    await enable(env, 3)
+    env.auto_repost = 0
+    env.m_rate = [0.25, 0.25]
+    await env.cycles(300)
+    failed = mem.ar_index
+    mem.r_resp = lambda addr, index: RESP_DECERR if index == failed else RESP_OKAY
+    mem.errors_with_reset = True
+    env.ring.post(2)
+    await env.wait_for(lambda: mem.r_q and mem.r_q[0][2] != RESP_OKAY and mem.r_q[0][0] <= env.cycle, 3000,
+                       "the failing read response due")
+    env.m_rate = [0.0, 0.0]
+    env.set_cfg(enable=0)
+    env.ring_reset()
+    mem.first_error = None
+    await env.wait_for(lambda: env.status("state") != RUNNING, 10, "the ring reset")
+    assert mem.r_errors == 1 and sorted(mem.err_cycles) == mem.reset_cycles[-1:], \
+        f"test set-up: failed reads in cycles {sorted(mem.err_cycles)}, ring reset pulses in {mem.reset_cycles}"
+    assert env.status("state") == RESETTING, f"state {env.status('state')} after the ring reset met the error"
+
+    def stopped():
+        env.ring.reap()
+        return env.status("state") == STOPPED
+    await env.wait_for(stopped, 20000, "stopped state")
+    env.ring.reap()
+    mem.restart_ring(env.ring.base, env.ring.size)
+    await env.cycles(10)
+    dut._log.info("ring reset met a failed descriptor read in cycle %d: error report %#x at %#x, evt_err in %s, "
+                  "%d R errors counted", sorted(mem.err_cycles)[0], env.status("err_code"), env.status("err_addr"),
+                  mem.evt_err_cycles, env.status("cnt_rresp_err"))
     check_registers(env, STOPPED, lossless=False)
     env.check_identity()
     env.check_order(strict_gaps=False)
