@@ -99,7 +99,8 @@ Cases
 The record writer's memory side
 -------------------------------
 
-The record writer's testbench answers in order and mostly on time. The tests in ``test_lh_rec_dma_axi`` of the
+The memory model of the record writer's testbench answers every transaction after a fixed latency, with a random
+ready on each cycle. The tests in ``test_lh_rec_dma_axi`` of the
 ``dma`` suite put a harsher memory behind the same harness. It holds AWREADY, WREADY and ARREADY low for random
 stretches of up to 300 cycles, each channel on its own, so that write data is taken long before or long after its
 address. It delays every response by its own amount, leaves gaps in BVALID and RVALID, and answers chosen
@@ -116,8 +117,9 @@ out-of-order case to test. Besides the AXI rules of the record writer's section,
 * every record crosses the W channel at most once and in order per source, and where nothing is discarded every
   gap is covered exactly by the loss records before it,
 * no data burst or descriptor read starts once the ring has been in the error state for two cycles,
-* the head, the completion, burst, record, drop, loss record and error counters, the error code and address, and
-  every ``evt_done`` and ``evt_err`` pulse, to the cycle, agree with what the memory saw.
+* the head, the completion, burst, record and error counters, the error code and address, and every ``evt_done``
+  (at an ``IRQ_COUNT`` of 1) and ``evt_err`` pulse, to the cycle, agree with what the memory saw, and so do the drop
+  and loss record counters in the tests without discards.
 
 .. list-table::
    :header-rows: 1
@@ -144,6 +146,9 @@ out-of-order case to test. Besides the AXI rules of the record writer's section,
    * - ``test_ring_reset_meets_error``, ``test_ring_reset_meets_read_error``
      - a failed burst, and then a failed descriptor read, answered in the cycle of the ring reset pulse, which
        must win (both known issues)
+
+The module takes about 40 s of CPU per seed, the simulator's build included (``make test-dma
+TEST_MODULE=test_lh_rec_dma_axi``, 41 s at seed 1 and 39 s at seed 2).
    * - ``test_tail_write_while_resetting``
      - a tail write during a ring reset is lost, and fetching starts at descriptor 0 after the next one
 
