@@ -120,7 +120,7 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - serious
      - The scrubber retires a pending entry only while the record FIFO plus the matcher's own records in flight is
        below half full, and pauses otherwise. A servo step under line-rate traffic later showed that this is not
-       enough when the memory side falls behind. That case is open and listed in the known issues.
-     - ``match:test_lh_ab_match.test_scrub_pause``. ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups`` fails on
-       the open case. ``system:test_system.test_servo_step_forward_under_line_rate`` dropped one record at seed 1 on
-       an earlier RTL and passes on this one.
+       enough when the memory side falls behind, so the record writer also reports every matcher queue as full
+       while its main FIFO holds 16 records or more.
+     - ``match:test_lh_ab_match.test_scrub_pause``, ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups``,
+       ``system:test_system.test_servo_step_forward_under_line_rate``

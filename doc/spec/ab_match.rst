@@ -43,7 +43,8 @@ Ports
      - records (``rec_t``, laid out as ``rec_pair_t`` or ``rec_solo_t``), one cycle each, with no ready
    * - ``i_rec_level``
      - in
-     - entries held in this matcher's FIFO in the record writer, used only by the scrubber
+     - entries held in this matcher's FIFO in the record writer, or 16 while the writer's main FIFO is
+       backed up, used only by the scrubber
    * - ``o_smp_valid``, ``o_smp``
      - out
      - histogram sample (``hist_smp_t``), in the same cycle as its record
@@ -152,6 +153,11 @@ room for the records of lookups, which never wait. A cycle in which the scrubber
 closed is a paused cycle. It adds one to ``cnt_scrub_pause`` and leaves the pointer where it is. This matters when one
 line of a feed is lost. The scrubber then retires an entry for every message of the other line, and without the gate
 those records would overflow the FIFO while the other feed's pairs also need the record writer.
+
+The gate must also yield to the memory side. After a step has aged most of the table, both scrubbers could retire an
+entry in every cycle without a lookup, and together with line-rate lookups that is more than the writer can put into
+memory. The record writer therefore reports ``i_rec_level`` as 16 while its own main FIFO is backed up (see the record
+writer's section), which keeps the gate closed until the lookups' records have drained.
 
 **Age-out.** A visit of cycle c uses the cutoff
 

@@ -35,7 +35,8 @@ Ports
        is taken, dropped or counted lost in the cycle it is offered.
    * - ``o_mrec_level[f]``
      - out
-     - Records held in the 16-entry queue of matcher f (0 to 16), registered.
+     - Records held in the 16-entry queue of matcher f (0 to 16), or 16 while the main FIFO
+       holds 16 records or more. It depends on registers only.
    * - ``i_hrec_valid[f]``, ``o_hrec_ready[f]``, ``i_hrec[f]``
      - in/out
      - Histogram records of feed f, valid/ready. ``o_hrec_ready`` depends on the current
@@ -158,9 +159,25 @@ records, and record 105 follows it.
 The loss record (``rec_loss_t``) has ``rtype`` = ``REC_LOSS``, ``source`` = f, ``epoch`` = the
 epoch of the last drop, ``count``, ``first_drop`` and ``last_drop``, and zero elsewhere.
 
+A step does not close the open interval. An interval that spans a step carries the epoch of its
+last drop only, and ``first_drop`` is the bus time of the first drop in its own epoch. So after a
+backward step ``first_drop`` can be later than ``last_drop``. For example, a drop at
+100.000 000 500 s in epoch 6, a step of -454 ns, and a drop one cycle later at 100.000 000 049 s in
+epoch 7 give one loss record with count 2, epoch 7 and ``first_drop`` after ``last_drop``.
+
 The loss slot takes no queue entry, so ``o_mrec_level`` counts records only. The matcher queues
 drain in every state. Outside ``RUNNING`` their records and loss records are discarded and
 counted as described under Accounting.
+
+The matchers' scrubbers read ``o_mrec_level`` and hold their one-sided records back while it
+(plus their own records in flight) is 8 or more. A queue level alone protects the queue but not
+the memory side. With a 1 us write latency the 32 data bursts in flight carry about 0.75 records
+per cycle, and line-rate lookups already take 0.53 of that. When a servo step ages every pending
+entry at once, the two scrubbers take the rest, the main FIFO stays full, and each queue drains
+only at its share of the memory rate. A frame of pairs then overflows the 8 entries that the gate
+keeps free. We therefore report every matcher level as 16 while the main FIFO holds 16 records or
+more, which is two full bursts waiting for the memory side. Both gates close, and the write
+bandwidth goes to lookup records until the memory side catches up.
 
 Arbitration and the main FIFO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -421,6 +438,9 @@ in the tests without discards).
      - histogram records while stopped, with an exhausted ring and in the error state
    * - ``test_line_rate_latency``
      - 0.55 records per cycle with 1 us read and write latency and 4 KB buffers: no drop
+   * - ``test_scrubbers_behind_lookups``
+     - two matcher sources at 0.53 records per cycle of lookups whose scrubbers retire an entry in
+       every cycle the gate allows, with 1 us latency: no drop and no loss record
    * - ``test_hard_reset_mid_traffic``
      - hard reset with bursts in flight, and a record in the first cycle after it
    * - ``test_irq_time``

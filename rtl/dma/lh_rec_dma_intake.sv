@@ -34,7 +34,9 @@ module lh_rec_dma_intake
   logic [N_FEEDS-1:0] head_pop;
   logic [N_FEEDS-1:0] queue_empty;
 
+  logic [N_FEEDS-1:0][4:0] queue_level;
   logic space;
+  logic backlog;
   logic [N_FEEDS-1:0] match_gnt;
   logic match_idx;
   logic [N_FEEDS-1:0] hist_req;
@@ -59,7 +61,7 @@ module lh_rec_dma_intake
         .i_running   (i_running),
         .i_rec_valid (i_mrec_valid[feed]),
         .i_rec       (i_mrec[feed]),
-        .o_level     (o_mrec_level[feed]),
+        .o_level     (queue_level[feed]),
         .o_head_valid(head_valid[feed]),
         .o_head      (head_rec[feed]),
         .o_head_loss (head_loss[feed]),
@@ -73,6 +75,15 @@ module lh_rec_dma_intake
 
   // Room for the staged record and this one
   assign space = (int'(i_q_count) + int'(stage_valid_r)) < MAIN_DEPTH;
+
+  // Levels for the scrubbers
+  // Two full bursts waiting in the main FIFO mean the memory side is behind, so we show every matcher queue as
+  // full. That closes the scrubbers' gates and leaves the write bandwidth to lookup records, which cannot wait.
+  assign backlog = i_q_count >= MAIN_COUNT_W'(MAIN_DEPTH / 4);
+
+  for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_level
+    assign o_mrec_level[feed] = backlog ? 5'(MATCH_FIFO_DEPTH) : queue_level[feed];
+  end
 
   lh_rr_arb #(
       .N(N_FEEDS)
