@@ -157,7 +157,8 @@ those records would overflow the FIFO while the other feed's pairs also need the
 The gate must also yield to the memory side. After a step has aged most of the table, both scrubbers could retire an
 entry in every cycle without a lookup, and together with line-rate lookups that is more than the writer can put into
 memory. The record writer therefore reports ``i_rec_level`` as 16 while its own main FIFO is backed up (see the record
-writer's section), which keeps the gate closed until the lookups' records have drained.
+writer's section), which keeps the gate closed until the lookups' records have drained. Note that the main FIFO also
+fills while the ring has no free buffer, so the scrubbers pause until software posts one.
 
 **Age-out.** A visit of cycle c uses the cutoff
 
