@@ -273,7 +273,9 @@ Ring states
      - Entered on a ring reset from any other state. It ends in ``STOPPED``.
 
 A ring reset pulse is taken in any state except ``RESETTING`` and changes the state in the next
-cycle. It clears the error code and error address. It wins over an error in the same cycle. In
+cycle. It clears the error code and error address. It wins over an error response in the same
+cycle, which is counted and pulses ``evt_err`` but changes neither the state nor the error report,
+so the first error after the pulse is the one reported. In
 ``RESETTING`` and ``ERROR`` the unit
 
 1. counts matcher records offered as lost and grants no histogram input,
@@ -428,6 +430,9 @@ in the tests without discards).
    * - ``test_bresp_error_ring_order``
      - a failed burst in a full buffer with the next buffer open, at 0.55 records per cycle
        and 1 us latency
+   * - ``test_ring_reset_meets_bresp_error``
+     - a data burst answered with an error in the cycle of a ring reset pulse leaves no error
+       report, and the next run's first error is reported
    * - ``test_rresp_error``
      - a failed descriptor read
    * - ``test_writeback_error``

@@ -171,6 +171,7 @@ module lh_rec_dma
   logic [7:0] err_code_r;
   logic [AXI_ADDR_W-1:0] err_addr_r;
   logic err_seen_r;
+  logic ring_reset_q;
   logic evt_err_r;
   logic evt_drop_r;
 
@@ -515,6 +516,16 @@ module lh_rec_dma
   end
 
   // First error since the last ring reset
+  // Error responses reach us a cycle late, so one answered in the cycle of the ring reset pulse shows up in the
+  // cycle after it. We skip it there, because the pulse wins over an error of its own cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_reset_q <= 1'b0;
+    end else begin
+      ring_reset_q <= ring_reset_go;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_seen_r <= 1'b0;
@@ -524,7 +535,7 @@ module lh_rec_dma
       err_seen_r <= 1'b0;
       err_code_r <= '0;
       err_addr_r <= '0;
-    end else if (error_go && !err_seen_r) begin
+    end else if (error_go && !err_seen_r && !ring_reset_q) begin
       err_seen_r <= 1'b1;
       if (berr) begin
         err_code_r <= {(berr_wb ? ERR_KIND_WB : ERR_KIND_DATA), 2'b00, berr_resp};

@@ -1,7 +1,7 @@
 """Unit tests of the record writer against the AXI memory model and a software ring model."""
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from dma_env import (ERROR, RESETTING, RUNNING, ST_BAD, ST_DONE, ST_ERROR, ST_RESET, ST_TIMEOUT,
                      STOPPED, RESP_OKAY, RESP_SLVERR, Env, MatcherSource, TbError)
@@ -209,6 +209,91 @@ async def test_bresp_error_ring_order(dut):
     await env.cycles(300)
     assert env.h_ready_seen_stopped == 0
     await env.quiesce()
+    env.set_cfg(enable=0)
+    await ring_reset_and_wait(env)
+    await env.quiesce()
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_ring_reset_meets_bresp_error(dut):
+    """A data burst answered with SLVERR in the cycle of a ring reset pulse: the pulse wins, so the error is
+    counted but sets neither the state nor the error report, and the first error of the next run is reported."""
+    env = await start(dut, 18, ring_log2=3)
+    mem = env.mem
+    mem.wlat = mem.rlat = 30
+    env.set_cfg(flush_time=32, buf_timeout=2000)
+    failing = {}
+
+    def respond(kind, addr, index):
+        if kind == "data" and index == failing.get("index"):
+            failing["addr"] = addr
+            return RESP_SLVERR
+        return RESP_OKAY
+    mem.w_resp = respond
+
+    # hold an error response back until the testbench releases it
+    hold = {"on": True}
+    drive = mem.drive
+
+    def drive_held(dut_, cycle):
+        drive(dut_, cycle)
+        if hold["on"] and mem.b_drive is not None and mem.b_drive[1] != RESP_OKAY:
+            mem.b_drive = None
+            dut_.axi_bvalid.value = 0
+    mem.drive = drive_held
+
+    met = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            if (int(dut.cfg_ring_reset.value) and int(dut.axi_bvalid.value) and int(dut.axi_bready.value)
+                    and int(dut.axi_bresp.value) == RESP_SLVERR):
+                met.append(env.cycle)
+    cocotb.start_soon(watch())
+
+    await enable(env, 7)
+    env.auto_repost = 7
+    env.m_rate = [0.25, 0.25]
+    await env.cycles(500)
+    failing["index"] = mem.data_index + 4
+    await env.wait_for(lambda: bool(mem.b_q) and mem.b_q[0][1] != RESP_OKAY and mem.b_q[0][0] <= env.cycle,
+                       3000, "the error response due")
+    env.auto_repost = 0
+    env.m_rate = [0.0, 0.0]
+    env.set_cfg(enable=0)
+    env.ring_reset()
+    hold["on"] = False
+    await env.wait_for(lambda: env.status("state") == RESETTING, 10, "resetting state")
+
+    def stopped():
+        env.ring.reap()
+        return env.status("state") == STOPPED
+    await env.wait_for(stopped, 20000, "stopped state after ring reset")
+    env.ring.reap()
+    assert len(met) == 1, f"test set-up: the pulse met the error response in cycles {met}"
+    assert env.status("cnt_bresp_err") == 1
+    assert env.status("err_code") == 0, f"error code {env.status('err_code'):#x} after the ring reset"
+    assert env.status("err_addr") == 0, f"error address {env.status('err_addr'):#x} after the ring reset"
+    assert any(status & ST_ERROR for _, _, status in completions(env)), "no buffer completed with ERROR"
+    env.ring.reset()
+
+    # the next run's first error is reported
+    await env.cycles(5)
+    await enable(env, 7)
+    env.auto_repost = 7
+    env.m_rate = [0.25, 0.25]
+    await env.cycles(300)
+    failing["index"] = mem.data_index + 4
+    await env.wait_for(lambda: env.status("state") == ERROR, 3000, "error state")
+    assert env.status("err_code") == 0x12, f"error code {env.status('err_code'):#x}"
+    assert env.status("err_addr") == failing["addr"]
+    assert env.status("cnt_bresp_err") == 2
+    env.auto_repost = 0
+    env.m_rate = [0.0, 0.0]
     env.set_cfg(enable=0)
     await ring_reset_and_wait(env)
     await env.quiesce()
