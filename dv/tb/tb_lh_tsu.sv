@@ -6,14 +6,17 @@ module tb_lh_tsu;
   import lh_pkg::*;
 
   // Clock and reset
-  logic clk;
-  logic rst_n;
+  //
+  // Both start low. In Verilator each port copy of clk starts from its own random value, and cocotb's first writes
+  // only land after the first evaluation, so a clk that started high gave some units a rising edge at time 0 with
+  // rst_n still random and their assertions live.
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
 
   // In Verilator the values read by cocotb at a rising edge of a clock made inside the model are the ones after
   // the edge, so drivers that sample ready at the edge see each handshake one cycle late. A Verilator run defines
   // LH_EXTERNAL_CLOCK and lets the test start a 3 ns clock on clk instead.
 `ifndef LH_EXTERNAL_CLOCK
-  initial clk = 1'b0;
   always #1.5 clk = ~clk;
 `endif
 
