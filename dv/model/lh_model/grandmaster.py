@@ -711,10 +711,48 @@ def _flatten(tree, out=None):
     return out
 
 
+def _malformed(tree):
+    """True when tshark marked any part of the packet malformed."""
+    for key, value in tree.items():
+        if key.startswith("_ws.malformed") or (isinstance(value, dict) and _malformed(value)):
+            return True
+    return False
+
+
+# Fields that an expectation may add to the ones every Delay_Req is checked on: (layer, tshark field, scale). The
+# scale takes tshark's value to the expectation's unit, because tshark gives the correction's fraction in ns.
+OPTIONAL_FIELDS = {
+    "flags": ("ptp", "ptp.v2.flags", 1),
+    "correction_ns": ("ptp", "ptp.v2.correction.ns", 1),
+    "correction_subns": ("ptp", "ptp.v2.correction.subns", UNITS_PER_NS),
+    "origin_sec": ("ptp", "ptp.v2.sdr.origintimestamp.seconds", 1),
+    "origin_ns": ("ptp", "ptp.v2.sdr.origintimestamp.nanoseconds", 1),
+    "vlan_id": ("vlan", "vlan.id", 1),
+    "udp_checksum": ("udp", "udp.checksum", 1),
+}
+
+
+def _number(text):
+    """A tshark field value as a number, or None when it is not one."""
+    try:
+        return int(text, 0)
+    except ValueError:
+        pass
+    try:
+        return Fraction(text)
+    except ValueError:
+        return None
+
+
+# IP and UDP layers of each transport, for an expectation that names one
+TRANSPORT_LAYERS = {"L2": [], "IPv4": ["ip", "udp"], "IPv6": ["ipv6", "udp"]}
+
+
 def tshark_check(frames, expected, path):
     """Write `frames` to the capture `path` and decode each with tshark's PTP dissector as a Delay_Req, comparing
-    its fields with `expected` (a dict per frame with seq, domain, clock and port) and checking the IPv4 and UDP
-    checksums. Returns a list of problems. A missing tshark, a failed run and an undecoded frame are problems."""
+    its fields with `expected` (a dict per frame with seq, domain, clock and port, and optionally the transport and
+    any of OPTIONAL_FIELDS) and checking the IPv4 and UDP checksums. Returns a list of problems. A missing tshark, a
+    failed run, an undecoded or malformed frame and a missing or unparsed field are problems."""
     tshark = shutil.which("tshark")
     if tshark is None:
         return ["tshark is not installed, so the Delay_Req frames could not be decoded"]
@@ -738,23 +776,40 @@ def tshark_check(frames, expected, path):
     for index, (packet, exp) in enumerate(zip(packets, expected)):
         layers = packet.get("_source", {}).get("layers", {})
         where = f"Delay_Req {index} (seq {exp['seq']})"
+        if _malformed(layers):
+            problems.append(f"{where}: tshark marked the frame malformed")
         if "ptp" not in layers:
             problems.append(f"{where}: tshark found no PTP layer (layers {list(layers)})")
             continue
-        fields = _flatten(layers["ptp"])
+        fields = {"ptp": _flatten(layers["ptp"])}
         want = {
             "ptp.v2.messagetype": 1, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 44,
             "ptp.v2.domainnumber": exp["domain"], "ptp.v2.sequenceid": exp["seq"],
             "ptp.v2.clockidentity": exp["clock"], "ptp.v2.sourceportid": exp["port"], "ptp.v2.controlfield": 1,
             "ptp.v2.logmessageperiod": 127,
         }
-        for field_name, value in want.items():
-            seen = fields.get(field_name)
+        checks = [("ptp", name, 1, value) for name, value in want.items()]
+        unknown = set(exp) - {"seq", "domain", "clock", "port", "transport"} - set(OPTIONAL_FIELDS)
+        if unknown:
+            problems.append(f"{where}: no tshark field for the expectation {sorted(unknown)}")
+        for key, (layer, name, scale) in OPTIONAL_FIELDS.items():
+            if key in exp:
+                checks.append((layer, name, scale, exp[key]))
+        for layer, name, scale, value in checks:
+            if layer not in fields:
+                fields[layer] = _flatten(layers[layer]) if layer in layers else {}
+            seen = fields[layer].get(name)
+            number = None if seen is None else _number(seen)
             if seen is None:
-                problems.append(f"{where}: tshark gave no {field_name}")
-                continue
-            if int(seen, 0) != value:
-                problems.append(f"{where}: {field_name} is {seen}, expected {value}")
+                problems.append(f"{where}: tshark gave no {name}")
+            elif number is None:
+                problems.append(f"{where}: tshark gave {name} as {seen!r}, not a number")
+            elif number * scale != value:
+                problems.append(f"{where}: {name} is {seen}, expected {value}")
+        if "transport" in exp:
+            carried = sorted(name for name in ("ip", "ipv6", "udp") if name in layers)
+            if carried != TRANSPORT_LAYERS[exp["transport"]]:
+                problems.append(f"{where}: layers {carried} for {exp['transport']}")
         if "ip" in layers:
             status = _flatten(layers["ip"]).get("ip.checksum.status")
             if status != "1":
