@@ -1,16 +1,13 @@
 """Cycle bench for lh_ts_tx behind its register group: MAC model, request log, frame and outcome checks."""
 
-import os
-import re
-import shutil
 import struct
-import subprocess
 
 from cocotb.triggers import FallingEdge
-from scapy.all import IP, UDP, Dot1Q, Ether, IPv6, Raw, wrpcap
+from scapy.all import IP, UDP, Dot1Q, Ether, IPv6, Raw
 from scapy.utils import checksum
 from scapy.layers.inet6 import in6_chksum
 
+from lh_model.grandmaster import capture_path, tshark_check
 from lh_model.regs import RegisterMap
 
 REGS = RegisterMap()
@@ -159,53 +156,17 @@ def check_checksums(data, cfg):
         assert Ether(bytes(rebuilt))[UDP].chksum == packet[UDP].chksum
 
 
-_TSHARK_FIELD = re.compile(r"^\s+(?:[.01 ]+= )?([A-Za-z][A-Za-z ()]*?): (.*)$")
-
-
-def tshark_decode(path):
-    """Per-frame PTP fields and checksum verdicts from tshark's packet details."""
-    tshark = shutil.which("tshark")
-    assert tshark is not None, "tshark is missing, so the frames cannot be decoded"
-    result = subprocess.run(
-        [tshark, "-r", path, "-V", "-Y", "ptp", "-o", "ip.check_checksum:TRUE", "-o", "udp.check_checksum:TRUE"],
-        capture_output=True, text=True, timeout=120, check=False)
-    assert result.returncode == 0, f"tshark failed: {result.stderr}"
-    frames = []
-    for block in re.split(r"^Frame \d+:", result.stdout, flags=re.M)[1:]:
-        fields = {"text": block}
-        section = block.split("Precision Time Protocol (IEEE1588)", 1)
-        assert len(section) == 2, "tshark found no PTP message in a frame"
-        for line in section[1].splitlines():
-            match = _TSHARK_FIELD.match(line)
-            if match and match.group(1) not in fields:
-                fields[match.group(1)] = match.group(2)
-        frames.append(fields)
-    return frames
-
-
-def check_tshark(path, sent):
-    """Every written frame decodes as the Delay_Req it should be, with good checksums."""
-    decoded = tshark_decode(path)
-    assert len(decoded) == len(sent), f"tshark decoded {len(decoded)} PTP frames of {len(sent)}"
-    for fields, (cfg, seq, origin_sec, origin_ns) in zip(decoded, sent):
-        text = fields["text"]
-        assert "Malformed" not in text, text
-        expected = {
-            "messageType": "Delay_Req Message (0x1)", "versionPTP": "2", "messageLength": "44",
-            "domainNumber": str(cfg.domain), "flags": "0x0000", "correctionNs": "0 nanoseconds",
-            "ClockIdentity": f"0x{cfg.clock_id:016x}", "SourcePortID": str(cfg.port_number),
-            "sequenceId": str(seq), "controlField": "Delay_Req Message (1)", "logMessagePeriod": "127",
-            "originTimestamp (seconds)": str(origin_sec), "originTimestamp (nanoseconds)": str(origin_ns),
-        }
-        wrong = {key: (fields.get(key), value) for key, value in expected.items() if fields.get(key) != value}
-        assert not wrong, f"tshark fields (decoded, expected): {wrong}"
-        if cfg.transport == IPV4:
-            assert "[Header checksum status: Good]" in text, "tshark: IPv4 header checksum not good"
-            assert "[zero-value ignored]" in text
-        if cfg.transport == IPV6:
-            assert "[Checksum Status: Good]" in text, "tshark: UDP checksum not good"
-        if cfg.vlan_en:
-            assert re.search(rf"\bID: {cfg.vlan_vid}\b", text), "tshark: VLAN ID"
+def tshark_expected(cfg, seq, origin_sec, origin_ns):
+    """What tshark must decode from one Delay_Req, beside the checksum verdicts it always checks."""
+    expected = dict(seq=seq, domain=cfg.domain, clock=cfg.clock_id, port=cfg.port_number,
+                    transport=TRANSPORT_NAMES[cfg.transport], flags=0, correction_ns=0, correction_subns=0,
+                    origin_sec=origin_sec, origin_ns=origin_ns)
+    if cfg.vlan_en:
+        expected["vlan_id"] = cfg.vlan_vid
+    # The UDP checksum over IPv4 is sent as zero
+    if cfg.transport == IPV4:
+        expected["udp_checksum"] = 0
+    return expected
 
 
 # Register words: (name, mask of stored bits, reset value, shapes the frame)
@@ -594,8 +555,9 @@ class Bench:
 
     def write_pcap(self, name):
         """Write the frames to a capture beside the results and check tshark's decode of it."""
-        results = os.environ.get("COCOTB_RESULTS_FILE", "results.xml")
-        path = os.path.join(os.path.dirname(os.path.abspath(results)), f"{name}.pcap")
-        wrpcap(path, [Ether(data) for data, _ in self.frames_sent])
-        check_tshark(path, [sent for _, sent in self.frames_sent])
+        path = capture_path(name)
+        frames = [data for data, _ in self.frames_sent]
+        problems = tshark_check(frames, [tshark_expected(*sent) for _, sent in self.frames_sent], path)
+        assert not problems, f"{len(problems)} problems in the tshark decode of {len(frames)} frames; first: " + \
+            " | ".join(problems[:12])
         return path
