@@ -33,6 +33,11 @@ Checks not run
 Weaknesses
 ----------
 
+* While the record writer's main FIFO holds 16 records or more, both scrubbers pause, also while the ring has no
+  free buffer. Pending entries then wait, and their age-out takes effect only when the backlog has drained.
+* The record writer's memory-side tests check ``evt_done`` only at an ``IRQ_COUNT`` of 1 with ``IRQ_TIME`` off.
+  They take the error state to stop new data bursts and descriptor reads within two cycles, a latency the
+  specification does not give, and they wrap the ring only at sizes up to 16.
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.
@@ -75,9 +80,12 @@ Weaknesses
 * ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
   measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
   scenarios needs ``dv/scripts/coverage_gain.py`` run again.
-* In Verilator at seed 2, a coverage run of ``sync_reset`` stopped at time 0 on the matcher's ``a_wr_copy``
-  assertion, before the test had driven the reset. CI runs coverage at seed 1 only, and the cause is not
-  investigated.
+* The top-level harness starts its clock and reset low. Verilator gives every port copy of the clock its own random
+  start value, so before this a unit could see a rising edge at time 0, ahead of the reset the test drives. Since
+  the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs every other suite there at seed 1.
+* The top-level suites compare each Delay_Req's header fields and checksums in the tshark decode, but not its
+  originTimestamp, flags, correction or VLAN ID. The transmitter's own testbench compares those, through the same
+  decode.
 * The top-level monitors sleep in cycles that the harness marks idle (``tb_active``, ``tb_tim_tx_active``). A new
   valid that the monitor checks must also be added to ``tb_active``, or the cycles in which only it is high are
   skipped.
@@ -113,12 +121,4 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-* ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups`` fails at both seeds. With a 1 us memory latency and both
-  scrubbers retiring one-sided records behind line-rate lookups, the memory side falls behind, the main FIFO stays
-  full and the matcher queues overflow, so records are dropped and counted in loss records. The scrubber gate reads
-  only the matcher's own queue level. A forward servo step under line-rate traffic ages every pending entry at once
-  and makes exactly this load: ``system:test_system.test_servo_step_forward_under_line_rate`` dropped one pair
-  record at seed 1 on an earlier RTL and passes on this one. A fix that also closed the gate while the record
-  writer's main FIFO held 16 records or more removed the drops in both tests but made the stress suite fail at
-  seeds 1 and 3 (a loss record whose first drop time is after its last, and a record in an unexpected epoch). It
-  was taken back, and whether the design or the stress suite's model is at fault there is not known yet.
+None at present.
