@@ -384,6 +384,10 @@ come in one run. Whether the head write continues the last run is decided as it 
 and the head's buffer address is read from the table then too. An assertion compares the bases
 with the table at every data response.
 
+The completion unit's parameter ``LOG_DEPTH`` is the number of writes its log holds. It defaults to
+36, the 32 data bursts and 4 write-backs that can be in flight, and the record writer leaves it at
+that default, so the logic is the same as before the parameter. Only the formal proof sets it lower.
+
 Verification
 ------------
 

@@ -5,7 +5,10 @@
 module lh_rec_dma_cpl
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
-(
+#(
+    // Writes the log can hold, smaller only in the formal proof
+    parameter int LOG_DEPTH = TRACK_DEPTH
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_clear,
@@ -88,7 +91,7 @@ module lh_rec_dma_cpl
   trk_t trk_fifo_head;
   // The log's fill level is only checked through its ready
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(TRACK_DEPTH)-1:0] trk_fifo_count;
+  logic [$clog2(LOG_DEPTH)-1:0] trk_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic trk_load;
   logic trk_bypass;
@@ -149,7 +152,7 @@ module lh_rec_dma_cpl
   // whose push moves only its pointers
   lh_fifo #(
       .WIDTH    ($bits(trk_t)),
-      .DEPTH    (TRACK_DEPTH - 1),
+      .DEPTH    (LOG_DEPTH - 1),
       .LATE_PUSH(1'b1)
   ) u_track (
       .i_clk  (i_clk),
