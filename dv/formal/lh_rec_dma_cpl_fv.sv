@@ -1,0 +1,427 @@
+// Proof checker of lh_rec_dma_cpl: B matching, crediting, write-backs in ring order and error handling
+module lh_rec_dma_cpl_fv
+  import lh_pkg::*;
+  import lh_rec_dma_pkg::*;
+#(
+    parameter int LOG_DEPTH = 5,
+    parameter int MAX_DATA  = 3,
+    parameter int MAX_WB    = 2
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_clear,
+    input logic [AXI_ADDR_W-1:0] i_ring_base,
+    input logic [ RING_HI_W-1:0] i_ring_hi_inc,
+    input logic [          15:0] i_ring_mask,
+    input logic                  i_alloc_valid,
+    input logic                  i_alloc_bad,
+    input logic [AXI_ADDR_W-1:0] i_alloc_addr,
+    input logic [    SLOT_W-1:0] o_alloc_slot,
+    input logic                  o_table_room,
+    input logic                  i_issue_valid,
+    input logic [    SLOT_W-1:0] i_issue_slot,
+    input logic                  i_close_valid,
+    input logic [    SLOT_W-1:0] i_close_slot,
+    input logic                  i_close_timeout,
+    input logic                  i_close_reset,
+    input logic                  i_close_error,
+    input logic                  o_wb_valid,
+    input logic [AXI_ADDR_W-1:0] o_wb_addr,
+    input logic [          31:0] o_wb_count,
+    input logic [          31:0] o_wb_status,
+    input logic                  i_wb_issue,
+    input logic                  i_trk_valid,
+    input trk_t                  i_trk,
+    input logic                  i_axi_bvalid,
+    input logic                  o_axi_bready,
+    input logic [           1:0] i_axi_bresp,
+    input logic                  o_b_data,
+    input logic                  o_b_wb,
+    input logic                  o_lost_valid,
+    input weights_t              o_lost,
+    input logic                  o_berr,
+    input logic [AXI_ADDR_W-1:0] o_berr_addr,
+    input logic [           1:0] o_berr_resp,
+    input logic                  o_berr_wb,
+    input logic [          15:0] o_head,
+    input logic                  o_idle,
+    input logic                  trk_fifo_push,
+    input logic                  trk_fifo_ready,
+    input logic                  trk_valid_r,
+    input trk_t                  trk_head_r,
+    input logic [AXI_ADDR_W-1:0] trk_addr_r,
+    input logic                  credit,
+    input logic                  werr_r,
+    input logic [    SLOT_W:0]   alloc_ptr_r,
+    input logic [    SLOT_W:0]   wb_ptr_r,
+    input logic [    SLOT_W:0]   done_ptr_r,
+    input logic [          15:0] wb_idx_r,
+    input logic                  run_valid_r,
+    input logic [    SLOT_W-1:0] run_slot_r,
+    input weights_t              run_weight_r,
+    input logic [          31:0] run_acked_r,
+    input logic [TABLE_DEPTH-1:0] t_closed_r,
+    input logic [TABLE_DEPTH-1:0] t_bad_r,
+    input logic [TABLE_DEPTH-1:0] t_err_r,
+    input logic [TABLE_DEPTH-1:0] t_loss_r,
+    input logic [TABLE_DEPTH-1:0] t_timeout_r,
+    input logic [TABLE_DEPTH-1:0] t_reset_r,
+    input logic [AXI_ADDR_W-1:0] t_addr_r  [TABLE_DEPTH],
+    input logic [          31:0] t_acked_r [TABLE_DEPTH],
+    input logic [           5:0] t_out_r   [TABLE_DEPTH],
+    input weights_t              t_weight_r[TABLE_DEPTH],
+    input logic [$clog2(LOG_DEPTH)-1:0] log_count,
+    input logic [$clog2(LOG_DEPTH-1)-1:0] log_rd_ptr,
+    input logic [$clog2(LOG_DEPTH-1)-1:0] log_wr_ptr,
+    input trk_t                  log_entries[LOG_DEPTH-1]
+);
+
+  localparam int PTR_W = SLOT_W + 1;
+  localparam int FIFO_DEPTH = LOG_DEPTH - 1;
+  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int PEND_DEPTH = 2;
+  localparam int SEQ_LEN = 1 + FIFO_DEPTH + PEND_DEPTH;
+
+  logic started_r = 1'b0;
+  logic checking;
+  logic restart;
+
+  // Start in reset
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  assign checking = started_r && i_rst_n;
+  assign restart  = !i_rst_n || i_clear;
+
+  // Ring size, a power of two that changes only with a clear
+  logic [15:0] mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (restart) begin
+      mask_r <= i_ring_mask;
+    end
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume ((i_ring_mask & (i_ring_mask + 1'b1)) == '0);
+      assume (i_ring_mask != '0);
+      if (!restart) begin
+        assume (i_ring_mask == mask_r);
+      end
+    end
+  end
+
+  // Burst writer as the unit sees it
+  logic b_fire;
+  logic b_ok;
+  logic open_r;
+  logic [SLOT_W-1:0] open_slot_r;
+  logic [2:0] data_out_r;
+  logic [2:0] wb_out_r;
+  logic [3:0] logged_r;
+  logic [1:0] pend_count_r;
+  logic pend_wb_r[PEND_DEPTH];
+  logic [SLOT_W-1:0] pend_slot_r[PEND_DEPTH];
+  logic issue_any;
+  logic [SLOT_W-1:0] wb_slot;
+  logic [SLOT_W-1:0] done_slot;
+
+  assign b_fire = i_axi_bvalid && o_axi_bready;
+  assign b_ok = (i_axi_bresp == 2'b00);
+  assign issue_any = i_issue_valid || i_wb_issue;
+  assign wb_slot = wb_ptr_r[SLOT_W-1:0];
+  assign done_slot = done_ptr_r[SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else if (i_alloc_valid && !i_alloc_bad) begin
+      open_r <= 1'b1;
+    end else if (i_close_valid) begin
+      open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      open_slot_r <= o_alloc_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_out_r <= '0;
+      wb_out_r   <= '0;
+      logged_r   <= '0;
+    end else begin
+      data_out_r <= data_out_r + 3'(i_issue_valid) - 3'(o_b_data);
+      wb_out_r   <= wb_out_r + 3'(i_wb_issue) - 3'(o_b_wb);
+      logged_r   <= logged_r + 4'(i_trk_valid) - 4'(b_fire);
+    end
+  end
+
+  // Writes issued and not yet logged, in issue order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_count_r <= '0;
+    end else begin
+      pend_count_r <= pend_count_r + 2'(issue_any) - 2'(i_trk_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_trk_valid) begin
+      pend_wb_r[0]   <= pend_wb_r[1];
+      pend_slot_r[0] <= pend_slot_r[1];
+    end
+    if (issue_any) begin
+      pend_wb_r[int'(pend_count_r)-int'(i_trk_valid)]   <= i_wb_issue;
+      pend_slot_r[int'(pend_count_r)-int'(i_trk_valid)] <= i_wb_issue ? wb_slot : i_issue_slot;
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      // A buffer is taken only with room and none open, and bursts go to the open buffer
+      assume (!i_alloc_valid || (o_table_room && !open_r));
+      assume (!i_issue_valid || (open_r && i_issue_slot == open_slot_r));
+      assume (!i_close_valid || (open_r && i_close_slot == open_slot_r));
+      assume (!(i_close_timeout && (i_close_reset || i_close_error)));
+      assume (!(i_close_reset && i_close_error));
+      assume (!i_wb_issue || o_wb_valid);
+      assume (!(i_issue_valid && i_wb_issue));
+
+      // Outstanding bounds of the burst writer, from AW issue to B
+      assume (!i_issue_valid || int'(data_out_r) < MAX_DATA);
+      assume (!i_wb_issue || int'(wb_out_r) < MAX_WB);
+      assume (!issue_any || int'(pend_count_r) < PEND_DEPTH);
+
+      // A write is logged after its issue and in issue order
+      assume (!i_trk_valid || pend_count_r != '0);
+      if (i_trk_valid) begin
+        assume (i_trk.wb == pend_wb_r[0]);
+        if (!i_trk.wb) begin
+          assume (i_trk.slot == pend_slot_r[0]);
+          assume (i_trk.beats != '0 && int'(i_trk.beats) <= BURST_BEATS);
+        end
+      end
+
+      // B comes only for a logged write, as the last W beat is logged before it is presented
+      assume (!i_axi_bvalid || logged_r != '0);
+
+      // A clear comes from a drained ring
+      if (i_clear) begin
+        assume (!open_r && data_out_r == '0 && wb_out_r == '0 && pend_count_r == '0);
+        assume (alloc_ptr_r == done_ptr_r);
+        assume (!i_alloc_valid && !issue_any && !i_close_valid && !i_trk_valid);
+      end
+    end
+  end
+
+  // Data bursts issued to each buffer and not answered, and closed buffers
+  logic [2:0] out_r[TABLE_DEPTH];
+  logic [TABLE_DEPTH-1:0] closed_r;
+  logic [PTR_W-1:0] live;
+  logic [PTR_W-1:0] written;
+
+  assign live = alloc_ptr_r - done_ptr_r;
+  assign written = wb_ptr_r - done_ptr_r;
+
+  function automatic logic [SLOT_W-1:0] pos(input logic [SLOT_W-1:0] slot);
+    return slot - done_slot;
+  endfunction
+
+  function automatic logic is_live(input logic [SLOT_W-1:0] slot);
+    return PTR_W'(pos(slot)) < live;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < TABLE_DEPTH; slot++) begin
+      if (!i_rst_n) begin
+        out_r[slot] <= '0;
+      end else begin
+        out_r[slot] <= out_r[slot] + 3'(i_issue_valid && i_issue_slot == SLOT_W'(slot))
+            - 3'(o_b_data && trk_head_r.slot == SLOT_W'(slot));
+      end
+      if (i_alloc_valid && o_alloc_slot == SLOT_W'(slot)) begin
+        closed_r[slot] <= i_alloc_bad;
+      end else if (i_close_valid && i_close_slot == SLOT_W'(slot)) begin
+        closed_r[slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Ring index of the next buffer taken
+  logic [15:0] alloc_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (restart) begin
+      alloc_idx_r <= '0;
+    end else if (i_alloc_valid) begin
+      alloc_idx_r <= (alloc_idx_r + 1'b1) & mask_r;
+    end
+  end
+
+  logic run_live;
+
+  assign run_live = run_valid_r && is_live(run_slot_r);
+
+  // Writes in flight in log order: the head, the log FIFO, then the writes not yet logged
+  logic seq_valid[SEQ_LEN];
+  logic seq_wb[SEQ_LEN];
+  logic [SLOT_W-1:0] seq_slot[SEQ_LEN];
+  trk_t seq_trk[SEQ_LEN];
+  logic seq_ordered;
+  logic seq_live;
+  logic seq_pend_ok;
+  logic seq_zero_credit;
+  logic [3:0] seq_wbs;
+  logic [2:0] seq_data[TABLE_DEPTH];
+  logic [SLOT_W-1:0] last_pos;
+  logic seen_data;
+
+  always_comb begin
+    seq_valid[0] = trk_valid_r;
+    seq_trk[0] = trk_head_r;
+    for (int index = 0; index < FIFO_DEPTH; index++) begin
+      seq_valid[1+index] = index < int'(log_count);
+      seq_trk[1+index] = log_entries[FIFO_PTR_W'(log_rd_ptr + FIFO_PTR_W'(index))];
+    end
+    for (int index = 0; index < PEND_DEPTH; index++) begin
+      seq_valid[1+FIFO_DEPTH+index] = index < int'(pend_count_r);
+      seq_trk[1+FIFO_DEPTH+index] = '0;
+      seq_trk[1+FIFO_DEPTH+index].wb = pend_wb_r[index];
+      seq_trk[1+FIFO_DEPTH+index].slot = pend_slot_r[index];
+    end
+    for (int index = 0; index < SEQ_LEN; index++) begin
+      seq_wb[index] = seq_trk[index].wb;
+      seq_slot[index] = seq_trk[index].slot;
+    end
+
+    seq_ordered = 1'b1;
+    seq_live = 1'b1;
+    seq_pend_ok = 1'b1;
+    seq_zero_credit = 1'b1;
+    seq_wbs = '0;
+    seen_data = 1'b0;
+    last_pos = '0;
+    for (int slot = 0; slot < TABLE_DEPTH; slot++) begin
+      seq_data[slot] = '0;
+    end
+    for (int index = 0; index < SEQ_LEN; index++) begin
+      if (seq_valid[index]) begin
+        if (seq_wb[index]) begin
+          seq_wbs = seq_wbs + 1'b1;
+        end else begin
+          seq_data[seq_slot[index]] = seq_data[seq_slot[index]] + 1'b1;
+          seq_live = seq_live && is_live(seq_slot[index]) && (PTR_W'(pos(seq_slot[index])) >= written);
+          seq_ordered = seq_ordered && (!seen_data || pos(seq_slot[index]) >= last_pos)
+              && (!run_live || pos(seq_slot[index]) >= pos(run_slot_r));
+          if (!(run_valid_r && run_slot_r == seq_slot[index])) begin
+            seq_zero_credit = seq_zero_credit && (t_acked_r[seq_slot[index]] == '0)
+                && (t_weight_r[seq_slot[index]] == '0);
+          end
+          if (index <= FIFO_DEPTH) begin
+            seq_pend_ok = seq_pend_ok && (seq_trk[index].beats != '0)
+                && (int'(seq_trk[index].beats) <= BURST_BEATS);
+          end
+          seen_data = 1'b1;
+          last_pos = pos(seq_slot[index]);
+        end
+      end
+    end
+  end
+
+  // Per buffer: outstanding bursts, closing and credits
+  logic slots_out;
+  logic slots_closed;
+  logic slots_credit;
+
+  always_comb begin
+    slots_out = 1'b1;
+    slots_closed = 1'b1;
+    slots_credit = 1'b1;
+    for (int slot = 0; slot < TABLE_DEPTH; slot++) begin
+      slots_out = slots_out && (out_r[slot] == seq_data[slot]) && (out_r[slot] == '0 || is_live(SLOT_W'(slot)));
+      if (is_live(SLOT_W'(slot))) begin
+        slots_out = slots_out && (t_out_r[slot] == 6'(out_r[slot]));
+        slots_closed = slots_closed && (t_closed_r[slot] == closed_r[slot])
+            && (closed_r[slot] || (open_r && open_slot_r == SLOT_W'(slot)))
+            && (PTR_W'(pos(SLOT_W'(slot))) >= written || (closed_r[slot] && out_r[slot] == '0));
+        if (!(run_live && pos(SLOT_W'(slot)) <= pos(run_slot_r))) begin
+          slots_credit = slots_credit && (t_acked_r[slot] == '0) && (t_weight_r[slot] == '0);
+        end
+      end
+    end
+  end
+
+  // Bounds
+  always_comb begin
+    if (checking) begin
+      a_log_room : assert (!trk_fifo_push || trk_fifo_ready);
+      a_counts : assert (int'(data_out_r) <= MAX_DATA && int'(wb_out_r) <= MAX_WB
+          && int'(pend_count_r) <= PEND_DEPTH && int'(log_count) <= FIFO_DEPTH);
+      a_log_ptr : assert (FIFO_PTR_W'(log_wr_ptr - log_rd_ptr) == FIFO_PTR_W'(log_count));
+      a_log_count : assert (4'(log_count) + 4'(trk_valid_r) == logged_r);
+      a_bready : assert (o_axi_bready == (logged_r != '0));
+      a_in_flight : assert (4'(logged_r) + 4'(pend_count_r) == 4'(data_out_r) + 4'(wb_out_r));
+      a_table_bound : assert (live <= PTR_W'(TABLE_DEPTH));
+      a_written_bound : assert (written <= live);
+      a_wb_out : assert (PTR_W'(wb_out_r) == written);
+      a_table_room : assert (o_table_room == (live != PTR_W'(TABLE_DEPTH)));
+      a_idle : assert (o_idle == (live == '0 && logged_r == '0));
+      a_seq_wbs : assert (seq_wbs == 4'(wb_out_r));
+      a_seq_live : assert (seq_live && seq_pend_ok && (log_count == '0 || trk_valid_r));
+      a_open : assert (!open_r || (is_live(open_slot_r) && pos(open_slot_r) == SLOT_W'(live - 1'b1)
+          && !closed_r[open_slot_r]));
+      a_slots_out : assert (slots_out);
+      a_slots_closed : assert (slots_closed);
+      a_ring_alloc : assert (alloc_idx_r == ((o_head + 16'(live)) & mask_r));
+      a_ring_wb : assert (wb_idx_r == ((o_head + 16'(written)) & mask_r));
+      a_ring_head : assert (o_head == (o_head & mask_r));
+    end
+  end
+
+  // Credits in one run per buffer
+  always_comb begin
+    if (checking) begin
+      a_seq_ordered : assert (seq_ordered);
+      a_zero_credit : assert (seq_zero_credit);
+      a_slots_credit : assert (slots_credit);
+      a_run : assert (!run_valid_r
+          || (run_acked_r == t_acked_r[run_slot_r] && run_weight_r == t_weight_r[run_slot_r]));
+      a_head_run : assert (!(trk_valid_r && !trk_head_r.wb)
+          || (run_valid_r && run_slot_r == trk_head_r.slot)
+          || (t_acked_r[trk_head_r.slot] == '0 && t_weight_r[trk_head_r.slot] == '0));
+      a_head_addr : assert (!(trk_valid_r && !trk_head_r.wb) || trk_addr_r == t_addr_r[trk_head_r.slot]);
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      c_log_full : cover (logged_r == 4'(LOG_DEPTH));
+      c_table_full : cover (live == PTR_W'(TABLE_DEPTH) && b_fire);
+      c_table_wrap : cover (alloc_ptr_r == '0 && done_ptr_r == PTR_W'(TABLE_DEPTH) && live != '0);
+      c_ring_wrap : cover (o_b_wb && o_head == mask_r && mask_r == 16'd1 && alloc_ptr_r > 2);
+    end
+  end
+
+endmodule
+
+bind lh_rec_dma_cpl lh_rec_dma_cpl_fv #(
+    .LOG_DEPTH(LOG_DEPTH)
+) u_fv (
+    .*,
+    .log_count  (u_track.count_r),
+    .log_rd_ptr (u_track.rd_ptr_r),
+    .log_wr_ptr (u_track.wr_ptr_r),
+    .log_entries(u_track.entries_r)
+);
