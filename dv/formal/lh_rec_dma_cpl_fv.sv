@@ -398,12 +398,265 @@ module lh_rec_dma_cpl_fv
       a_slots_credit : assert (slots_credit);
       a_run : assert (!run_valid_r
           || (run_acked_r == t_acked_r[run_slot_r] && run_weight_r == t_weight_r[run_slot_r]));
-      a_head_run : assert (!(trk_valid_r && !trk_head_r.wb)
-          || (run_valid_r && run_slot_r == trk_head_r.slot)
-          || (t_acked_r[trk_head_r.slot] == '0 && t_weight_r[trk_head_r.slot] == '0));
+      a_head_run : assert (!(trk_valid_r && !trk_head_r.wb) || (run_valid_r && run_slot_r == trk_head_r.slot));
       a_head_addr : assert (!(trk_valid_r && !trk_head_r.wb) || trk_addr_r == t_addr_r[trk_head_r.slot]);
     end
   end
+
+  // Followed writes and buffers cost more, so they run as tasks of their own
+`ifdef CPL_ONCE
+  // Sticky write error as the specification gives it
+  logic werr_model_r;
+
+  always_ff @(posedge i_clk) begin
+    if (restart) begin
+      werr_model_r <= 1'b0;
+    end else if (b_fire && !b_ok) begin
+      werr_model_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      a_werr : assert (werr_r == werr_model_r);
+    end
+  end
+
+  // Followed data burst, picked freely as it is logged
+  logic pick_burst;
+  logic burst_r;
+  trk_t burst_trk_r;
+  logic [3:0] burst_ahead_r;
+  logic burst_answer;
+  logic burst_lost_r;
+  logic burst_err_r;
+  logic [AXI_ADDR_W-1:0] burst_err_addr_r;
+  logic [1:0] burst_resp_r;
+  weights_t burst_weight;
+
+  assign burst_answer = burst_r && (burst_ahead_r == '0) && b_fire;
+
+  always_comb begin
+    for (int source = 0; source < N_FEEDS; source++) begin
+      burst_weight[source] = burst_trk_r.mweight[source];
+      burst_weight[N_FEEDS+source] = CNT_W'(burst_trk_r.hcount[source]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_r <= 1'b0;
+    end else if (burst_answer) begin
+      burst_r <= 1'b0;
+    end else if (!burst_r && pick_burst && i_trk_valid && !i_trk.wb) begin
+      burst_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!burst_r) begin
+      burst_trk_r   <= i_trk;
+      burst_ahead_r <= logged_r - 4'(b_fire);
+    end else if (b_fire) begin
+      burst_ahead_r <= burst_ahead_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    burst_lost_r     <= i_rst_n && burst_answer && !credit;
+    burst_err_r      <= i_rst_n && burst_answer && !b_ok;
+    burst_err_addr_r <= t_addr_r[burst_trk_r.slot] + AXI_ADDR_W'(t_acked_r[burst_trk_r.slot]);
+    burst_resp_r     <= i_axi_bresp;
+  end
+
+  logic burst_in_log;
+
+  always_comb begin
+    burst_in_log = 1'b0;
+    for (int index = 0; index <= FIFO_DEPTH; index++) begin
+      if (index == int'(burst_ahead_r)) begin
+        burst_in_log = seq_valid[index] && (seq_trk[index] == burst_trk_r);
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      // The burst waits in the log behind the writes logged before it
+      a_burst_kept : assert (!burst_r || (burst_ahead_r < logged_r && burst_in_log && !burst_trk_r.wb));
+
+      // Its B is taken against it alone, and credits only without an error so far
+      if (burst_answer) begin
+        a_burst_b : assert (o_b_data && !o_b_wb && trk_head_r == burst_trk_r);
+        a_burst_credit : assert (credit == (b_ok && !werr_model_r));
+      end
+
+      // An uncredited burst is counted lost with its weights
+      if (burst_lost_r) begin
+        a_burst_lost : assert (o_lost_valid && o_lost == burst_weight);
+      end
+      if (burst_err_r) begin
+        a_burst_err : assert (o_berr && !o_berr_wb && o_berr_resp == burst_resp_r
+            && o_berr_addr == burst_err_addr_r);
+      end
+    end
+  end
+
+  // Followed buffer, picked freely as it is taken
+  logic pick_buffer;
+  logic buffer_r;
+  logic [SLOT_W-1:0] buffer_slot_r;
+  logic [15:0] buffer_idx_r;
+  logic [AXI_ADDR_W-1:0] buffer_addr_r;
+  logic [3:0] buffer_wb_ahead_r;
+  logic [3:0] buffer_done_ahead_r;
+  logic buffer_written_r;
+  logic [31:0] buffer_bytes_r;
+  weights_t buffer_weight_r;
+  logic [31:0] buffer_status_r;
+  logic buffer_burst;
+  logic buffer_wb;
+  logic buffer_done;
+  logic buffer_done_r;
+  logic buffer_lost_r;
+  logic buffer_err_r;
+  logic [15:0] buffer_next_idx_r;
+  logic [AXI_ADDR_W-1:0] buffer_desc_r;
+  weights_t credit_weight;
+
+  assign buffer_burst = buffer_r && o_b_data && trk_head_r.slot == buffer_slot_r;
+  assign buffer_wb = buffer_r && !buffer_written_r && (buffer_wb_ahead_r == '0) && i_wb_issue;
+  assign buffer_done = buffer_r && (buffer_done_ahead_r == '0) && o_b_wb;
+
+  always_comb begin
+    for (int source = 0; source < N_FEEDS; source++) begin
+      credit_weight[source] = trk_head_r.mweight[source];
+      credit_weight[N_FEEDS+source] = CNT_W'(trk_head_r.hcount[source]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_r <= 1'b0;
+    end else if (buffer_done) begin
+      buffer_r <= 1'b0;
+    end else if (!buffer_r && pick_buffer && i_alloc_valid) begin
+      buffer_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!buffer_r) begin
+      buffer_slot_r       <= o_alloc_slot;
+      buffer_idx_r        <= alloc_idx_r;
+      buffer_addr_r       <= i_alloc_addr;
+      buffer_wb_ahead_r   <= 4'(live - written) - 4'(i_wb_issue);
+      buffer_done_ahead_r <= 4'(live) - 4'(o_b_wb);
+      buffer_written_r    <= 1'b0;
+      buffer_bytes_r      <= '0;
+      buffer_weight_r     <= '0;
+      buffer_status_r     <= '0;
+      buffer_status_r[DESC_ST_DONE] <= 1'b1;
+      buffer_status_r[DESC_ST_BAD]  <= i_alloc_bad;
+    end else begin
+      if (i_wb_issue && buffer_wb_ahead_r != '0) begin
+        buffer_wb_ahead_r <= buffer_wb_ahead_r - 1'b1;
+      end
+      if (o_b_wb) begin
+        buffer_done_ahead_r <= buffer_done_ahead_r - 1'b1;
+      end
+      if (buffer_wb) begin
+        buffer_written_r <= 1'b1;
+      end
+      if (i_close_valid && i_close_slot == buffer_slot_r) begin
+        buffer_status_r[DESC_ST_TIMEOUT] <= i_close_timeout;
+        buffer_status_r[DESC_ST_RESET]   <= i_close_reset;
+        if (i_close_error) begin
+          buffer_status_r[DESC_ST_ERROR] <= 1'b1;
+        end
+      end
+      if (buffer_burst) begin
+        if (b_ok && !werr_model_r) begin
+          buffer_bytes_r  <= buffer_bytes_r + (32'(trk_head_r.beats) << BEAT_SHIFT);
+          for (int source = 0; source < N_REC_SRC; source++) begin
+            buffer_weight_r[source] <= buffer_weight_r[source] + credit_weight[source];
+          end
+          if (trk_head_r.has_loss) begin
+            buffer_status_r[DESC_ST_LOSS] <= 1'b1;
+          end
+        end else begin
+          buffer_status_r[DESC_ST_ERROR] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    buffer_done_r     <= i_rst_n && buffer_done;
+    buffer_lost_r     <= i_rst_n && buffer_done && !b_ok;
+    buffer_err_r      <= i_rst_n && buffer_done && !b_ok;
+    buffer_next_idx_r <= (buffer_idx_r + 1'b1) & mask_r;
+    buffer_desc_r     <= desc_addr(i_ring_base, i_ring_hi_inc, buffer_idx_r);
+  end
+
+  always_comb begin
+    if (checking) begin
+      // Where the followed buffer sits, and what the table holds for it
+      if (buffer_r) begin
+        a_buffer_live : assert (is_live(buffer_slot_r) && 4'(pos(buffer_slot_r)) == buffer_done_ahead_r);
+        a_buffer_order : assert (buffer_written_r == (PTR_W'(pos(buffer_slot_r)) < written)
+            && (buffer_written_r || buffer_wb_ahead_r == 4'(PTR_W'(pos(buffer_slot_r)) - written)));
+        a_buffer_idx : assert (buffer_idx_r == ((o_head + 16'(pos(buffer_slot_r))) & mask_r));
+        a_buffer_credit : assert (t_acked_r[buffer_slot_r] == buffer_bytes_r
+            && t_weight_r[buffer_slot_r] == buffer_weight_r && t_addr_r[buffer_slot_r] == buffer_addr_r);
+        a_buffer_flags : assert (t_err_r[buffer_slot_r] == buffer_status_r[DESC_ST_ERROR]
+            && t_loss_r[buffer_slot_r] == buffer_status_r[DESC_ST_LOSS]
+            && t_bad_r[buffer_slot_r] == buffer_status_r[DESC_ST_BAD]
+            && t_timeout_r[buffer_slot_r] == buffer_status_r[DESC_ST_TIMEOUT]
+            && t_reset_r[buffer_slot_r] == buffer_status_r[DESC_ST_RESET]
+            && buffer_status_r[DESC_ST_DONE] && buffer_status_r[31:DESC_ST_RESET+1] == '0);
+        a_buffer_closed : assert (!buffer_status_r[DESC_ST_BAD] || closed_r[buffer_slot_r]);
+        a_buffer_once : assert (!(buffer_written_r && i_wb_issue && wb_slot == buffer_slot_r));
+      end
+
+      // Written back in its ring place, once closed and every burst into it answered
+      if (buffer_wb) begin
+        a_wb_slot : assert (wb_slot == buffer_slot_r);
+        a_wb_ready : assert (closed_r[buffer_slot_r] && out_r[buffer_slot_r] == '0);
+        a_wb_addr : assert (o_wb_addr == desc_addr(i_ring_base, i_ring_hi_inc, buffer_idx_r));
+        a_wb_count : assert (o_wb_count == buffer_bytes_r);
+        a_wb_status : assert (o_wb_status == buffer_status_r);
+      end
+      if (buffer_r && i_wb_issue && !buffer_wb) begin
+        a_wb_other : assert (wb_slot != buffer_slot_r);
+      end
+
+      // Its write-back's B advances the head past it, and an error loses its credited records
+      if (buffer_done) begin
+        a_done_written : assert (buffer_written_r && trk_head_r.wb);
+      end
+      if (buffer_done_r) begin
+        a_done_head : assert (o_head == buffer_next_idx_r);
+      end
+      if (buffer_lost_r) begin
+        a_done_lost : assert (o_lost_valid && o_lost == buffer_weight_r);
+      end
+      if (buffer_err_r) begin
+        a_done_err : assert (o_berr && o_berr_wb && o_berr_addr == buffer_desc_r);
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      c_burst_credit : cover (burst_answer && credit);
+      c_burst_lost : cover (burst_lost_r);
+      c_buffer_wb : cover (buffer_wb && buffer_bytes_r != '0);
+      c_buffer_err : cover (buffer_wb && buffer_status_r[DESC_ST_ERROR] && buffer_bytes_r != '0);
+      c_buffer_lost : cover (buffer_lost_r && buffer_weight_r != '0);
+    end
+  end
+`endif
 
   always_comb begin
     if (checking) begin
