@@ -601,4 +601,173 @@ module tb_lh_formal_sva;
       .o_idle       (df_idle)
   );
 
+  // Completion unit behind a second burst writer, with a ring that crosses a carry of its base
+  localparam logic [AXI_ADDR_W-1:0] CP_RING_BASE = 64'h0000_0001_FFFF_FF00;
+  localparam logic [RING_HI_W-1:0] CP_RING_HI_INC = CP_RING_BASE[AXI_ADDR_W-1:RING_LOW_W] + 1'b1;
+
+  logic cp_running;
+  logic cp_resetting;
+  logic cp_clear;
+  logic [15:0] cp_ring_mask;
+  logic cp_head_valid;
+  logic [AXI_ADDR_W-1:0] cp_head_addr;
+  logic [31:0] cp_head_length;
+  logic cp_head_bad;
+  logic cp_push;
+  logic cp_push_ready;
+  logic [QENT_W-1:0] cp_push_data;
+  logic cp_q_valid;
+  logic cp_q_pop;
+  logic [QENT_W-1:0] cp_q_data;
+  logic cp_awready;
+  logic cp_wready;
+  logic cp_bvalid;
+  logic cp_bready;
+  logic [1:0] cp_bresp;
+  logic cp_burst_idle;
+  logic cp_idle;
+  logic cp_table_room;
+  logic [SLOT_W-1:0] cp_alloc_slot;
+  logic cp_alloc_valid;
+  logic cp_alloc_bad;
+  logic cp_alloc_irq;
+  logic [AXI_ADDR_W-1:0] cp_alloc_addr;
+  logic cp_issue_valid;
+  logic [SLOT_W-1:0] cp_issue_slot;
+  logic cp_close_valid;
+  logic [SLOT_W-1:0] cp_close_slot;
+  logic cp_close_timeout;
+  logic cp_close_reset;
+  logic cp_close_error;
+  logic cp_wb_valid;
+  logic [AXI_ADDR_W-1:0] cp_wb_addr;
+  logic [31:0] cp_wb_count;
+  logic [31:0] cp_wb_status;
+  logic cp_wb_issue;
+  logic cp_b_data;
+  logic cp_b_wb;
+  logic cp_trk_valid;
+  trk_t cp_trk;
+
+  lh_fifo #(
+      .WIDTH(QENT_W),
+      .DEPTH(MAIN_DEPTH)
+  ) u_cp_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cp_push),
+      .o_ready(cp_push_ready),
+      .i_data (cp_push_data),
+      .o_valid(cp_q_valid),
+      .i_ready(cp_q_pop),
+      .o_data (cp_q_data),
+      .o_count()
+  );
+
+  lh_rec_dma_burst u_cp_burst (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_running       (cp_running),
+      .i_resetting     (cp_resetting),
+      .i_flush_time    (16'd10),
+      .i_buf_timeout   (32'd200),
+      .i_head_valid    (cp_head_valid),
+      .i_head_addr     (cp_head_addr),
+      .i_head_length   (cp_head_length),
+      .i_head_irq      (1'b0),
+      .i_head_bad      (cp_head_bad),
+      .o_head_pop      (),
+      .i_table_room    (cp_table_room),
+      .i_alloc_slot    (cp_alloc_slot),
+      .o_alloc_valid   (cp_alloc_valid),
+      .o_alloc_bad     (cp_alloc_bad),
+      .o_alloc_irq     (cp_alloc_irq),
+      .o_alloc_addr    (cp_alloc_addr),
+      .o_issue_valid   (cp_issue_valid),
+      .o_issue_slot    (cp_issue_slot),
+      .o_close_valid   (cp_close_valid),
+      .o_close_slot    (cp_close_slot),
+      .o_close_timeout (cp_close_timeout),
+      .o_close_reset   (cp_close_reset),
+      .o_close_error   (cp_close_error),
+      .i_wb_valid      (cp_wb_valid),
+      .i_wb_addr       (cp_wb_addr),
+      .i_wb_count      (cp_wb_count),
+      .i_wb_status     (cp_wb_status),
+      .o_wb_issue      (cp_wb_issue),
+      .i_b_data        (cp_b_data),
+      .i_b_wb          (cp_b_wb),
+      .o_trk_valid     (cp_trk_valid),
+      .o_trk           (cp_trk),
+      .i_q_push        (cp_push && cp_push_ready),
+      .i_q_valid       (cp_q_valid),
+      .i_q_data        (cp_q_data),
+      .o_q_pop         (cp_q_pop),
+      .o_discard       (),
+      .o_discard_src   (),
+      .o_discard_weight(),
+      .o_axi_awvalid   (),
+      .i_axi_awready   (cp_awready),
+      .o_axi_awaddr    (),
+      .o_axi_awlen     (),
+      .o_axi_wvalid    (),
+      .i_axi_wready    (cp_wready),
+      .o_axi_wdata     (),
+      .o_axi_wstrb     (),
+      .o_axi_wlast     (),
+      .o_idle          (cp_burst_idle),
+      .o_data_out      (),
+      .o_wb_out        (),
+      .o_burst         ()
+  );
+
+  lh_rec_dma_cpl u_cpl (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (cp_clear),
+      .i_ring_base      (CP_RING_BASE),
+      .i_ring_hi_inc    (CP_RING_HI_INC),
+      .i_ring_mask      (cp_ring_mask),
+      .i_irq_count      (8'd3),
+      .i_irq_time       (32'd50),
+      .i_alloc_valid    (cp_alloc_valid),
+      .i_alloc_bad      (cp_alloc_bad),
+      .i_alloc_irq      (cp_alloc_irq),
+      .i_alloc_addr     (cp_alloc_addr),
+      .o_alloc_slot     (cp_alloc_slot),
+      .o_table_room     (cp_table_room),
+      .i_issue_valid    (cp_issue_valid),
+      .i_issue_slot     (cp_issue_slot),
+      .i_close_valid    (cp_close_valid),
+      .i_close_slot     (cp_close_slot),
+      .i_close_timeout  (cp_close_timeout),
+      .i_close_reset    (cp_close_reset),
+      .i_close_error    (cp_close_error),
+      .o_wb_valid       (cp_wb_valid),
+      .o_wb_addr        (cp_wb_addr),
+      .o_wb_count       (cp_wb_count),
+      .o_wb_status      (cp_wb_status),
+      .i_wb_issue       (cp_wb_issue),
+      .i_trk_valid      (cp_trk_valid),
+      .i_trk            (cp_trk),
+      .i_axi_bvalid     (cp_bvalid),
+      .o_axi_bready     (cp_bready),
+      .i_axi_bresp      (cp_bresp),
+      .o_b_data         (cp_b_data),
+      .o_b_wb           (cp_b_wb),
+      .o_lost_valid     (),
+      .o_lost           (),
+      .o_berr           (),
+      .o_berr_addr      (),
+      .o_berr_resp      (),
+      .o_berr_wb        (),
+      .o_head           (),
+      .o_evt_done       (),
+      .o_cnt_records    (),
+      .o_cnt_completions(),
+      .o_cnt_bad_desc   (),
+      .o_cnt_bresp_err  (),
+      .o_idle           (cp_idle)
+  );
+
 endmodule

@@ -84,6 +84,8 @@ class Bench:
         self.df_posted = 0
         self.df_tail = 0
         self.df_running = False
+        self.cp_running = True
+        self.cp_mask = 3
 
     def drive_idle(self):
         dut = self.dut
@@ -97,7 +99,9 @@ class Bench:
                      "bw_running", "bw_resetting",
                      "bw_head_valid", "bw_head_bad", "bw_table_room", "bw_wb_valid", "bw_b_data", "bw_b_wb",
                      "bw_push", "bw_awready", "bw_wready", "df_running", "df_clear", "df_tail_wr",
-                     "df_arready", "df_rvalid", "df_head_pop"):
+                     "df_arready", "df_rvalid", "df_head_pop",
+                     "cp_running", "cp_resetting", "cp_clear", "cp_head_valid", "cp_head_bad", "cp_push",
+                     "cp_awready", "cp_wready", "cp_bvalid"):
             getattr(dut, name).value = 0
         dut.fifo_in_data.value = 0
         dut.ram_wr_addr.value = 0
@@ -147,6 +151,9 @@ class Bench:
         dut.df_ring_mask.value = self.df_mask
         dut.df_tail.value = 0
         dut.df_rresp.value = 0
+        dut.cp_ring_mask.value = self.cp_mask
+        dut.cp_push_data.value = 0
+        dut.cp_bresp.value = 0
 
     def reset_models(self):
         self.fifo_models = [deque(), deque()]
@@ -164,6 +171,7 @@ class Bench:
         self.df_posted = 0
         self.df_tail = 0
         self.df_running = False
+        self.cp_running = True
 
     # Outputs of the cycle that has just ended, sampled before its rising edge
     def sample(self, in_reset):
@@ -448,6 +456,35 @@ class Bench:
         dut.df_rresp.value = rng.choice((0, 0, 0, 0, 0, 0, 0, 2))
         dut.df_head_pop.value = int(rng.random() < 0.3)
 
+        # Completion unit: a burst writer in front of it, a memory that answers each logged write after a
+        # random wait and fails one in a hundred, the ring stopped after a failure, and a clear with a new
+        # ring size of 2, 4 or 8 once the stopped ring has drained
+        drained = (not self.cp_running and int(dut.cp_burst_idle.value) and int(dut.cp_idle.value)
+                   and not int(dut.cp_q_valid.value))
+        clear = drained and rng.random() < 0.1
+        if clear:
+            self.cp_mask = rng.choice((1, 3, 7))
+        elif rng.random() < (0.002 if self.cp_running else 0.01):
+            self.cp_running = not self.cp_running
+        answer = int(dut.cp_bready.value) and rng.random() < 0.3
+        failed = answer and rng.random() < 0.01
+        if failed:
+            self.cp_running = False
+        dut.cp_clear.value = int(clear)
+        dut.cp_ring_mask.value = self.cp_mask
+        dut.cp_running.value = int(self.cp_running)
+        dut.cp_resetting.value = rng.getrandbits(1)
+        dut.cp_head_valid.value = int(rng.random() < 0.6)
+        dut.cp_head_addr.value = rng.randrange(1, 1 << 20) << 8
+        dut.cp_head_length.value = rng.choice((256, 512, 1024))
+        dut.cp_head_bad.value = int(rng.random() < 0.05)
+        dut.cp_push.value = int(rng.random() < 0.5)
+        dut.cp_push_data.value = rng.getrandbits(259)
+        dut.cp_awready.value = int(rng.random() < 0.7)
+        dut.cp_wready.value = int(rng.random() < 0.8)
+        dut.cp_bvalid.value = int(answer)
+        dut.cp_bresp.value = rng.choice((2, 3)) if failed else 0
+
 
 def counter(handle):
     return int(handle.value)
@@ -507,6 +544,10 @@ async def proof_properties_under_random_traffic(dut):
         "records written by the burst writer": counter(dut.u_burst.u_sva.tracked_written),
         "records discarded by the burst writer": counter(dut.u_burst.u_sva.tracked_discarded),
         "descriptor fetches held at the tail": counter(dut.u_fetch.u_sva.stops_seen),
+        "bursts credited by the completion unit": counter(dut.u_cpl.u_sva.bursts_credited),
+        "bursts lost by the completion unit": counter(dut.u_cpl.u_sva.bursts_lost),
+        "buffers written back with bytes": counter(dut.u_cpl.u_sva.buffers_written),
+        "buffers written back with an error": counter(dut.u_cpl.u_sva.buffers_failed),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
