@@ -1,14 +1,11 @@
 # lh_rec_dma_cpl: B matching, crediting, write-backs in ring order and errors, by k-induction
 [tasks]
-bounds
-once
+prove
 cover
 
 [options]
-bounds: mode prove
-bounds: depth 4
-once: mode prove
-once: depth 4
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 24
 
@@ -16,9 +13,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-bounds: read_slang -G LOG_DEPTH=5 --top lh_rec_dma_cpl lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_cpl.sv lh_rec_dma_cpl_fv.sv
-once: read_slang -D CPL_ONCE -G LOG_DEPTH=5 --top lh_rec_dma_cpl lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_cpl.sv lh_rec_dma_cpl_fv.sv
-cover: read_slang -D CPL_ONCE -G LOG_DEPTH=5 --top lh_rec_dma_cpl lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_cpl.sv lh_rec_dma_cpl_fv.sv
+read_slang -G LOG_DEPTH=5 --top lh_rec_dma_cpl lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_cpl.sv lh_rec_dma_cpl_fv.sv
 prep -top lh_rec_dma_cpl
 
 [files]

@@ -281,7 +281,7 @@ module lh_rec_dma_cpl_fv
   trk_t seq_trk[SEQ_LEN];
   logic seq_ordered;
   logic seq_live;
-  logic seq_pend_ok;
+  logic seq_beats_ok;
   logic seq_zero_credit;
   logic [3:0] seq_wbs;
   logic [2:0] seq_data[TABLE_DEPTH];
@@ -308,7 +308,7 @@ module lh_rec_dma_cpl_fv
 
     seq_ordered = 1'b1;
     seq_live = 1'b1;
-    seq_pend_ok = 1'b1;
+    seq_beats_ok = 1'b1;
     seq_zero_credit = 1'b1;
     seq_wbs = '0;
     seen_data = 1'b0;
@@ -330,7 +330,7 @@ module lh_rec_dma_cpl_fv
                 && (t_weight_r[seq_slot[index]] == '0);
           end
           if (index <= FIFO_DEPTH) begin
-            seq_pend_ok = seq_pend_ok && (seq_trk[index].beats != '0)
+            seq_beats_ok = seq_beats_ok && (seq_trk[index].beats != '0)
                 && (int'(seq_trk[index].beats) <= BURST_BEATS);
           end
           seen_data = 1'b1;
@@ -379,7 +379,7 @@ module lh_rec_dma_cpl_fv
       a_table_room : assert (o_table_room == (live != PTR_W'(TABLE_DEPTH)));
       a_idle : assert (o_idle == (live == '0 && logged_r == '0));
       a_seq_wbs : assert (seq_wbs == 4'(wb_out_r));
-      a_seq_live : assert (seq_live && seq_pend_ok && (log_count == '0 || trk_valid_r));
+      a_seq_live : assert (seq_live && seq_beats_ok && (log_count == '0 || trk_valid_r));
       a_open : assert (!open_r || (is_live(open_slot_r) && pos(open_slot_r) == SLOT_W'(live - 1'b1)
           && !closed_r[open_slot_r]));
       a_slots_out : assert (slots_out);
@@ -403,8 +403,6 @@ module lh_rec_dma_cpl_fv
     end
   end
 
-  // Followed writes and buffers cost more, so they run as tasks of their own
-`ifdef CPL_ONCE
   // Sticky write error as the specification gives it
   logic werr_model_r;
 
@@ -656,7 +654,6 @@ module lh_rec_dma_cpl_fv
       c_buffer_lost : cover (buffer_lost_r && buffer_weight_r != '0);
     end
   end
-`endif
 
   always_comb begin
     if (checking) begin

@@ -308,7 +308,7 @@ module lh_rec_dma_cpl_sva
   trk_t seq_trk[SEQ_LEN];
   logic seq_ordered;
   logic seq_live;
-  logic seq_pend_ok;
+  logic seq_beats_ok;
   logic seq_zero_credit;
   logic [5:0] seq_wbs;
   logic [5:0] seq_data[TABLE_DEPTH];
@@ -335,7 +335,7 @@ module lh_rec_dma_cpl_sva
 
     seq_ordered = 1'b1;
     seq_live = 1'b1;
-    seq_pend_ok = 1'b1;
+    seq_beats_ok = 1'b1;
     seq_zero_credit = 1'b1;
     seq_wbs = '0;
     seen_data = 1'b0;
@@ -357,7 +357,7 @@ module lh_rec_dma_cpl_sva
                 && (t_weight_r[seq_slot[index]] == '0);
           end
           if (index <= FIFO_DEPTH) begin
-            seq_pend_ok = seq_pend_ok && (seq_trk[index].beats != '0)
+            seq_beats_ok = seq_beats_ok && (seq_trk[index].beats != '0)
                 && (int'(seq_trk[index].beats) <= BURST_BEATS);
           end
           seen_data = 1'b1;
@@ -427,7 +427,7 @@ module lh_rec_dma_cpl_sva
       seq_wbs == 6'(wb_out_r));
   a_seq_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_live && seq_pend_ok && (log_count == '0 || trk_valid_r));
+      seq_live && seq_beats_ok && (log_count == '0 || trk_valid_r));
   a_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !open_r || (is_live(open_slot_r, done_slot, live) && pos(open_slot_r, done_slot) == SLOT_W'(live - 1'b1) && !closed_r[open_slot_r]));
