@@ -238,6 +238,18 @@ same table after a run.
      - cover, 14
      - pass
      - 1
+   * - ``lh_rec_dma_cpl``
+     - ``prove``
+     - 5-entry write log (3 data bursts and 2 write-backs in flight), 8-buffer table, any power-of-two ring
+     - prove, 4
+     - pass
+     - 145
+   * - ``lh_rec_dma_cpl``
+     - ``cover``
+     - as ``prove``
+     - cover, 24
+     - pass
+     - 27
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -246,7 +258,9 @@ later with ``make formal-proofs``, one proof at a time on one core with ``FORMAL
 a proof run one after the other, and each time there is the task's end less the previous task's end. The rows
 marked CPU were measured each task alone with one job, and give its CPU seconds (user and system). The
 ``records`` task of the burst writer takes three and a half minutes, more than the two minutes a proof task
-is allowed in CI, and is listed as a known issue.
+is allowed in CI, and is listed as a known issue. The ``lh_rec_dma_cpl`` rows were measured the same
+way, on the shared eight-core machine, and both tasks together took 150 s of CPU. The bounds run in one task
+with the followed burst and buffer, because on their own they took longer to prove.
 
 Properties
 ----------
@@ -430,6 +444,52 @@ the fetch index to the tail. Every index stays inside the ring. The response ind
 index by exactly the reads in flight, which are the reads accepted on AR and not yet answered plus the
 one waiting on AR, and the cache entries and reads in flight together never exceed the 8-entry cache.
 
+Record completion
+~~~~~~~~~~~~~~~~~
+
+``lh_rec_dma_cpl`` is proved with its write log cut to 5 entries (``LOG_DEPTH``), with the built 8-buffer
+table and 16-bit ring indices. The checker stands in for the burst writer. It keeps the open buffer, the
+writes issued and not yet logged in issue order, and the data bursts and write-backs in flight, and it
+allows at most 3 data bursts and 2 write-backs in flight, which fill the log. The smallest ring the checker
+allows is 2 descriptors, so the head wraps after two write-backs, and the table pointers wrap after 8
+buffers.
+
+The proof shows that the log never overflows and holds exactly the logged writes without a B.
+``o_axi_bready`` is high exactly when there is one, and every write in flight is either in the log or
+waiting to be logged. The table never holds more than 8 buffers. The write-backs in flight are exactly the
+buffers between the done and write-back pointers, and ``o_table_room`` and ``o_idle`` are exact. For each
+buffer the unit's count of bursts without a B equals the checker's, which equals the data writes of that
+buffer in the log or waiting for it. The ring index of the next write-back, and that of the next buffer
+taken, are the head plus the buffers before them, modulo the ring size.
+
+For the rest the checker follows one data burst and one buffer. The data burst is picked freely as it is logged
+and waits in the log behind exactly the writes logged before it. The B that answers it is the first one
+after those, is taken as a data response with the burst's own buffer, beats and weights, and credits the
+buffer only if it is OKAY and no error has come since the last clear or reset. A burst that is not
+credited goes out on ``o_lost`` with its weights in the next cycle, and a failed one on the error outputs
+with the address of its first beat, which is its buffer's address plus the bytes credited before it.
+
+The buffer is picked freely as it is taken. Its table entry holds exactly the bytes and weights of the
+bursts credited to it, and the status bits the record writer's section gives: ``ERROR`` after a close on
+an error or a data response that was not credited, ``LOSS`` after a credited burst with a loss record,
+``BAD``, ``TIMEOUT`` and ``RESET``. Its write-back is issued after exactly the buffers taken before it,
+only once it is closed and every data burst into it has been answered, and never a second time. It goes to
+the descriptor of the buffer's ring index with the buffer's byte count and status. The B of the
+write-back is the next one after those of the earlier write-backs, and it moves the head to the index
+after the buffer. If it fails, the buffer's credited weights go out on ``o_lost`` and the error outputs
+carry the descriptor address. Together with the free choice of burst and buffer, this means every B is
+matched to exactly one write, every credited record is counted in exactly one buffer, and the descriptors
+are written back in ring order with none skipped.
+
+The induction also needs the order of the log. The checker proves that the data writes in the log and
+those waiting for it come in table order, that the head data write always belongs to the current run,
+that the run registers hold their buffer's table entry, and that buffers after the run have no credit yet.
+So the run registers are exact, which the unit's own assertion checks in simulation only. The cover task
+reaches a full log, a full table meeting a B, the table pointers wrapping, the head wrapping on a ring of
+2, a credited and a lost followed burst, a buffer written back with bytes, one with bytes and ``ERROR``,
+and a failed write-back that loses a nonzero weight. The interrupt moderation and the counters are not
+part of the proof.
+
 Assumptions
 -----------
 
@@ -466,6 +526,16 @@ Assumptions
      - the ring size is a power of two and changes only with a clear, the tail moves only forward and
        never laps the fetch index, each response is a single beat for an accepted read, and a clear
        comes only from a stopped ring with no read in flight, as the top's drain logic gives
+   * - ``lh_rec_dma_cpl``
+     - a buffer is taken only with table room and no buffer open, bursts and closes go to the open buffer,
+       a write-back is issued only when the unit asks for one and never in the cycle of a data burst, and
+       at most 3 data bursts and 2 write-backs are in flight, as the burst writer gives (its proof shows
+       the built limits of 32 and 4). Each write is logged after its issue, in issue order, and a data
+       write with 1 to 8 beats, as the burst writer's command queue gives, which no proof covers. A B
+       comes only for a logged write, because a write is logged as its last W beat is loaded and the
+       memory may answer only after that beat. The ring size is a power of two that changes only with a
+       clear, and a clear comes only from a drained ring (no buffer open, no write in flight, the table
+       empty), as the top's drain logic gives
 
 Simulation
 ----------
@@ -491,14 +561,21 @@ keeps its own scoreboards of the FIFOs and the lane router, and at the end check
 followed at least ten items through, so that no assertion passed only for want of traffic.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
+The harness also holds a completion unit behind a second burst writer and record FIFO. Its log has the
+built 36 entries, so the limits are 32 data bursts and 4 write-backs. The test answers each logged write
+after a random wait and fails about one response in a hundred, stops the ring after a failure, and
+clears it with a new ring size of 2, 4 or 8 once it has drained. The closing check asks for at least ten
+followed bursts credited and ten lost, and ten followed buffers written back with bytes and ten with
+``ERROR``.
+
 Not covered
 -----------
 
 These proofs do not cover the stamper or the histogram unit. In the record writer they do not cover
-the completion unit (the B matching, the crediting of records to buffers, the write-backs in ring
-order and the head index against the fetch index), the loss records that the top builds from the
-discards and failed bursts, or the top itself. The burst writer's bounds rest on B responses that the
-completion unit gives only for issued writes, which is not proved. The burst writer's addresses and
+the completion unit's interrupt moderation and counters, the head index against the fetch index, the
+loss records that the top builds from the discards and failed bursts, or the top itself. The burst
+writer's bounds rest on B responses that the completion unit gives only for issued writes, which the
+completion proof shows under its own assumptions, the burst writer's issue order among them. The burst writer's addresses and
 buffer closing are checked only by its own assertions in the unit tests. In the matcher they do not check the late and window decisions or
 the record contents against a reference, which the matcher's unit tests do. In the counter they do not
 check that time advances by the right amount, the slew rate register, the addend clamp or the UTC
