@@ -462,12 +462,12 @@ buffer the unit's count of bursts without a B equals the checker's, which equals
 buffer in the log or waiting for it. The ring index of the next write-back, and that of the next buffer
 taken, are the head plus the buffers before them, modulo the ring size.
 
-For the rest the checker follows one data burst and one buffer. The data burst is picked freely as it is logged
-and waits in the log behind exactly the writes logged before it. The B that answers it is the first one
-after those, is taken as a data response with the burst's own buffer, beats and weights, and credits the
-buffer only if it is OKAY and no error has come since the last clear or reset. A burst that is not
-credited goes out on ``o_lost`` with its weights in the next cycle, and a failed one on the error outputs
-with the address of its first beat, which is its buffer's address plus the bytes credited before it.
+For the rest the checker follows one data burst and one buffer. The data burst is picked freely as it is
+logged and waits in the log behind exactly the writes logged before it. The B that answers it is the first
+one after those, is taken as a data response with the burst's own buffer, beats and weights, and credits the
+buffer only if it is OKAY and no error has come since the last clear or reset. A burst that is not credited
+goes out on ``o_lost`` with its weights in the next cycle, and a failed one on the error outputs with the
+address of its first beat, which is its buffer's address plus the bytes credited before it.
 
 The buffer is picked freely as it is taken. Its table entry holds exactly the bytes and weights of the
 bursts credited to it, and the status bits the record writer's section gives: ``ERROR`` after a close on
@@ -527,15 +527,15 @@ Assumptions
        never laps the fetch index, each response is a single beat for an accepted read, and a clear
        comes only from a stopped ring with no read in flight, as the top's drain logic gives
    * - ``lh_rec_dma_cpl``
-     - a buffer is taken only with table room and no buffer open, bursts and closes go to the open buffer,
-       a write-back is issued only when the unit asks for one and never in the cycle of a data burst, and
-       at most 3 data bursts and 2 write-backs are in flight, as the burst writer gives (its proof shows
-       the built limits of 32 and 4). Each write is logged after its issue, in issue order, and a data
-       write with 1 to 8 beats, as the burst writer's command queue gives, which no proof covers. A B
-       comes only for a logged write, because a write is logged as its last W beat is loaded and the
-       memory may answer only after that beat. The ring size is a power of two that changes only with a
-       clear, and a clear comes only from a drained ring (no buffer open, no write in flight, the table
-       empty), as the top's drain logic gives
+     - a buffer is taken only with table room and no buffer open, bursts and closes go to the open buffer, a
+       close gives at most one reason, a write-back is issued only when the unit asks for one and never
+       in the cycle of a data burst, and at most 3 data bursts and 2 write-backs are in flight, as the
+       burst writer gives (its proof shows the built limits of 32 and 4). Each write is logged after its
+       issue, in issue order, and a data write with 1 to 8 beats, as the burst writer's command queue
+       gives, which no proof covers. A B comes only for a logged write, because a write is logged as its
+       last W beat is loaded and the memory may answer only after that beat. The ring size is a power of
+       two that changes only with a clear, and a clear comes only from a drained ring (no buffer open,
+       no write in flight, the table empty), as the top's drain logic gives
 
 Simulation
 ----------
@@ -575,7 +575,8 @@ These proofs do not cover the stamper or the histogram unit. In the record write
 the completion unit's interrupt moderation and counters, the head index against the fetch index, the
 loss records that the top builds from the discards and failed bursts, or the top itself. The burst
 writer's bounds rest on B responses that the completion unit gives only for issued writes, which the
-completion proof shows under its own assumptions, the burst writer's issue order among them. The burst writer's addresses and
+completion proof shows under its own assumptions, the burst writer's issue order among them.
+The burst writer's addresses and
 buffer closing are checked only by its own assertions in the unit tests. In the matcher they do not check the late and window decisions or
 the record contents against a reference, which the matcher's unit tests do. In the counter they do not
 check that time advances by the right amount, the slew rate register, the addend clamp or the UTC
