@@ -32,7 +32,7 @@ class MatchMsg:
     line: int
     seq: int
     stamp: Ts | None  # None when the stamp is undefined (no SOF time)
-    epoch: int
+    epoch: int | None  # None when the stamper read an invalid entry, whose epoch has no meaning
     latency: int
     lat_valid: bool
     winner: bool
@@ -55,6 +55,7 @@ class ExpRecord:
     messages: tuple = ()  # the MatchMsg objects the record reports
     sample: tuple = (False, 0, False, 0)  # histogram sample: lat_valid, latency, skew_valid, skew
     line_b_free: bool = False  # RF_LINE_B of a pair is open (the two copies met too close to order them)
+    free_flags: int = 0  # other flag bits the specification leaves open
 
     def key(self):
         return (self.source, self.rtype, self.seq)
@@ -79,7 +80,7 @@ class ExpRecord:
                 got = hdr["epoch"]
             elif name == "flags":
                 got = hdr["flags"]
-                mask = 0xFFFF
+                mask = 0xFFFF & ~self.free_flags
                 if self.line_b_free:
                     mask &= ~(1 << r.RF_LINE_B)
                 if (got ^ want) & mask:
@@ -98,6 +99,15 @@ class ExpRecord:
             if got != want:
                 diffs.append(f"{name} {got} != {want}")
         return diffs
+
+
+def _all(*conditions):
+    """And of conditions that may be unknown (None): False if any is False, else None if any is unknown."""
+    if any(condition is False for condition in conditions):
+        return False
+    if any(condition is None for condition in conditions):
+        return None
+    return True
 
 
 def serial_diff(high, seq):
@@ -265,17 +275,23 @@ class MatcherModel:
 
     @staticmethod
     def _exact(msg, incoming, bus_epoch):
-        return incoming or bus_epoch is None or msg.epoch == bus_epoch
+        if incoming or bus_epoch is None:
+            return True
+        if msg.epoch is None:
+            return None
+        return msg.epoch == bus_epoch
 
     def _pair(self, entry, msg, bus_epoch):
         a, b = (entry, msg) if entry.line == LINE_A else (msg, entry)
         a_exact = self._exact(a, a is msg, bus_epoch)
         b_exact = self._exact(b, b is msg, bus_epoch)
-        stamp_valid = a_exact and a.epoch == b.epoch
-        skew_valid = stamp_valid and b_exact and a.flags == 0 and b.flags == 0
+        same_epoch = None if None in (a.epoch, b.epoch) else a.epoch == b.epoch
+        stamp_valid = _all(a_exact, same_epoch)
+        skew_valid = _all(stamp_valid, b_exact, a.flags == 0 and b.flags == 0)
+        free = int(stamp_valid is None) << r.RF_STAMP_VALID | int(skew_valid is None) << r.RF_SKEW_VALID
         flags = 0
-        flags |= int(stamp_valid) << r.RF_STAMP_VALID
-        flags |= int(skew_valid) << r.RF_SKEW_VALID
+        flags |= int(bool(stamp_valid)) << r.RF_STAMP_VALID
+        flags |= int(bool(skew_valid)) << r.RF_SKEW_VALID
         flags |= int(a.lat_valid) << r.RF_LAT_A_VALID
         flags |= int(b.lat_valid) << r.RF_LAT_B_VALID
         flags |= int(a.winner) << r.RF_WIN_A
@@ -283,7 +299,7 @@ class MatcherModel:
         flags |= int(msg.line == LINE_B) << r.RF_LINE_B
         flags |= (a.flags & 7) << r.RF_FLAGS_A
         flags |= (b.flags & 7) << r.RF_FLAGS_B
-        if not stamp_valid:
+        if stamp_valid is False:
             self.counts["stamp_invalid"] += 1
         skew = None
         if skew_valid and a.stamp is not None and b.stamp is not None:
@@ -305,17 +321,18 @@ class MatcherModel:
         elif b.winner:
             lat_sample = (b.lat_valid, b.latency if b.lat_valid else 0)
         skew_sample = (skew_valid, skew if skew_valid else 0)
-        return ExpRecord(r.REC_PAIR, self.feed, a.seq % SEQ_MOD, fields, (), (a, b), lat_sample + skew_sample)
+        return ExpRecord(r.REC_PAIR, self.feed, a.seq % SEQ_MOD, fields, (), (a, b), lat_sample + skew_sample,
+                         free_flags=free)
 
     def _solo(self, msg, reason, incoming, bus_epoch):
         exact = self._exact(msg, incoming, bus_epoch)
         line_b = msg.line == LINE_B
-        flags = int(exact) << r.RF_STAMP_VALID
+        flags = int(bool(exact)) << r.RF_STAMP_VALID
         flags |= int(msg.lat_valid) << (r.RF_LAT_B_VALID if line_b else r.RF_LAT_A_VALID)
         flags |= int(msg.winner) << (r.RF_WIN_B if line_b else r.RF_WIN_A)
         flags |= int(line_b) << r.RF_LINE_B
         flags |= (msg.flags & 7) << (r.RF_FLAGS_B if line_b else r.RF_FLAGS_A)
-        if not exact:
+        if exact is False:
             self.counts["stamp_invalid"] += 1
         fields = {
             "epoch": msg.epoch,
@@ -330,7 +347,8 @@ class MatcherModel:
         lat_sample = (False, 0)
         if msg.winner:
             lat_sample = (msg.lat_valid, msg.latency if msg.lat_valid else 0)
-        return ExpRecord(r.REC_SOLO, self.feed, msg.seq % SEQ_MOD, fields, reasons, (msg,), lat_sample + (False, 0))
+        return ExpRecord(r.REC_SOLO, self.feed, msg.seq % SEQ_MOD, fields, reasons, (msg,), lat_sample + (False, 0),
+                         free_flags=int(exact is None) << r.RF_STAMP_VALID)
 
 
 @dataclass

@@ -127,6 +127,42 @@ def test_entry_from_older_epoch_is_not_exact():
     assert not solo.fields["flags"] & 1
 
 
+def invalid_entry_msg(seq, line):
+    """A message stamped against an invalid SOF entry: sof_bad, no stamp, and an epoch without meaning."""
+    return MatchMsg(0, line, seq, None, None, 0, False, line == LINE_A, 1)
+
+
+def test_invalid_entry_leaves_epoch_and_stamp_valid_open():
+    m = MatcherModel(0)
+    m.lookup(invalid_entry_msg(21, LINE_A))
+    (solo,) = m.retire_all(bus_epoch=0)
+    assert solo.fields["epoch"] is None and solo.fields["stamp"] is None
+    assert solo.free_flags == 1 << r.RF_STAMP_VALID
+    sof_bad_a = 1 << r.RF_FLAGS_A | 1 << r.RF_WIN_A
+    for epoch in (0, 9):
+        for flags in (sof_bad_a, sof_bad_a | 1 << r.RF_STAMP_VALID):
+            seen = r.unpack_record(r.pack_solo(0, 21, Ts(0xFFFF_FFFF_FF8C, 965_949_609, 0x9FB7), 0,
+                                               r.REASON_AGED, flags=flags, epoch=epoch))
+            assert solo.compare(seen) == []
+    wrong = r.unpack_record(r.pack_solo(0, 21, Ts(1, 2, 3), 0, r.REASON_AGED, flags=sof_bad_a | 1 << r.RF_LINE_B,
+                                        epoch=9))
+    assert any("flags" in diff for diff in solo.compare(wrong))
+    assert m.counts["stamp_invalid"] == 0
+
+
+def test_invalid_entry_in_a_pair_leaves_only_its_own_fields_open():
+    m = MatcherModel(0)
+    m.lookup(invalid_entry_msg(22, LINE_A))
+    (pair,) = m.lookup(msg(22, LINE_B, epoch=2), bus_epoch=2)
+    assert pair.fields["epoch"] is None and pair.free_flags == 1 << r.RF_STAMP_VALID
+    assert not pair.fields["flags"] >> r.RF_SKEW_VALID & 1
+    m.lookup(msg(23, LINE_A, epoch=1))
+    (known,) = m.lookup(invalid_entry_msg(23, LINE_B), bus_epoch=2)
+    assert known.fields["epoch"] == 1 and known.free_flags == 0
+    assert not known.fields["flags"] & 1
+    assert m.counts["stamp_invalid"] == 1
+
+
 def test_compare_records_finds_field_errors():
     m = MatcherModel(1)
     m.lookup(MatchMsg(1, LINE_A, 5, Ts(1, 2, 3), 0, 10, True, True, 0))

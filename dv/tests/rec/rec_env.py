@@ -272,9 +272,8 @@ class RecBench:
                     continue
                 res = exp.result
                 feed = exp.event.message.feed
-                msg = MatchMsg(feed, line, res.seq, res.time, res.epoch if res.epoch is not None else 0,
-                               res.latency, res.lat_valid, bool(exp.event.winner), res.flags,
-                               key=(lane, exp.accept_cycle))
+                msg = MatchMsg(feed, line, res.seq, res.time, res.epoch, res.latency, res.lat_valid,
+                               bool(exp.event.winner), res.flags, key=(lane, exp.accept_cycle))
                 msg.accept_cycle = exp.accept_cycle
                 msg.lane = lane
                 per_feed[feed].append(msg)
