@@ -116,10 +116,13 @@ class Accounting:
                 )
         return problems
 
-    def loss_record_checks(self, cnt_drop=None):
-        """Loss records come from matcher sources, with a count of at least one and first drop <= last drop."""
+    def loss_record_checks(self, bus, cnt_drop=None):
+        """Loss records come from matcher sources with a count of at least one. Their drop times are times that
+        the record writer's copy of the bus held in cycles c1 <= c2, with the record's epoch in c2, and the loss
+        records of a source take their cycles in memory order. `bus` is the BusHistory of the run."""
         problems = []
         for s in range(N_SOURCES):
+            last_cycle = None
             for rec in self.by_source[s]:
                 if rec.rtype != r.REC_LOSS:
                     continue
@@ -127,13 +130,48 @@ class Accounting:
                     problems.append(f"loss record from source {s}")
                 if rec["count"] < 1:
                     problems.append(f"source {s}: loss record with count {rec['count']}")
-                if rec["first_drop"] > rec["last_drop"]:
-                    problems.append(f"source {s}: loss record first drop {rec['first_drop']} after last")
+                first, last, epoch = rec["first_drop"], rec["last_drop"], rec["hdr"]["epoch"]
+                placed = bus.place_interval(first, last, epoch, after=last_cycle)
+                if placed is None:
+                    after = "" if last_cycle is None else f" after cycle {last_cycle}"
+                    problems.append(f"source {s}: loss record of {rec['count']} drops from {first} to {last} in "
+                                    f"epoch {epoch} matches no two bus cycles in that order{after}")
+                    continue
+                last_cycle = placed[1]
         if cnt_drop is not None:
             for f, s in enumerate(MATCH_SOURCES):
                 if self.reported[s] > cnt_drop[f]:
                     problems.append(f"source {s}: loss records report {self.reported[s]} > cnt_drop {cnt_drop[f]}")
         return problems
+
+
+class BusHistory:
+    """The time and epoch that a unit's registered copy of the time bus held in each cycle. A step or set moves
+    the time backward or forward, so the same time can be held in several cycles of different epochs."""
+
+    def __init__(self):
+        self.cycles = {}  # (sec, ns, subns) -> [(cycle, epoch)] in cycle order
+
+    def add(self, cycle, time, epoch):
+        self.cycles.setdefault((time.sec, time.ns, time.subns), []).append((cycle, epoch))
+
+    def forget_before(self, cycle):
+        self.cycles = {key: kept for key, seen in self.cycles.items()
+                       if (kept := [(c, e) for c, e in seen if c >= cycle])}
+
+    def find(self, time):
+        return self.cycles.get((time.sec, time.ns, time.subns), [])
+
+    def place_interval(self, first, last, epoch, after=None):
+        """The earliest cycles (c1, c2) with c1 <= c2, c1 after `after`, the time `first` in c1, and the time
+        `last` in epoch `epoch` in c2. None when there are none."""
+        starts = [c for c, _ in self.find(first) if after is None or c > after]
+        if not starts:
+            return None
+        ends = [c for c, e in self.find(last) if e == epoch and c >= starts[0]]
+        if not ends:
+            return None
+        return starts[0], ends[0]
 
 
 class RingModel:

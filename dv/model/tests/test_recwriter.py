@@ -1,9 +1,11 @@
 """Record writer software model: descriptor posting, completion parsing, status rules and accounting."""
 
 from lh_model import records as r
-from lh_model.recwriter import (ST_DONE, ST_LOSS, ST_TIMEOUT, Accounting, Completion, RingModel, check_completion,
-                                descriptor_ok)
+from lh_model.recwriter import (ST_DONE, ST_LOSS, ST_TIMEOUT, Accounting, BusHistory, Completion, RingModel,
+                                check_completion, descriptor_ok)
 from lh_model.tod import Ts
+
+STEP_CYCLE = 45231
 
 
 class FakeMemory:
@@ -56,3 +58,76 @@ def test_status_rules():
     assert any("LOSS" in p for p in check_completion(loss_flag))
     bad = Completion(0, 0, 0x1010, 4096, 0, ST_DONE, 0)
     assert any("BAD" in p for p in check_completion(bad))
+
+
+def stepped_bus(first=45200, last=45260, step_ns=-415):
+    """The record writer's copy of the bus, 3 ns a cycle, with a step of `step_ns` seen from STEP_CYCLE on that
+    moves the epoch from 6 to 7."""
+    bus = BusHistory()
+    start = Ts(232370659581, 523234464, 0x31CA).units() - 3 * 19 * (1 << 16)
+    for cycle in range(first, last):
+        units = start + 3 * (cycle - first) * (1 << 16) + (cycle - first) * 0x1003
+        epoch = 6
+        if cycle >= STEP_CYCLE:
+            units += step_ns * (1 << 16)
+            epoch = 7
+        bus.add(cycle, Ts.from_units(units), epoch)
+    return bus
+
+
+def time_at(bus, cycle):
+    return next(Ts(*key) for key, seen in bus.cycles.items() if any(c == cycle for c, _ in seen))
+
+
+def loss_checks(bus, *intervals):
+    """Loss records of source 1, each (first drop cycle, last drop cycle, epoch), through the accounting."""
+    acc = Accounting()
+    recs = [r.pack_loss(1, 1 + k, time_at(bus, a), time_at(bus, b), epoch=e) for k, (a, b, e) in enumerate(intervals)]
+    acc.add(Completion(0, 0, 0, 4096, 0, ST_DONE | ST_LOSS, 32 * len(recs),
+                       records=[r.unpack_record(rec) for rec in recs]))
+    return acc.loss_record_checks(bus)
+
+
+def test_loss_record_across_a_backward_step():
+    bus = stepped_bus()
+    assert time_at(bus, 45219) > time_at(bus, STEP_CYCLE)
+    assert loss_checks(bus, (45219, STEP_CYCLE, 7), (45240, 45250, 7)) == []
+    assert loss_checks(bus, (45205, 45210, 6), (45219, 45230, 6)) == []
+
+
+def test_loss_record_with_swapped_times_fails():
+    bus = stepped_bus()
+    (problem,) = loss_checks(bus, (45240, 45235, 7))
+    assert "matches no two bus cycles" in problem
+    assert loss_checks(bus, (45212, 45208, 6))
+    assert loss_checks(bus, (45219, 45240, 7), (45245, 45244, 7))
+
+
+def test_loss_record_epoch_is_that_of_the_last_drop():
+    bus = stepped_bus()
+    assert loss_checks(bus, (45219, STEP_CYCLE, 6))
+    assert loss_checks(bus, (45219, 45225, 7))
+
+
+def test_loss_records_of_a_source_keep_their_order():
+    bus = stepped_bus()
+    assert loss_checks(bus, (45210, 45220, 6), (45215, 45225, 6))
+    assert loss_checks(bus, (45240, 45245, 7), (45205, 45208, 6))
+
+
+def test_loss_record_time_off_the_bus_fails():
+    bus = stepped_bus()
+    acc = Accounting()
+    rec = r.pack_loss(0, 2, time_at(bus, 45210), time_at(bus, 45212) + 1, epoch=6)
+    acc.add(Completion(0, 0, 0, 4096, 0, ST_DONE | ST_LOSS, 32, records=[r.unpack_record(rec)]))
+    assert acc.loss_record_checks(bus)
+    assert BusHistory().place_interval(Ts(1, 0, 0), Ts(1, 0, 0), 0) is None
+
+
+def test_bus_history_forgets_an_earlier_era():
+    bus = BusHistory()
+    bus.add(10, Ts(0, 30, 0), 0)
+    bus.add(500, Ts(0, 30, 0), 0)
+    assert bus.place_interval(Ts(0, 30, 0), Ts(0, 30, 0), 0) == (10, 10)
+    bus.forget_before(400)
+    assert bus.place_interval(Ts(0, 30, 0), Ts(0, 30, 0), 0) == (500, 500)

@@ -23,7 +23,7 @@ from lh_model.axi_mem import AxiMemory  # noqa: E402
 from lh_model.frames import build_frame  # noqa: E402
 from lh_model.hist import DUMP_RECORDS, HistConfig, HistModel, parse_dump  # noqa: E402
 from lh_model.matcher import MatcherModel, MatchMsg, compare_records  # noqa: E402
-from lh_model.recwriter import Accounting, RingModel, check_completion  # noqa: E402
+from lh_model.recwriter import Accounting, BusHistory, RingModel, check_completion  # noqa: E402
 from lh_model.tod import Ts  # noqa: E402
 
 NS_PER_CYCLE = 3
@@ -79,6 +79,7 @@ class RecBench:
         self.age_out_ns = [100_000, 100_000]
         self.era_first_cycle = 0  # first cycle after the last hard reset
         self.bus_log = {}  # cycle -> (bus time in whole ns, epoch), every 16 cycles
+        self.bus_history = BusHistory()
         self.bvalid_rises = []
         self.csr_bvalid_prev = 0
         self.evt_ready = [getattr(dut, f"evt{lane}_ready") for lane in range(4)]
@@ -356,8 +357,9 @@ class RecBench:
 
     def _note_time(self, edge):
         if not self.env.rst_low(edge):
+            time, epoch = self.env.tod.bus(edge)
+            self.bus_history.add(edge, time, epoch)
             if edge % 16 == 0:
-                time, epoch = self.env.tod.bus(edge)
                 self.bus_log[edge] = (time.sec * 1_000_000_000 + time.ns, epoch)
             if self.csr_bvalid_prev == 0 and _value(self.dut.csr_bvalid) == 1:
                 self.bvalid_rises.append(edge - 1)
@@ -435,7 +437,7 @@ class RecBench:
         counts = await self.read_counters()
         for text in self.acc.identity(produced, counts["lost"]):
             self.problem(text)
-        for text in self.acc.loss_record_checks(counts["drop"]):
+        for text in self.acc.loss_record_checks(self.bus_history, counts["drop"]):
             self.problem(text)
         return counts
 
@@ -530,7 +532,7 @@ async def conclude(bench, drain=True, hist_records=None, allow_lost=False, since
         out.append((expected, result, msgs[feed]))
     for text in bench.acc.identity(produced, counts["lost"]):
         bench.problem(text)
-    for text in bench.acc.loss_record_checks(counts["drop"]):
+    for text in bench.acc.loss_record_checks(bench.bus_history, counts["drop"]):
         bench.problem(text)
     if check_stalls and any(bench.stalls):
         bench.problem(f"event lanes not ready outside reset: {bench.stalls} cycles")

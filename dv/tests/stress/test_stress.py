@@ -296,7 +296,7 @@ async def close_clean(bench, config, era):
             f"missing, model counts {mc}, ambiguous lookups {ambiguous}, commands at {split}")
     for text in bench.acc.identity(produced, counts["lost"]):
         bench.problem(text)
-    for text in bench.acc.loss_record_checks(counts["drop"]):
+    for text in bench.acc.loss_record_checks(bench.bus_history, counts["drop"]):
         bench.problem(text)
     # stamp lanes and receive ports against the model
     for lane in range(4):
@@ -401,6 +401,7 @@ async def test_stress(dut):
             bench.counter_last = {}
             bench.epoch_changes = []
             bench.bus_exact = {c: v for c, v in bench.bus_exact.items() if c >= first_after}
+            bench.bus_history.forget_before(first_after)
     for ft in feeds:
         summary.append(f"feed {ft.feed}: lead line {'AB'[ft.lead]}, {ft.stats}")
     summary.append(f"time reads {bench.time_reads}, counter reads {bench.counter_reads}, ring restarts "
