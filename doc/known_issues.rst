@@ -38,6 +38,12 @@ Weaknesses
 * The record writer's memory-side tests check ``evt_done`` only at an ``IRQ_COUNT`` of 1 with ``IRQ_TIME`` off.
   They take the error state to stop new data bursts and descriptor reads within two cycles, a latency the
   specification does not give, and they wrap the ring only at sizes up to 16.
+* Drops cannot be seen from the ports. The top-level check places each loss record's first and last drop time on
+  cycles of the record writer's copy of the time bus, and checks their order, the epoch of the later one and the
+  order between the loss records of a source. It does not check that drops happened in those cycles. A loss
+  interval may span a step, so after a backward step its first drop time can be later than its last.
+* A record that carries the epoch of a message stamped from an invalid SOF entry (for example just after a hard
+  reset) is compared with its epoch and its exactness bits left open, since the specification gives them no meaning.
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.
