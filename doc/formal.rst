@@ -219,7 +219,7 @@ same table after a run.
      - as built
      - prove, 2
      - pass
-     - 206
+     - 213 (CPU)
    * - ``lh_rec_dma_burst``
      - ``cover``
      - as built
@@ -245,8 +245,12 @@ The ``lh_ptp_engine_dreq``, ``lh_tod``, ``lh_rec_dma_burst`` and ``lh_rec_dma_fe
 later with ``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of
 a proof run one after the other, and each time there is the task's end less the previous task's end. The rows
 marked CPU were measured each task alone with one job, and give its CPU seconds (user and system). The
-``records`` task of the burst writer takes three and a half minutes, more than the two minutes a proof task
-is allowed in CI, and is listed as a known issue.
+``records`` task of the burst writer takes 213 seconds of CPU, more than the two minutes a proof task is
+allowed in CI, and is listed as a known issue. Its cost lies in the record count invariants, not in the
+followed record, because without the followed record's assertions the task still took 230 seconds. The
+Yices engine had used 227 seconds of CPU and Boolector 400 seconds of wall time without an answer when
+they were stopped, and an induction depth of 1 (228 seconds) or summing the write commands by physical
+slot instead of by queue position (287 seconds) did not help either.
 
 Properties
 ----------
@@ -459,9 +463,10 @@ Assumptions
      - the followed bin is one of the ``BINS`` bins
    * - ``lh_rec_dma_burst``
      - a B response answers an issued write of its kind, at most one per cycle. The record FIFO is a
-       first-in first-out queue (``i_q_valid`` exactly when it holds a record, the followed record's
-       data at its head), as the ``lh_fifo`` proof shows, and it is pushed only when not full, as the
-       intake proof shows
+       first-in first-out queue (``i_q_valid`` only while it holds a record, the followed record's
+       data at its head whenever ``i_q_valid`` is high), and it is pushed only when not full, as the
+       intake proof shows. The valid may lag the count, as it does in the main FIFO, whose prefetch
+       buffer fills two cycles after a push
    * - ``lh_rec_dma_fetch``
      - the ring size is a power of two and changes only with a clear, the tail moves only forward and
        never laps the fetch index, each response is a single beat for an accepted read, and a clear

@@ -110,7 +110,7 @@ module lh_rec_dma_burst_fv
 
   always_comb begin
     if (started_r && i_rst_n) begin
-      assume (i_q_valid == (q_count_r != '0));
+      assume (!i_q_valid || q_count_r != '0);
       assume (!i_q_push || int'(q_count_r) < MAIN_DEPTH);
     end
   end
@@ -170,7 +170,7 @@ module lh_rec_dma_burst_fv
   end
 
   always_comb begin
-    if (started_r && i_rst_n && track_head) begin
+    if (started_r && i_rst_n && track_head && i_q_valid) begin
       assume (i_q_data == track_data_r);
     end
   end

@@ -109,10 +109,10 @@ module lh_rec_dma_burst_sva
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !track_r || track_leaves) begin
       head_seen_r <= 1'b0;
-    end else if (track_head) begin
+    end else if (track_head && i_q_valid) begin
       head_seen_r <= 1'b1;
     end
-    if (track_head && !head_seen_r) begin
+    if (track_head && i_q_valid && !head_seen_r) begin
       track_data_r <= i_q_data;
     end
   end
@@ -138,7 +138,7 @@ module lh_rec_dma_burst_sva
   a_b_wb_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_wb |-> wb_open_r != '0);
   a_q_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_valid == (q_count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_valid |-> q_count_r != '0);
   a_q_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_push |-> int'(q_count_r) < MAIN_DEPTH);
   a_q_head_held :
