@@ -238,6 +238,18 @@ same table after a run.
      - cover, 14
      - pass
      - 1
+   * - ``lh_rec_dma``
+     - ``prove``
+     - as built, with the intake, main FIFO, descriptor fetch and completion unit cut
+     - prove, 4
+     - pass
+     - 85 (CPU)
+   * - ``lh_rec_dma``
+     - ``cover``
+     - as above
+     - cover, 40
+     - pass
+     - 26 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -434,6 +446,33 @@ the fetch index to the tail. Every index stays inside the ring. The response ind
 index by exactly the reads in flight, which are the reads accepted on AR and not yet answered plus the
 one waiting on AR, and the cache entries and reads in flight together never exceed the 8-entry cache.
 
+Record writer top
+~~~~~~~~~~~~~~~~~
+
+``lh_rec_dma`` is proved with its own logic and the burst writer as built, and with the intake, the main
+FIFO, the descriptor fetch and the completion unit cut. A cut unit's outputs are free, so the prover may
+drive them in any way the assumptions below allow, and each of those assumptions is a property that the
+unit's own proof shows, or a rule of the memory side. The cut keeps the proof small, because the
+sub-units' state (a 64-entry main FIFO, two 16-entry queues, the buffer table) would otherwise have to be
+carried through the induction with all of its invariants.
+
+The checker adds up every loss event by source as it happens: a matcher record offered while the ring is
+not running counts one, a record that the burst writer discards counts its weight (one, or the count of a
+loss record), and a loss from the completion unit counts the weight it reports. The sum always equals
+``cnt_lost`` plus the two staging registers in front of it. So every loss is counted exactly once, in its
+own source's counter, with its weight, and it reaches ``cnt_lost`` within two cycles. Since the sums are
+taken modulo 2^32 like the counters, a lost or doubled event cannot hide. In the same way ``cnt_drop`` of
+each feed equals the drops of that feed, and ``cnt_loss_records`` the loss records that the queues made.
+A discard happens only outside ``RUNNING``, and it carries the source and weight of the record at the head
+of the main FIFO.
+
+For the AXI ports the checker notes the kind of each command as the burst writer issues it and counts the
+writes accepted on AW and not yet answered on B, by kind. At most 32 data bursts and 4 write-backs are
+outstanding at the ports, the burst writer's ``o_data_out`` and ``o_wb_out`` equal those counts plus the
+command still waiting on AW, and a write-back is a single beat. The cover task reaches 32 outstanding data
+bursts, 4 outstanding write-backs, a discarded loss record with a count above one and a loss from a
+response.
+
 Assumptions
 -----------
 
@@ -471,6 +510,14 @@ Assumptions
      - the ring size is a power of two and changes only with a clear, the tail moves only forward and
        never laps the fetch index, each response is a single beat for an accepted read, and a clear
        comes only from a stopped ring with no read in flight, as the top's drain logic gives
+   * - ``lh_rec_dma``
+     - a matcher record is lost exactly when it is offered outside ``RUNNING``, and a drop only comes
+       with an offered record in ``RUNNING`` (source queue proof). The main FIFO is pushed only below
+       64 records (intake proof), its count moves with the pushes and pops, and its head is valid
+       only while it holds a record. The main FIFO itself has no proof, see below. Every B handshake
+       is decoded as exactly one response of the kind of an outstanding write (``o_b_data`` or
+       ``o_b_wb``), which is the completion unit's B matching and not proved here. The memory answers
+       only a write whose address and last beat it has taken
 
 Simulation
 ----------
@@ -496,14 +543,33 @@ keeps its own scoreboards of the FIFOs and the lane router, and at the end check
 followed at least ten items through, so that no assertion passed only for want of traffic.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
+The harness also holds a whole record writer with a random memory (ready, response latency and rare
+error responses that change at random, slow phases that fill the queues) and a software model that
+posts descriptors behind ``RING_HEAD``, pauses the ring and resets it now and then and after every
+error. Its own stream of random numbers leaves the other units' traffic unchanged. Every sub-unit
+checker is bound in it too, so the assumptions of the top proof and of the sub-unit proofs are checked
+there against the real units. The ring has two entries, because the fetch proof takes the ring size as
+fixed outside a clear and the top's size register leaves reset at one index bit (see below). The test
+checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
+and answered write-backs were seen.
+
 Not covered
 -----------
 
 These proofs do not cover the stamper or the histogram unit. In the record writer they do not cover
 the completion unit (the B matching, the crediting of records to buffers, the write-backs in ring
-order and the head index against the fetch index), the loss records that the top builds from the
-discards and failed bursts, or the top itself. The burst writer's bounds rest on B responses that the
-completion unit gives only for issued writes, which is not proved. The burst writer's addresses and
+order and the head index against the fetch index). The burst writer's bounds, and the top's bounds at
+the AXI ports, rest on B responses that the completion unit decodes as one response of the kind of an
+outstanding write, which is not proved. The top proof checks the loss counters against the loss events
+of the cut units, and it does not follow a record from the top's inputs to W across those units. That
+path rests on the intake, source queue and burst writer proofs taken together, and on the main FIFO
+(``lh_rec_dma_ramq``), which has no proof of its own and is checked only by its assertions in
+simulation. ``RING_HEAD`` is not proved to stay behind the fetch index and the tail. The fetch proof
+assumes that the ring size changes only with a clear, and the top does not give that: its size register
+leaves reset at one index bit and follows ``RING_LOG2`` in the next cycle, and software may write
+``RING_LOG2`` while the ring is stopped. After a reset the fetch index and the tail are at zero, but that
+case is not proved, and nothing in the hardware stops a ``RING_LOG2`` write after a tail write while the
+ring is stopped. The burst writer's addresses and
 buffer closing are checked only by its own assertions in the unit tests. In the matcher they do not check the late and window decisions or
 the record contents against a reference, which the matcher's unit tests do. In the counter they do not
 check that time advances by the right amount, the slew rate register, the addend clamp or the UTC

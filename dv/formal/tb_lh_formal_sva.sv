@@ -601,4 +601,102 @@ module tb_lh_formal_sva;
       .o_idle       (df_idle)
   );
 
+  // Record writer top with a random memory and a software ring model
+  logic rd_enable;
+  logic rd_ring_reset;
+  logic [15:0] rd_tail;
+  logic rd_tail_wr;
+  logic [N_FEEDS-1:0] rd_mrec_valid;
+  logic [N_FEEDS-1:0][REC_W-1:0] rd_mrec;
+  logic [N_FEEDS-1:0] rd_hrec_valid;
+  logic [N_FEEDS-1:0] rd_hrec_ready;
+  logic [N_FEEDS-1:0][REC_W-1:0] rd_hrec;
+  logic rd_awvalid;
+  logic rd_awready;
+  logic [7:0] rd_awlen;
+  logic rd_wvalid;
+  logic rd_wready;
+  logic rd_wlast;
+  logic rd_bvalid;
+  logic rd_bready;
+  logic [1:0] rd_bresp;
+  logic rd_arvalid;
+  logic rd_arready;
+  logic [AXI_ADDR_W-1:0] rd_araddr;
+  logic rd_rvalid;
+  logic rd_rready;
+  logic [AXI_DATA_W-1:0] rd_rdata;
+  logic [1:0] rd_rresp;
+  dma_cfg_t rd_cfg;
+  dma_sts_t rd_sts;
+  logic [1:0] rd_state;
+  logic [15:0] rd_head;
+
+  always_comb begin
+    rd_cfg = '0;
+    rd_cfg.enable = rd_enable;
+    rd_cfg.ring_reset = rd_ring_reset;
+    rd_cfg.ring_base = 64'h1000_0000;
+    // Two ring entries, because the size register leaves reset at one index bit and the fetch proof
+    // takes the size as fixed outside a clear
+    rd_cfg.ring_log2 = 5'd1;
+    rd_cfg.tail = rd_tail;
+    rd_cfg.tail_wr = rd_tail_wr;
+    rd_cfg.flush_time = 16'd8;
+    rd_cfg.buf_timeout = 32'd200;
+    rd_cfg.irq_count = 8'd1;
+  end
+
+  assign rd_state = rd_sts.state;
+  assign rd_head = rd_sts.head;
+
+  lh_rec_dma u_rec_dma (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tod        ('0),
+      .i_cfg        (rd_cfg),
+      .i_mrec_valid (rd_mrec_valid),
+      .i_mrec       (rd_mrec),
+      .o_mrec_level (),
+      .i_hrec_valid (rd_hrec_valid),
+      .o_hrec_ready (rd_hrec_ready),
+      .i_hrec       (rd_hrec),
+      .o_axi_awvalid(rd_awvalid),
+      .i_axi_awready(rd_awready),
+      .o_axi_awid   (),
+      .o_axi_awaddr (),
+      .o_axi_awlen  (rd_awlen),
+      .o_axi_awsize (),
+      .o_axi_awburst(),
+      .o_axi_awlock (),
+      .o_axi_awcache(),
+      .o_axi_awprot (),
+      .o_axi_wvalid (rd_wvalid),
+      .i_axi_wready (rd_wready),
+      .o_axi_wdata  (),
+      .o_axi_wstrb  (),
+      .o_axi_wlast  (rd_wlast),
+      .i_axi_bvalid (rd_bvalid),
+      .o_axi_bready (rd_bready),
+      .i_axi_bid    ('0),
+      .i_axi_bresp  (rd_bresp),
+      .o_axi_arvalid(rd_arvalid),
+      .i_axi_arready(rd_arready),
+      .o_axi_arid   (),
+      .o_axi_araddr (rd_araddr),
+      .o_axi_arlen  (),
+      .o_axi_arsize (),
+      .o_axi_arburst(),
+      .o_axi_arlock (),
+      .o_axi_arcache(),
+      .o_axi_arprot (),
+      .i_axi_rvalid (rd_rvalid),
+      .o_axi_rready (rd_rready),
+      .i_axi_rid    ('0),
+      .i_axi_rdata  (rd_rdata),
+      .i_axi_rresp  (rd_rresp),
+      .i_axi_rlast  (1'b1),
+      .o_sts        (rd_sts)
+  );
+
 endmodule

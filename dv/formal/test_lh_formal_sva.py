@@ -449,6 +449,125 @@ class Bench:
         dut.df_head_pop.value = int(rng.random() < 0.3)
 
 
+class RecordWriter:
+    """Record writer top: records from both matchers and both histogram inputs, a software ring of two
+    descriptors, and a memory whose ready, latency and errors change at random. It draws from its own
+    random stream, so the other units see the same traffic as without it."""
+
+    RING_BASE = 0x1000_0000
+    RING_SIZE = 2
+    BUF_BASE = 0x2000_0000
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rng = random.Random(f"formal-sva-rec-dma-{cocotb.RANDOM_SEED}")
+        self.slow = False
+        self.reset()
+
+    def reset(self):
+        self.tail = 0
+        self.aw_taken = 0
+        self.w_done = 0
+        self.answered = 0
+        self.bvalid = False
+        self.bresp = 0
+        self.reads = deque()
+        self.rvalid = False
+        self.rdata = 0
+        self.rresp = 0
+        self.hrec_valid = [False] * N_FEEDS
+        self.enable = True
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("rd_enable", "rd_ring_reset", "rd_tail", "rd_tail_wr", "rd_mrec_valid", "rd_mrec",
+                     "rd_hrec_valid", "rd_hrec", "rd_awready", "rd_wready", "rd_bvalid", "rd_bresp",
+                     "rd_arready", "rd_rvalid", "rd_rdata", "rd_rresp"):
+            getattr(dut, name).value = 0
+
+    def descriptor(self, address):
+        index = (address - self.RING_BASE) >> 5
+        length = 0x80 if self.rng.random() < 0.05 else 4096
+        return (self.BUF_BASE + (index << 12)) | (length << 64)
+
+    # Handshakes of the cycle about to end
+    def sample(self, in_reset):
+        dut = self.dut
+        if in_reset:
+            return
+        if int(dut.rd_awvalid.value) and int(dut.rd_awready.value):
+            self.aw_taken += 1
+        if int(dut.rd_wvalid.value) and int(dut.rd_wready.value) and int(dut.rd_wlast.value):
+            self.w_done += 1
+        if self.bvalid and int(dut.rd_bready.value):
+            self.answered += 1
+            self.bvalid = False
+        if int(dut.rd_arvalid.value) and int(dut.rd_arready.value):
+            self.reads.append(int(dut.rd_araddr.value))
+        if self.rvalid and int(dut.rd_rready.value):
+            self.rvalid = False
+        for feed in range(N_FEEDS):
+            if self.hrec_valid[feed] and (int(dut.rd_hrec_ready.value) >> feed) & 1:
+                self.hrec_valid[feed] = False
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        state = int(dut.rd_state.value)
+        head = int(dut.rd_head.value)
+
+        # Memory speed changes now and then, so that the queues fill and drop
+        if rng.random() < 0.002:
+            self.slow = not self.slow
+        dut.rd_awready.value = int(rng.random() < (0.2 if self.slow else 0.8))
+        dut.rd_wready.value = int(rng.random() < (0.1 if self.slow else 0.9))
+        dut.rd_arready.value = int(rng.random() < 0.7)
+
+        # B for a write whose address and last beat were taken, held until accepted
+        if not self.bvalid and min(self.aw_taken, self.w_done) > self.answered:
+            if rng.random() < (0.05 if self.slow else 0.4):
+                self.bvalid = True
+                self.bresp = 2 if rng.random() < 0.012 else 0
+        dut.rd_bvalid.value = int(self.bvalid)
+        dut.rd_bresp.value = self.bresp
+
+        # Descriptor reads answered in order, held until accepted
+        if not self.rvalid and self.reads and rng.random() < 0.5:
+            self.rvalid = True
+            self.rdata = self.descriptor(self.reads.popleft())
+            self.rresp = 2 if rng.random() < 0.002 else 0
+        dut.rd_rvalid.value = int(self.rvalid)
+        dut.rd_rdata.value = self.rdata
+        dut.rd_rresp.value = self.rresp
+
+        # Software: ring resets on errors and now and then, pauses, and posts behind the head
+        stop_rate = 0.008 if self.slow else 0.0005
+        ring_reset = (state == 3 and rng.random() < 0.02) or (state == 1 and rng.random() < stop_rate)
+        if state == 0 and rng.random() < 0.01:
+            self.enable = not self.enable
+        if state == 2:
+            self.tail = 0
+        dut.rd_ring_reset.value = int(ring_reset)
+        dut.rd_enable.value = int(self.enable)
+        posted = (self.tail - head) % self.RING_SIZE
+        room = self.RING_SIZE - 1 - posted
+        write = state in (0, 1) and not ring_reset and room > 0 and rng.random() < 0.05
+        if write:
+            self.tail = (self.tail + rng.randrange(1, room + 1)) % self.RING_SIZE
+        dut.rd_tail.value = self.tail
+        dut.rd_tail_wr.value = int(write)
+
+        # Records: matchers at random, histogram records held until taken
+        rate = 0.45 if self.slow else 0.3
+        dut.rd_mrec_valid.value = sum(int(rng.random() < rate) << feed for feed in range(N_FEEDS))
+        dut.rd_mrec.value = rng.getrandbits(256 * N_FEEDS)
+        for feed in range(N_FEEDS):
+            if not self.hrec_valid[feed] and rng.random() < 0.05:
+                self.hrec_valid[feed] = True
+        dut.rd_hrec_valid.value = sum(int(valid) << feed for feed, valid in enumerate(self.hrec_valid))
+        dut.rd_hrec.value = rng.getrandbits(256 * N_FEEDS)
+
+
 def counter(handle):
     return int(handle.value)
 
@@ -459,6 +578,8 @@ async def proof_properties_under_random_traffic(dut):
     bench = Bench(dut)
     rng = bench.rng
     bench.drive_idle()
+    writer = RecordWriter(dut)
+    writer.drive_idle()
     dut.i_rst_n.value = 0
     for _ in range(6):
         await RisingEdge(dut.i_clk)
@@ -474,11 +595,15 @@ async def proof_properties_under_random_traffic(dut):
             dut.i_rst_n.value = 0
             bench.reset_models()
             bench.drive_idle()
+            writer.reset()
+            writer.drive_idle()
         else:
             dut.i_rst_n.value = 1
             bench.drive(rng)
+            writer.drive()
         await ReadOnly()
         bench.sample(in_reset)
+        writer.sample(in_reset)
 
     # Our own scoreboards saw traffic
     assert bench.fifo_seen > 2000, f"only {bench.fifo_seen} FIFO pops"
@@ -507,6 +632,11 @@ async def proof_properties_under_random_traffic(dut):
         "records written by the burst writer": counter(dut.u_burst.u_sva.tracked_written),
         "records discarded by the burst writer": counter(dut.u_burst.u_sva.tracked_discarded),
         "descriptor fetches held at the tail": counter(dut.u_fetch.u_sva.stops_seen),
+        "record writer discards": counter(dut.u_rec_dma.u_sva.discards_seen),
+        "record writer loss record discards": counter(dut.u_rec_dma.u_sva.loss_discards_seen),
+        "record writer losses from responses": counter(dut.u_rec_dma.u_sva.cpl_losses_seen),
+        "record writer data bursts answered": counter(dut.u_rec_dma.u_sva.data_answered),
+        "record writer write-backs answered": counter(dut.u_rec_dma.u_sva.wb_answered),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
