@@ -451,27 +451,28 @@ Record writer top
 
 ``lh_rec_dma`` is proved with its own logic and the burst writer as built, and with the intake, the main
 FIFO, the descriptor fetch and the completion unit cut. A cut unit's outputs are free, so the prover may
-drive them in any way the assumptions below allow, and each of those assumptions is a property that the
-unit's own proof shows, or a rule of the memory side. The cut keeps the proof small, because the
-sub-units' state (a 64-entry main FIFO, two 16-entry queues, the buffer table) would otherwise have to be
-carried through the induction with all of its invariants.
+drive them in any way the assumptions below allow. Most of those assumptions are properties that the
+unit's own proof shows, and the table says which. Two rest on no proof (the main FIFO's count and
+valid, and the completion unit's decoding of B), and one is a rule of the memory side. The cut keeps the proof
+small, because the sub-units' state (a 64-entry main FIFO, two 16-entry queues, the buffer table)
+would otherwise have to be carried through the induction with all of its invariants.
 
 The checker adds up every loss event by source as it happens: a matcher record offered while the ring is
 not running counts one, a record that the burst writer discards counts its weight (one, or the count of a
 loss record), and a loss from the completion unit counts the weight it reports. The sum always equals
 ``cnt_lost`` plus the two staging registers in front of it. So every loss is counted exactly once, in its
-own source's counter, with its weight, and it reaches ``cnt_lost`` within two cycles. Since the sums are
-taken modulo 2^32 like the counters, a lost or doubled event cannot hide. In the same way ``cnt_drop`` of
-each feed equals the drops of that feed, and ``cnt_loss_records`` the loss records that the queues made.
-A discard happens only outside ``RUNNING``, and it carries the source and weight of the record at the head
-of the main FIFO.
+own source's counter, with its weight, and it reaches ``cnt_lost`` within two cycles. The sums wrap at
+2^32 like the counters, so the equality holds in every cycle, and a missed or doubled event of nonzero
+weight breaks it. In the same way ``cnt_drop`` of each feed equals the drops of that feed, and
+``cnt_loss_records`` the loss records that the queues made. A discard happens only outside ``RUNNING``,
+and it carries the source and weight of the record at the head of the main FIFO.
 
 For the AXI ports the checker notes the kind of each command as the burst writer issues it and counts the
 writes accepted on AW and not yet answered on B, by kind. At most 32 data bursts and 4 write-backs are
 outstanding at the ports, the burst writer's ``o_data_out`` and ``o_wb_out`` equal those counts plus the
 command still waiting on AW, and a write-back is a single beat. The cover task reaches 32 outstanding data
-bursts, 4 outstanding write-backs, a discarded loss record with a count above one and a loss from a
-response.
+bursts, 4 outstanding write-backs, a discarded loss record with a count above one, a loss from a
+response, and a record lost at the input in the cycle of a discard of the same source.
 
 Assumptions
 -----------
