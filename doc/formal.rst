@@ -243,7 +243,7 @@ same table after a run.
      - as built, with the intake, main FIFO, descriptor fetch and completion unit cut
      - prove, 4
      - pass
-     - 85 (CPU)
+     - 26 (CPU)
    * - ``lh_rec_dma``
      - ``cover``
      - as above

@@ -10,8 +10,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc bitwuzla
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D REC_DMA_CUT --top lh_rec_dma lh_pkg.sv lh_rec_dma_pkg.sv lh_fifo.sv lh_rec_dma_burst.sv lh_rec_dma.sv lh_rec_dma_fv.sv
