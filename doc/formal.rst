@@ -219,7 +219,7 @@ same table after a run.
      - as built
      - prove, 2
      - pass
-     - 206
+     - 213 (CPU)
    * - ``lh_rec_dma_burst``
      - ``cover``
      - as built
@@ -250,6 +250,18 @@ same table after a run.
      - cover, 24
      - pass
      - 27
+   * - ``lh_rec_dma``
+     - ``prove``
+     - as built, with the intake, main FIFO, descriptor fetch and completion unit cut
+     - prove, 4
+     - pass
+     - 26 (CPU)
+   * - ``lh_rec_dma``
+     - ``cover``
+     - as above
+     - cover, 40
+     - pass
+     - 26 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -257,10 +269,15 @@ The ``lh_ptp_engine_dreq``, ``lh_tod``, ``lh_rec_dma_burst`` and ``lh_rec_dma_fe
 later with ``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of
 a proof run one after the other, and each time there is the task's end less the previous task's end. The rows
 marked CPU were measured each task alone with one job, and give its CPU seconds (user and system). The
-``records`` task of the burst writer takes three and a half minutes, more than the two minutes a proof task
-is allowed in CI, and is listed as a known issue. The ``lh_rec_dma_cpl`` rows were measured the same
-way, on the shared eight-core machine, and both tasks together took 150 s of CPU. The bounds run in one task
-with the followed burst and buffer, because on their own they took longer to prove.
+``records`` task of the burst writer takes 213 seconds of CPU, more than the two minutes a proof task is
+allowed in CI, and is listed as a known issue. Its cost lies in the record count invariants, not in the
+followed record, because without the followed record's assertions the task still took 230 seconds. The
+Yices engine had used 227 seconds of CPU and Boolector 400 seconds of wall time without an answer when
+they were stopped, and an induction depth of 1 (228 seconds) or summing the write commands by physical
+slot instead of by queue position (287 seconds) did not help either. The ``lh_rec_dma_cpl`` rows were
+measured with ``make formal-proofs`` on the shared eight-core machine, and both tasks together took 150 s
+of CPU. Its bounds run in one task with the followed burst and buffer, because on their own they took
+longer to prove.
 
 Properties
 ----------
@@ -490,6 +507,34 @@ reaches a full log, a full table meeting a B, the table pointers wrapping, the h
 and a failed write-back that loses a nonzero weight. The interrupt moderation and the counters are not
 part of the proof.
 
+Record writer top
+~~~~~~~~~~~~~~~~~
+
+``lh_rec_dma`` is proved with its own logic and the burst writer as built, and with the intake, the main
+FIFO, the descriptor fetch and the completion unit cut. A cut unit's outputs are free, so the prover may
+drive them in any way the assumptions below allow. Most of those assumptions are properties that the
+unit's own proof shows, and the table says which. Two rest on no proof (the main FIFO's count and
+valid, and the completion unit's decoding of B), and one is a rule of the memory side. The cut keeps the proof
+small, because the sub-units' state (a 64-entry main FIFO, two 16-entry queues, the buffer table)
+would otherwise have to be carried through the induction with all of its invariants.
+
+The checker adds up every loss event by source as it happens: a matcher record offered while the ring is
+not running counts one, a record that the burst writer discards counts its weight (one, or the count of a
+loss record), and a loss from the completion unit counts the weight it reports. The sum always equals
+``cnt_lost`` plus the two staging registers in front of it. So every loss is counted exactly once, in its
+own source's counter, with its weight, and it reaches ``cnt_lost`` within two cycles. The sums wrap at
+2^32 like the counters, so the equality holds in every cycle, and a missed or doubled event of nonzero
+weight breaks it. In the same way ``cnt_drop`` of each feed equals the drops of that feed, and
+``cnt_loss_records`` the loss records that the queues made. A discard happens only outside ``RUNNING``,
+and it carries the source and weight of the record at the head of the main FIFO.
+
+For the AXI ports the checker notes the kind of each command as the burst writer issues it and counts the
+writes accepted on AW and not yet answered on B, by kind. At most 32 data bursts and 4 write-backs are
+outstanding at the ports, the burst writer's ``o_data_out`` and ``o_wb_out`` equal those counts plus the
+command still waiting on AW, and a write-back is a single beat. The cover task reaches 32 outstanding data
+bursts, 4 outstanding write-backs, a discarded loss record with a count above one, a loss from a
+response, and a record lost at the input in the cycle of a discard of the same source.
+
 Assumptions
 -----------
 
@@ -519,9 +564,10 @@ Assumptions
      - the followed bin is one of the ``BINS`` bins
    * - ``lh_rec_dma_burst``
      - a B response answers an issued write of its kind, at most one per cycle. The record FIFO is a
-       first-in first-out queue (``i_q_valid`` exactly when it holds a record, the followed record's
-       data at its head), as the ``lh_fifo`` proof shows, and it is pushed only when not full, as the
-       intake proof shows
+       first-in first-out queue (``i_q_valid`` only while it holds a record, the followed record's
+       data at its head whenever ``i_q_valid`` is high), and it is pushed only when not full, as the
+       intake proof shows. The valid may lag the count, as it does in the main FIFO, whose prefetch
+       buffer fills two cycles after a push
    * - ``lh_rec_dma_fetch``
      - the ring size is a power of two and changes only with a clear, the tail moves only forward and
        never laps the fetch index, each response is a single beat for an accepted read, and a clear
@@ -536,6 +582,14 @@ Assumptions
        last W beat is loaded and the memory may answer only after that beat. The ring size is a power of
        two that changes only with a clear, and a clear comes only from a drained ring (no buffer open,
        no write in flight, the table empty), as the top's drain logic gives
+   * - ``lh_rec_dma``
+     - a matcher record is lost exactly when it is offered outside ``RUNNING``, and a drop only comes
+       with an offered record in ``RUNNING`` (source queue proof). The main FIFO is pushed only below
+       64 records (intake proof), its count moves with the pushes and pops, and its head is valid
+       only while it holds a record. The main FIFO itself has no proof, see below. Every B handshake
+       is decoded as exactly one response of the kind of an outstanding write (``o_b_data`` or
+       ``o_b_wb``), which is the completion unit's B matching and not proved here. The memory answers
+       only a write whose address and last beat it has taken
 
 Simulation
 ----------
@@ -544,21 +598,16 @@ Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
 again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
 against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness
-``tb_lh_formal_sva`` holds two FIFOs (depths 5 and 16), a four-way arbiter, a flop RAM and a macro RAM,
-the record intake, the lane router, a matcher, a Delay_Req scheduler with a model of the transmitter,
-a time-of-day counter, a burst writer behind a 64-entry record FIFO with a random memory that answers
-each logged write, and a descriptor fetch with a random tail and memory, and the cocotb test
-``test_lh_formal_sva`` drives them with random traffic for 12,000 cycles with two resets in mid-traffic.
-It keeps its own scoreboards of the two FIFOs and the lane router, and at the end checks that each
-checker followed at least ten items through, so that no assertion passed only for want of traffic.
-against the real RAM. The harness ``tb_lh_formal_sva`` holds three FIFOs (depths 5 and 16, and a
-late-push FIFO of depth 5), a four-way arbiter, a flop RAM and a macro RAM, the record intake, the lane
-router, a matcher, a stamper and a histogram unit, and the cocotb test ``test_lh_formal_sva`` drives
-them with random traffic for 12,000 cycles with two resets in mid-traffic. The histogram unit runs at
-its built size (64 bins, 40-bit counts), its checker moves to another bin and histogram at every reset,
-and half of the samples are aimed at the followed bin so that it sees updates back to back. The test
-keeps its own scoreboards of the FIFOs and the lane router, and at the end checks that each checker
-followed at least ten items through, so that no assertion passed only for want of traffic.
+``tb_lh_formal_sva`` holds three FIFOs (depths 5 and 16, and a late-push FIFO of depth 5), a four-way
+arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher, a Delay_Req scheduler
+with a model of the transmitter, a time-of-day counter, a stamper, a histogram unit, a burst writer behind
+a 64-entry record FIFO with a random memory that answers each logged write, and a descriptor fetch with a
+random tail and memory. The cocotb test ``test_lh_formal_sva`` drives them with random traffic for 12,000
+cycles with two resets in mid-traffic. The histogram unit runs at its built size (64 bins, 40-bit counts),
+its checker moves to another bin and histogram at every reset, and half of the samples are aimed at the
+followed bin so that it sees updates back to back. The test keeps its own scoreboards of the FIFOs and the
+lane router, and at the end checks that each checker followed at least ten items through, so that no
+assertion passed only for want of traffic.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 The harness also holds a completion unit behind a second burst writer and record FIFO. Its log has the
@@ -568,24 +617,41 @@ clears it with a new ring size of 2, 4 or 8 once it has drained. The closing che
 followed bursts credited and ten lost, and ten followed buffers written back with bytes and ten with
 ``ERROR``.
 
+The harness also holds a whole record writer with a random memory (ready, response latency and rare
+error responses that change at random, slow phases that fill the queues) and a software model that
+posts descriptors behind ``RING_HEAD``, pauses the ring and resets it now and then and after every
+error. Its own stream of random numbers leaves the other units' traffic unchanged. Every sub-unit
+checker is bound in it too, so the assumptions of the top proof and of the sub-unit proofs are checked
+there against the real units. The ring has two entries, because the fetch proof takes the ring size as
+fixed outside a clear and the top's size register leaves reset at one index bit (see below). The test
+checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
+and answered write-backs were seen.
+
 Not covered
 -----------
 
-These proofs do not cover the stamper or the histogram unit. In the record writer they do not cover
-the completion unit's interrupt moderation and counters, the head index against the fetch index, the
-loss records that the top builds from the discards and failed bursts, or the top itself. The burst
-writer's bounds rest on B responses that the completion unit gives only for issued writes, which the
-completion proof shows under its own assumptions, the burst writer's issue order among them.
-The burst writer's addresses and
-buffer closing are checked only by its own assertions in the unit tests. In the matcher they do not check the late and window decisions or
-the record contents against a reference, which the matcher's unit tests do. In the counter they do not
-check that time advances by the right amount, the slew rate register, the addend clamp or the UTC
-offset, which the counter's unit tests do.
-These proofs do not cover the time-of-day counter, or the record writer's bursts, completions and
-loss accounting past the intake. The histogram proof follows bin counts only, not the header's
-totals, saturation flags, time or merged count. The stamper proof checks when a stamp leaves and whose it is, not its
-time, its flags or the decision latency, which the stamper's unit tests check against the model. In
-the matcher they do not check the late and window decisions or the record contents against a
-reference, which the matcher's unit tests do.
+No proof covers the timing path (the parser, the PTP engine past its Delay_Req scheduler, the servo, the pulse
+per second) or the feed receive units. The stamper proof checks when a stamp leaves and whose it is, not its
+time, its flags or the decision latency, which the stamper's unit tests check against the model. The histogram
+proof follows bin counts only, not the header's totals, saturation flags, time or merged count. In the matcher
+the proofs do not check the late and window decisions or the record contents against a reference, which the
+matcher's unit tests do. In the counter they do not check that time advances by the right amount, the slew
+rate register, the addend clamp or the UTC offset, which the counter's unit tests do.
+
+In the record writer they do not cover the completion unit's interrupt moderation and counters. The burst
+writer's bounds, and the top's bounds at the AXI ports, rest on B responses that the completion unit decodes
+as one response of the kind of an outstanding write. The completion proof shows that matching under its own
+assumptions, the burst writer's issue order among them, which no proof covers, and the top proof takes it as
+an assumption. The top proof checks the loss counters against the loss events of the cut units, and it does
+not follow a record from the top's inputs to W across those units. That path rests on the intake, source
+queue and burst writer proofs taken together, and on the main FIFO (``lh_rec_dma_ramq``), which has no proof
+of its own and is checked only by its assertions in simulation. ``RING_HEAD`` is not proved to stay behind the
+fetch index and the tail. The fetch proof assumes that the ring size changes only with a clear, and the top
+does not give that: its size register leaves reset at one index bit and follows ``RING_LOG2`` in the next
+cycle, and software may write ``RING_LOG2`` while the ring is stopped. After a reset the fetch index and the
+tail are at zero, but that case is not proved, and nothing in the hardware stops a ``RING_LOG2`` write after a
+tail write while the ring is stopped. The burst writer's addresses and buffer closing are checked only by its
+own assertions in the unit tests.
+
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.
