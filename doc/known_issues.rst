@@ -22,11 +22,10 @@ Checks not run
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
-  unit's own text did not change. In the last run the PTP parser keeps 34.2 ps, under the 150 ps margin the
-  README's timing row asks for, on a path inside the parser (its own layout keeps 1,151 ps). The other units keep
-  at least 270 ps. The synthesis tool's own layout
-  estimate is no longer the figure we hold the reset-to-ready path to. In the routed register block that path keeps
-  144.1 ps at the slow corner.
+  unit's own text did not change. The PTP parser kept 34.2 ps in one earlier run, under the 150 ps margin the
+  README's timing row asks for, and 438.3 ps and 265.3 ps in the last two runs, with its own text unchanged
+  throughout. The README gives the last run, on the current RTL. The synthesis tool's own layout estimate is not the figure we hold the reset-to-ready path to. In the routed
+  register block that path keeps 144.1 ps at the slow corner.
 * Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``, and the checks in the README's results table
   have not all run on one commit.
 
