@@ -24,8 +24,9 @@ Checks not run
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
   unit's own text did not change. The PTP parser kept 34.2 ps in one earlier run, under the 150 ps margin the
   README's timing row asks for, and 438.3 ps and 265.3 ps in the last two runs, with its own text unchanged
-  throughout. The README gives the last run, on the current RTL. The synthesis tool's own layout estimate is not the figure we hold the reset-to-ready path to. In the routed
-  register block that path keeps 144.1 ps at the slow corner.
+  throughout. The README gives the last run, on the current RTL. The synthesis tool's own layout estimate is not
+  the figure we hold the reset-to-ready path to. In the routed register block that path keeps 144.1 ps at the
+  slow corner.
 * Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``, and the checks in the README's results table
   have not all run on one commit.
 
@@ -72,15 +73,26 @@ Weaknesses
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
-* The formal proofs cover the counter, the stampers, the histograms, the Delay_Req scheduler, and the record
-  writer's intake, source queues, burst writer and descriptor fetch, each on its own with the assumptions the
-  formal page lists. The record writer's completion unit and top (B matching, crediting records to buffers,
-  write-backs in ring order, counting discards as lost) and the other timing-path units have no proof. The stamper
-  proof checks when each stamp leaves and whose it is, not its time or flags. The histogram proof runs at 8 bins
-  and 3-bit counts and follows bin counts, not the header's totals, flags or time. The counter proof checks the
-  slew bound on each cycle's increment, not the slew rate register, the addend clamp or the UTC offset.
-* The burst writer's ``records`` proof task takes about three and a half minutes of CPU, more than the two minutes
-  we allow a proof task in CI.
+* The formal proofs cover the counter, the stampers, the histograms, the Delay_Req scheduler, and every unit of the
+  record writer except its main FIFO, each on its own with the assumptions the formal page lists. The other
+  timing-path units have no proof. The stamper proof checks when each stamp leaves and whose it is, not its time
+  or flags. The histogram proof runs at 8 bins and 3-bit counts and follows bin counts, not the header's totals,
+  flags or time. The counter proof checks the slew bound on each cycle's increment, not the slew rate register,
+  the addend clamp or the UTC offset.
+* The record writer's completion unit is proved with a 5-entry write log (3 data bursts and 2 write-backs in
+  flight) instead of the built 36. Its proof assumes that the burst writer logs its writes in issue order, which
+  no proof covers, and it leaves out the interrupt moderation and the counters.
+* The record writer's top is proved for its loss counters and the writes outstanding at the AXI ports, with the
+  intake, main FIFO, descriptor fetch and completion unit cut. It is not proved that a record reaches W from the
+  top's inputs, or that ``RING_HEAD`` stays behind the fetch index and the tail. Two of its assumptions rest on
+  no proof: the main FIFO's count and valid (``lh_rec_dma_ramq`` has no proof) and the completion unit's
+  decoding of B responses as the top uses it.
+* The descriptor fetch proof assumes that the ring size changes only with a clear. The top changes it one cycle
+  after a hard reset and on any ``RING_LOG2`` write while the ring is stopped, and nothing stops such a write
+  after a tail write. The formal simulation therefore runs the whole record writer with a two-entry ring.
+* The burst writer's ``records`` proof task takes about 213 s of CPU, and the completion unit's ``prove`` task
+  about 145 s, more than the two minutes we allow a proof task in CI. Two other engines, an induction depth of 1
+  and another way of summing the write commands did not bring the first one down.
 * The mutant equivalence proofs of M40 and M42 take about four minutes of CPU each.
 * ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
   measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
