@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import LogicArrayObject, LogicObject, PackedObject
 from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamSource
@@ -44,9 +45,16 @@ def cycle_now():
     return int(get_sim_time("ps") - FIRST_EDGE_PS) // CLOCK_PS
 
 
+# Plain bit vectors are read as their bit string, without the Logic or LogicArray object that .value builds,
+# because the monitors read tens of nets in every cycle
+_BIT_HANDLES = (LogicObject, LogicArrayObject, PackedObject)
+
+
 def sample(handle):
     """Integer value of a signal, or None when any bit is X or Z."""
     try:
+        if isinstance(handle, _BIT_HANDLES):
+            return int(handle._handle.get_signal_val_binstr(), 2)
         return int(handle.value)
     except ValueError:
         return None
@@ -284,6 +292,7 @@ class FeedHandler:
         self.batch = False  # hold a frame's events until its last beat, then offer them back to back
         dut = env.dut
         self.sig = []
+        self.valid_driven = [0] * N_FEED_PORTS
         for lane in range(N_FEED_PORTS):
             names = ("valid", "ready", "tag", "end_off", "feed", "seq", "winner")
             self.sig.append({n: getattr(dut, f"evt{lane}_{n}") for n in names})
@@ -355,7 +364,10 @@ class FeedHandler:
                 sig["feed"].value = feed
                 sig["seq"].value = event.message.seq
                 sig["winner"].value = event.winner
-            sig["valid"].value = int(self.driven[lane] is not None)
+            valid = int(self.driven[lane] is not None)
+            if valid != self.valid_driven[lane]:
+                sig["valid"].value = valid
+                self.valid_driven[lane] = valid
 
 
 class StampChecker:
@@ -815,7 +827,10 @@ class Env:
 
     def rst_low(self, cycle):
         """True when i_rst_n is low in `cycle`."""
-        return any(lo <= cycle < hi for lo, hi in self.reset_windows)
+        for low, high in self.reset_windows:
+            if low <= cycle < high:
+                return True
+        return False
 
     def _enter_reset(self):
         self.reset_era += 1

@@ -1,5 +1,7 @@
 """Decoders for the packed nets between the units that the top-level tests probe (read only)."""
 
+from env import sample as read_int  # noqa: F401
+
 CNT_W = 32
 
 
@@ -40,11 +42,3 @@ TOD_STS = Packed([
     ("cnt_step", CNT_W, False), ("cnt_set", CNT_W, False), ("cnt_refused", CNT_W, False),
     ("cnt_clamp", CNT_W, False), ("evt_refused", 1, False), ("evt_snap", 1, False), ("addend_min", 40, False),
     ("addend_max", 40, False), ("evt_servo_taken", 1, False), ("evt_servo_refused", 1, False)])
-
-
-def read_int(handle):
-    """Integer value of a handle, or None when any bit is X or Z."""
-    try:
-        return int(handle.value)
-    except ValueError:
-        return None
