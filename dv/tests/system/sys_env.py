@@ -24,9 +24,15 @@ from rec_env import NS_PER_CYCLE, RecBench  # noqa: E402
 # the counter shows a step taken in cycle k on the bus from k + 7
 STEP_TO_BUS = 7
 
+# bit positions in the packed command and bus
+CMD_STROBES = 1 << SERVO_CMD.slices["addend_wr"][0] | 1 << SERVO_CMD.slices["step_wr"][0]
+BUS_STEPPED = TOD_BUS.slices["stepped"][0]
+BUS_SEC_EDGE = TOD_BUS.slices["sec_edge"][0]
+BUS_EPOCH = TOD_BUS.slices["epoch"][0]
+BUS_TIME = TOD_BUS.slices["subns"][0]
 
-def _int(handle):
-    return read_int(handle)
+
+_int = read_int
 
 
 class TimingWatch:
@@ -101,14 +107,15 @@ class TimingWatch:
         cmd = _int(self.cmd_sig)
         if cmd is None:
             self.error(f"servo_cmd has X bits in cycle {cycle}")
-        else:
+        elif cmd & CMD_STROBES:
             self._command(cycle, SERVO_CMD.decode(cmd))
-        sts = _int(self.sts_sig)
-        if sts is not None and self.step_pending:
-            flags = TOD_STS.decode(sts, ("evt_servo_taken", "evt_servo_refused"))
-            if flags["evt_servo_taken"] or flags["evt_servo_refused"]:
-                self.step_pending = False
-                self.servo.step_done(bool(flags["evt_servo_taken"]))
+        if self.step_pending:
+            sts = _int(self.sts_sig)
+            if sts is not None:
+                flags = TOD_STS.decode(sts, ("evt_servo_taken", "evt_servo_refused"))
+                if flags["evt_servo_taken"] or flags["evt_servo_refused"]:
+                    self.step_pending = False
+                    self.servo.step_done(bool(flags["evt_servo_taken"]))
         if _int(self.meas_valid) == 1:
             self._measurement(cycle)
         self._bus(cycle)
@@ -174,30 +181,37 @@ class TimingWatch:
                 self.error(f"servo {kind} in cycle {cycle} ({value}) that the model does not make")
 
     def _bus(self, cycle):
+        # The time is compared as its 96 bits {sec, ns, subns}, which order as the timestamps do. Timestamp objects
+        # are made only for a message.
         env = self.env
         raw = _int(self.bus_sig)
         if raw is None:
             self.error(f"time bus has X bits in cycle {cycle}")
             return
-        seen = TOD_BUS.decode(raw)
+        stepped = bool(raw >> BUS_STEPPED & 1)
+        sec_edge = bool(raw >> BUS_SEC_EDGE & 1)
+        epoch = raw >> BUS_EPOCH & 0xF
+        bits = raw >> BUS_TIME
+        valid = (bits >> 16 & 0xFFFF_FFFF) < 10**9
         want = env.tod.now(cycle)
-        time = Ts(seen["sec"], seen["ns"], seen["subns"]) if seen["ns"] < 10**9 else None
         self.bus_checked += 1
-        if seen["sec_edge"]:
+        if sec_edge:
             self.second_edges.append(cycle)
-        if (time, seen["epoch"], bool(seen["stepped"]), bool(seen["sec_edge"])) != \
-                (want.time, want.epoch, want.stepped, want.sec_edge):
-            self.error(f"bus in cycle {cycle}: {time} epoch {seen['epoch']} stepped {seen['stepped']} sec_edge "
-                       f"{seen['sec_edge']}, model {want.time} epoch {want.epoch} stepped {want.stepped} "
+        if not valid or bits != want.time.to_bits() or epoch != want.epoch or stepped != want.stepped or \
+                sec_edge != want.sec_edge:
+            time = Ts.from_bits(bits) if valid else None
+            self.error(f"bus in cycle {cycle}: {time} epoch {epoch} stepped {int(stepped)} sec_edge "
+                       f"{int(sec_edge)}, model {want.time} epoch {want.epoch} stepped {want.stepped} "
                        f"sec_edge {want.sec_edge}")
-        if self.prev is not None and time is not None:
-            prev_time, prev_epoch = self.prev
-            if time < prev_time:
-                if not (seen["stepped"] and seen["epoch"] != prev_epoch and cycle in self.commanded):
-                    self.error(f"bus goes backward in cycle {cycle}: {prev_time} to {time} without a commanded step")
-            elif seen["stepped"] and cycle not in self.commanded:
+        if self.prev is not None and valid:
+            prev_bits, prev_epoch = self.prev
+            if bits < prev_bits:
+                if not (stepped and epoch != prev_epoch and cycle in self.commanded):
+                    self.error(f"bus goes backward in cycle {cycle}: {Ts.from_bits(prev_bits)} to "
+                               f"{Ts.from_bits(bits)} without a commanded step")
+            elif stepped and cycle not in self.commanded:
                 self.error(f"bus shows a step in cycle {cycle} that was not commanded")
-        self.prev = (time, seen["epoch"]) if time is not None else None
+        self.prev = (bits, epoch) if valid else None
 
     def pending_commands(self):
         return {kind: (len(self.cmd_seen[kind]), len(self.cmd_model[kind])) for kind in self.cmd_seen}
