@@ -105,6 +105,7 @@ class _Tap:
     def __init__(self, handle, on_write):
         self._handle = handle
         self._on_write = on_write
+        self._written = None
 
     @property
     def value(self):
@@ -112,7 +113,10 @@ class _Tap:
 
     @value.setter
     def value(self, value):
-        self._handle.value = value
+        # the source writes in every cycle, mostly the value it wrote before
+        if value != self._written:
+            self._handle.value = value
+            self._written = value
         self._on_write(value)
 
     def __len__(self):
@@ -171,6 +175,7 @@ class FeedPort:
         self.sof_lane = getattr(dut, f"{prefix}_sof_lane")
         self.sof_valid.value = 0
         self.sof_lane.value = 0
+        self.sideband_driven = (0, 0)
         bus = _StreamBus(dut, f"{prefix}_rx", self._on_valid, self._on_last)
         logging.getLogger(f"cocotb.{dut._name}.{prefix}_rx").setLevel(logging.WARNING)
         # The MAC keeps sending through a reset of the block, so the source has no reset.
@@ -224,8 +229,10 @@ class FeedPort:
             self.beat_index += 1
             # tlast of this beat is written next; assume a middle beat until then
             self.last_driven = False
-        self.sof_valid.value = int(pulse)
-        self.sof_lane.value = lane
+        if (int(pulse), lane) != self.sideband_driven:
+            self.sof_valid.value = int(pulse)
+            self.sof_lane.value = lane
+            self.sideband_driven = (int(pulse), lane)
 
     def _on_last(self, value):
         if self.driving_valid:
@@ -1018,6 +1025,7 @@ class Env:
         await ClockCycles(dut.clk, count)
         for name in ("rx_tvalid", "rx_tlast", "sof_valid"):
             getattr(dut, f"{prefix}_{name}").value = 0
+        feed.sideband_driven = None
         return first_tag, tag
 
     def send_feed_traffic(self, frames, msgs_per_frame=32, seq_base=0, ports=range(N_FEED_PORTS), lanes=(0, 15),
