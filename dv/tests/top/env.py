@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import LogicArrayObject, LogicObject, PackedObject
 from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamSource
@@ -44,9 +45,16 @@ def cycle_now():
     return int(get_sim_time("ps") - FIRST_EDGE_PS) // CLOCK_PS
 
 
+# Plain bit vectors are read as their bit string, without the Logic or LogicArray object that .value builds,
+# because the monitors read tens of nets in every cycle
+_BIT_HANDLES = (LogicObject, LogicArrayObject, PackedObject)
+
+
 def sample(handle):
     """Integer value of a signal, or None when any bit is X or Z."""
     try:
+        if isinstance(handle, _BIT_HANDLES):
+            return int(handle._handle.get_signal_val_binstr(), 2)
         return int(handle.value)
     except ValueError:
         return None
@@ -97,6 +105,7 @@ class _Tap:
     def __init__(self, handle, on_write):
         self._handle = handle
         self._on_write = on_write
+        self._written = None
 
     @property
     def value(self):
@@ -104,7 +113,10 @@ class _Tap:
 
     @value.setter
     def value(self, value):
-        self._handle.value = value
+        # the source writes in every cycle, mostly the value it wrote before
+        if value != self._written:
+            self._handle.value = value
+            self._written = value
         self._on_write(value)
 
     def __len__(self):
@@ -163,6 +175,7 @@ class FeedPort:
         self.sof_lane = getattr(dut, f"{prefix}_sof_lane")
         self.sof_valid.value = 0
         self.sof_lane.value = 0
+        self.sideband_driven = (0, 0)
         bus = _StreamBus(dut, f"{prefix}_rx", self._on_valid, self._on_last)
         logging.getLogger(f"cocotb.{dut._name}.{prefix}_rx").setLevel(logging.WARNING)
         # The MAC keeps sending through a reset of the block, so the source has no reset.
@@ -216,8 +229,10 @@ class FeedPort:
             self.beat_index += 1
             # tlast of this beat is written next; assume a middle beat until then
             self.last_driven = False
-        self.sof_valid.value = int(pulse)
-        self.sof_lane.value = lane
+        if (int(pulse), lane) != self.sideband_driven:
+            self.sof_valid.value = int(pulse)
+            self.sof_lane.value = lane
+            self.sideband_driven = (int(pulse), lane)
 
     def _on_last(self, value):
         if self.driving_valid:
@@ -284,6 +299,7 @@ class FeedHandler:
         self.batch = False  # hold a frame's events until its last beat, then offer them back to back
         dut = env.dut
         self.sig = []
+        self.valid_driven = [0] * N_FEED_PORTS
         for lane in range(N_FEED_PORTS):
             names = ("valid", "ready", "tag", "end_off", "feed", "seq", "winner")
             self.sig.append({n: getattr(dut, f"evt{lane}_{n}") for n in names})
@@ -355,7 +371,10 @@ class FeedHandler:
                 sig["feed"].value = feed
                 sig["seq"].value = event.message.seq
                 sig["winner"].value = event.winner
-            sig["valid"].value = int(self.driven[lane] is not None)
+            valid = int(self.driven[lane] is not None)
+            if valid != self.valid_driven[lane]:
+                sig["valid"].value = valid
+                self.valid_driven[lane] = valid
 
 
 class StampChecker:
@@ -815,7 +834,10 @@ class Env:
 
     def rst_low(self, cycle):
         """True when i_rst_n is low in `cycle`."""
-        return any(lo <= cycle < hi for lo, hi in self.reset_windows)
+        for low, high in self.reset_windows:
+            if low <= cycle < high:
+                return True
+        return False
 
     def _enter_reset(self):
         self.reset_era += 1
@@ -1003,6 +1025,7 @@ class Env:
         await ClockCycles(dut.clk, count)
         for name in ("rx_tvalid", "rx_tlast", "sof_valid"):
             getattr(dut, f"{prefix}_{name}").value = 0
+        feed.sideband_driven = None
         return first_tag, tag
 
     def send_feed_traffic(self, frames, msgs_per_frame=32, seq_base=0, ports=range(N_FEED_PORTS), lanes=(0, 15),
