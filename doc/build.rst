@@ -166,6 +166,9 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
 * ``sync``, ``sync_var``, ``sync_reset``, ``system`` and ``rec`` run at one seed, and seven top-level suites are
   left out of the coverage run, on the measurements the coverage page gives.
 * All four steps share one job slot per core, and within a step the longest runs start first.
+* The top-level monitors read nets as bit strings and write the feed and event valids only when they change, and
+  the system suite's time-bus check compares integers. Run test by test, the system suite at seed 1 took 1,081 s
+  against 1,365 s in the last two-core CI run, and ``make test-top`` at seeds 1 and 2 went from 358 s to 314 s.
 
 .. list-table:: Full ``.ci/run`` in a clean clone, each pinned to its cores with taskset
    :header-rows: 1
@@ -247,7 +250,9 @@ array (for example the reciprocal table in ``lh_servo_operands``). Each such run
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr-units`` on the current RTL, with ``lh_ab_match`` left out
+The figures below come from ``make pnr-units`` on the current RTL (``lh_rec_dma_intake`` and ``lh_rec_dma_cpl``
+laid out again after their last change, the others on RTL whose own files have not changed since), with
+``lh_ab_match`` left out
 of the run after its two attempts. Seventeen of the 18 layouts meet every check, and ``lh_ab_match`` has not
 finished (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
 layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
@@ -270,14 +275,14 @@ adds.
      - equivalent
      - result
    * - ``lh_rec_dma_intake``
-     - 45,578
+     - 45,561
      - 0
      - 5,949
      - 48.7
-     - 81.9
-     - 20.1
-     - 328.3
-     - 68.0
+     - 175.9
+     - 19.3
+     - 360.7
+     - 67.7
      - 0
      - 0
      - yes
