@@ -96,7 +96,8 @@ Weaknesses
 * The mutant equivalence proofs of M40 and M42 take about four minutes of CPU each.
 * ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
   measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
-  scenarios needs ``dv/scripts/coverage_gain.py`` run again.
+  scenarios needs ``dv/scripts/coverage_gain.py`` run again. That measurement was made before the record writer's
+  scrubber gate and ring-reset changes and has not been repeated since.
 * The top-level harness starts its clock and reset low. Verilator gives every port copy of the clock its own random
   start value, so before this a unit could see a rising edge at time 0, ahead of the reset the test drives. Since
   the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs every other suite there at seed 1.
