@@ -193,10 +193,24 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
      - 4,891 s (81.5 min)
      - 9,669 s (161.2 core-min)
      - test 4,857 s, 6,295 s; coverage 1,824 s, 1,810 s; mutants-ci 205 s, 203 s; formal 1,345 s, 1,326 s
+   * - with the record writer's completion and top proofs, its memory-side tests and the faster monitors
+     - 8
+     - 1,501 s (25.0 min)
+     - 10,262 s (171.0 core-min)
+     - test 1,464 s, 6,488 s; coverage 1,305 s, 1,966 s; mutants-ci 247 s, 207 s; formal 1,247 s, 1,566 s
+   * - the same work, with the mutant rows moved (the current commit of what CI runs)
+     - 2
+     - 4,425 s (73.8 min)
+     - 8,729 s (145.5 core-min)
+     - test 4,392 s, 5,597 s; coverage 1,753 s, 1,726 s; mutants-ci 177 s, 176 s; formal 1,201 s, 1,200 s
 
 The first of those runs failed on the stress suite, which the record writer change had broken. The second and
-third passed. On two cores the run took 81.5 minutes, under the 90-minute limit. No run on eight cores was made at
-the last commit; the six-core run of the commit before it, with more work, took 29.7 minutes.
+third passed. The eight-core run failed only in ``make mutants-ci``, on three mutant rows whose lines a proof-size
+parameter of the completion unit had shifted. The rows were moved to their new lines, the two that CI runs were
+killed again, and the equivalent one was proved again. Every other step of that run passed.
+The two-core run then passed every step (802 tests passed and none failed) in 73.8 minutes, under the
+90-minute limit, and the eight-core run took 25.0 minutes, under the 30-minute one. The same work took less CPU
+on two cores than on eight.
 
 Layout
 ------
