@@ -459,18 +459,27 @@ async def enable(env, buffers):
     await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
 
 
-async def ring_reset(env, limit=20000):
-    """Ring reset with the enable dropped, so that the ring stays stopped; completions are reaped on the way."""
+def pulse_ring_reset(env):
+    """Ring reset pulse with the enable dropped, so that the ring stays stopped afterwards."""
     env.set_cfg(enable=0)
     env.ring_reset()
     env.mem.first_error = None
-    await env.wait_for(lambda: env.status("state") == RESETTING, 10, "resetting state")
 
+
+async def wait_stopped(env, limit=20000):
+    """Wait for STOPPED, reaping completions on the way."""
     def stopped():
         env.ring.reap()
         return env.status("state") == STOPPED
     await env.wait_for(stopped, limit, "stopped state after the ring reset")
     env.ring.reap()
+
+
+async def ring_reset(env, limit=20000):
+    """Ring reset with the enable dropped, so that the ring stays stopped; completions are reaped on the way."""
+    pulse_ring_reset(env)
+    await env.wait_for(lambda: env.status("state") == RESETTING, 10, "resetting state")
+    await wait_stopped(env, limit)
 
 
 async def settle(env, limit=20000, quiet=60):
@@ -899,19 +908,12 @@ async def test_ring_reset_meets_error(dut):
                        "the failing response due")
     env.auto_repost = 0
     env.m_rate = [0.0, 0.0]
-    env.set_cfg(enable=0)
-    env.ring_reset()
-    mem.first_error = None
+    pulse_ring_reset(env)
     await env.wait_for(lambda: env.status("state") != RUNNING, 10, "the ring reset")
     assert mem.b_errors == 1 and sorted(mem.err_cycles) == mem.reset_cycles[-1:], \
         f"test set-up: failed bursts in cycles {sorted(mem.err_cycles)}, ring reset pulses in {mem.reset_cycles}"
     assert env.status("state") == RESETTING, f"state {env.status('state')} after the ring reset met the error"
-
-    def stopped():
-        env.ring.reap()
-        return env.status("state") == STOPPED
-    await env.wait_for(stopped, 20000, "stopped state")
-    env.ring.reap()
+    await wait_stopped(env)
     errored = [idx for idx, _, _, status in completions(env) if status & ST_ERROR]
     assert len(errored) == 1, f"completions with ERROR {errored}"
     mem.restart_ring(env.ring.base, env.ring.size)
@@ -945,19 +947,12 @@ async def test_ring_reset_meets_read_error(dut):
     await env.wait_for(lambda: mem.r_q and mem.r_q[0][2] != RESP_OKAY and mem.r_q[0][0] <= env.cycle, 3000,
                        "the failing read response due")
     env.m_rate = [0.0, 0.0]
-    env.set_cfg(enable=0)
-    env.ring_reset()
-    mem.first_error = None
+    pulse_ring_reset(env)
     await env.wait_for(lambda: env.status("state") != RUNNING, 10, "the ring reset")
     assert mem.r_errors == 1 and sorted(mem.err_cycles) == mem.reset_cycles[-1:], \
         f"test set-up: failed reads in cycles {sorted(mem.err_cycles)}, ring reset pulses in {mem.reset_cycles}"
     assert env.status("state") == RESETTING, f"state {env.status('state')} after the ring reset met the error"
-
-    def stopped():
-        env.ring.reap()
-        return env.status("state") == STOPPED
-    await env.wait_for(stopped, 20000, "stopped state")
-    env.ring.reap()
+    await wait_stopped(env)
     mem.restart_ring(env.ring.base, env.ring.size)
     await env.cycles(10)
     dut._log.info("ring reset met a failed descriptor read in cycle %d: error report %#x at %#x, evt_err in %s, "
@@ -985,18 +980,12 @@ async def test_tail_write_while_resetting(dut):
     await env.cycles(200)
     env.auto_repost = 0
     env.m_rate = [0.0, 0.0]
-    env.set_cfg(enable=0)
-    env.ring_reset()
-    mem.first_error = None
+    pulse_ring_reset(env)
     await env.wait_for(lambda: env.status("state") == RESETTING, 10, "resetting state")
     env.tail_write(3)
     await env.cycles(4)
     assert env.status("state") == RESETTING, "test set-up: the tail write came after the ring reset ended"
-
-    def stopped():
-        env.ring.reap()
-        return env.status("state") == STOPPED
-    await env.wait_for(stopped, 20000, "stopped state")
+    await wait_stopped(env)
     await env.cycles(10)
     env.ring.reap()
 
