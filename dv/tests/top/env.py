@@ -119,6 +119,10 @@ class _Tap:
             self._written = value
         self._on_write(value)
 
+    def forget(self):
+        """Make the next write reach the net, after the net was written past this tap."""
+        self._written = None
+
     def __len__(self):
         return len(self._handle)
 
@@ -177,6 +181,7 @@ class FeedPort:
         self.sof_lane.value = 0
         self.sideband_driven = (0, 0)
         bus = _StreamBus(dut, f"{prefix}_rx", self._on_valid, self._on_last)
+        self.bus = bus
         logging.getLogger(f"cocotb.{dut._name}.{prefix}_rx").setLevel(logging.WARNING)
         # The MAC keeps sending through a reset of the block, so the source has no reset.
         self.source = AxiStreamSource(bus, dut.clk, None)
@@ -233,6 +238,12 @@ class FeedPort:
             self.sof_valid.value = int(pulse)
             self.sof_lane.value = lane
             self.sideband_driven = (int(pulse), lane)
+
+    def forget_driven(self):
+        """Drop the remembered values of the nets that only change on a new value, after a direct write."""
+        self.bus.tvalid.forget()
+        self.bus.tlast.forget()
+        self.sideband_driven = None
 
     def _on_last(self, value):
         if self.driving_valid:
@@ -1025,7 +1036,7 @@ class Env:
         await ClockCycles(dut.clk, count)
         for name in ("rx_tvalid", "rx_tlast", "sof_valid"):
             getattr(dut, f"{prefix}_{name}").value = 0
-        feed.sideband_driven = None
+        feed.forget_driven()
         return first_tag, tag
 
     def send_feed_traffic(self, frames, msgs_per_frame=32, seq_base=0, ports=range(N_FEED_PORTS), lanes=(0, 15),
