@@ -28,8 +28,11 @@ STEP_TO_BUS = 7
 CMD_STROBES = 1 << SERVO_CMD.slices["addend_wr"][0] | 1 << SERVO_CMD.slices["step_wr"][0]
 BUS_STEPPED = TOD_BUS.slices["stepped"][0]
 BUS_SEC_EDGE = TOD_BUS.slices["sec_edge"][0]
-BUS_EPOCH = TOD_BUS.slices["epoch"][0]
+BUS_EPOCH, EPOCH_BITS, _ = TOD_BUS.slices["epoch"]
+EPOCH_MASK = (1 << EPOCH_BITS) - 1
 BUS_TIME = TOD_BUS.slices["subns"][0]
+BUS_NS, NS_BITS, _ = TOD_BUS.slices["ns"]
+NS_MASK = (1 << NS_BITS) - 1
 
 
 _int = read_int
@@ -190,9 +193,9 @@ class TimingWatch:
             return
         stepped = bool(raw >> BUS_STEPPED & 1)
         sec_edge = bool(raw >> BUS_SEC_EDGE & 1)
-        epoch = raw >> BUS_EPOCH & 0xF
+        epoch = raw >> BUS_EPOCH & EPOCH_MASK
         bits = raw >> BUS_TIME
-        valid = (bits >> 16 & 0xFFFF_FFFF) < 10**9
+        valid = (raw >> BUS_NS & NS_MASK) < 10**9
         want = env.tod.now(cycle)
         self.bus_checked += 1
         if sec_edge:
