@@ -69,6 +69,16 @@ package lh_pkg;
     logic       stepped;
   } tod_bus_t;
 
+  // Step-free elapsed time for the matchers' age-out: ns since reset, advanced by the addend alone, and
+  // its value in the first cycle that the bus showed the last step or set
+  localparam int ELAPSED_W = 64;
+
+  typedef struct packed {
+    logic [ELAPSED_W-1:0] count;
+    logic                 mark_valid;
+    logic [ELAPSED_W-1:0] mark;
+  } elapsed_t;
+
   // Decode event from the feed handler
   typedef struct packed {
     logic [TAG_W-1:0]    tag;
