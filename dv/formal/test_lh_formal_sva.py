@@ -673,6 +673,7 @@ async def proof_properties_under_random_traffic(dut):
         "bursts lost by the completion unit": counter(dut.u_cpl.u_sva.bursts_lost),
         "buffers written back with bytes": counter(dut.u_cpl.u_sva.buffers_written),
         "buffers written back with an error": counter(dut.u_cpl.u_sva.buffers_failed),
+        "main FIFO entries": counter(dut.u_rec_dma.u_main_fifo.u_sva.tracked_count),
         "record writer discards": counter(dut.u_rec_dma.u_sva.discards_seen),
         "record writer loss record discards": counter(dut.u_rec_dma.u_sva.loss_discards_seen),
         "record writer losses from responses": counter(dut.u_rec_dma.u_sva.cpl_losses_seen),
