@@ -467,6 +467,69 @@ module lh_rec_dma_cpl_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(trk_valid_r && !trk_head_r.wb) || trk_addr_r == t_addr_r[trk_head_r.slot]);
 
+  // Kinds of the writes issued and not answered, in issue order, so that each B can be checked against
+  // the oldest. With one AXI ID the memory answers in AW order, and AW order is issue order.
+  localparam int ORDER_DEPTH = MAX_DATA + MAX_WB;
+  localparam int ORDER_W = $clog2(ORDER_DEPTH + 1);
+
+  logic order_wb_r[ORDER_DEPTH];
+  logic [ORDER_W-1:0] order_count_r;
+  logic [ORDER_W-1:0] order_seen;
+  logic order_match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_count_r <= '0;
+    end else begin
+      order_count_r <= order_count_r + ORDER_W'(issue_any) - ORDER_W'(b_fire);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < ORDER_DEPTH; index++) begin
+      if (b_fire) begin
+        if (index < ORDER_DEPTH - 1) begin
+          order_wb_r[index] <= order_wb_r[index+1];
+        end
+        if (issue_any && index == int'(order_count_r) - 1) begin
+          order_wb_r[index] <= i_wb_issue;
+        end
+      end else if (issue_any && index == int'(order_count_r)) begin
+        order_wb_r[index] <= i_wb_issue;
+      end
+    end
+  end
+
+  // The log and the writes not yet logged hold the same kinds in the same order
+  always_comb begin
+    order_seen  = '0;
+    order_match = 1'b1;
+    for (int index = 0; index < SEQ_LEN; index++) begin
+      if (seq_valid[index]) begin
+        order_match = order_match && (int'(order_seen) < ORDER_DEPTH)
+            && (seq_wb[index] == order_wb_r[ORDER_W'(order_seen)]);
+        order_seen = order_seen + 1'b1;
+      end
+    end
+  end
+
+  // Every B handshake is decoded as one response, of the kind of the oldest write
+  a_b_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_b_data && o_b_wb));
+  a_b_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_b_data || o_b_wb) == b_fire);
+  a_b_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> o_b_wb == order_wb_r[0]);
+  a_b_data_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_b_data |-> data_out_r != '0);
+  a_b_wb_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_b_wb |-> wb_out_r != '0);
+  a_order_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(order_count_r) == int'(data_out_r) + int'(wb_out_r));
+  a_order_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_match && order_seen == order_count_r);
+
   // Sticky write error as the specification gives it
   logic werr_model_r;
 
