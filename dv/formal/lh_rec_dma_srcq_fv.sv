@@ -142,6 +142,8 @@ module lh_rec_dma_srcq_fv #(
       a_one_outcome :
       assert (i_rec_valid ? (32'(accept) + 32'(o_drop) + 32'(o_lost) == 1) : !outcomes);
       a_lost_stopped : assert (!o_lost || !i_running);
+      a_queued_running : assert (!accept || i_running);
+      a_drop_running : assert (!o_drop || i_running);
       a_drop_cause : assert (!o_drop || !queue_ready || (open_any && slot_valid_r));
 
       // A record never overtakes open drops: it is queued only behind their loss record

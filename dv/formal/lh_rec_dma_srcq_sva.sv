@@ -133,6 +133,10 @@ module lh_rec_dma_srcq_sva #(
       i_rec_valid ? (32'(accept) + 32'(o_drop) + 32'(o_lost) == 1) : !(accept || o_drop || o_lost));
   a_lost_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost |-> !i_running);
+  a_queued_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_running);
+  a_drop_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |-> i_running);
   a_drop_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_drop |-> !queue_ready || (open_any && slot_valid_r));
