@@ -163,7 +163,7 @@ coverage: $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_OUT)/$(suite)/exit_code)
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PROOFS := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_srcq lh_rec_dma_intake lh_lane_route lh_ab_match lh_ptp_engine_dreq lh_tod \
   lh_msg_stamp lh_hist lh_rec_dma_burst lh_rec_dma_fetch lh_rec_dma_cpl
-FORMAL_PROOFS += lh_rec_dma lh_rec_dma_ramq
+FORMAL_PROOFS += lh_rec_dma lh_rec_dma_ramq lh_rec_dma_e2e
 FORMAL_JOBS ?= 1
 FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f rtl/ptp/engine.f rtl/tod/tod.f \
   rtl/hist/hist.f $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) dv/formal/tb_lh_formal_sva.sv

@@ -674,6 +674,8 @@ async def proof_properties_under_random_traffic(dut):
         "buffers written back with bytes": counter(dut.u_cpl.u_sva.buffers_written),
         "buffers written back with an error": counter(dut.u_cpl.u_sva.buffers_failed),
         "main FIFO entries": counter(dut.u_rec_dma.u_main_fifo.u_sva.tracked_count),
+        "records from the record writer's inputs to W": counter(dut.u_rec_dma.u_e2e_sva.written_count),
+        "records from the record writer's inputs to a discard": counter(dut.u_rec_dma.u_e2e_sva.discarded_count),
         "record writer discards": counter(dut.u_rec_dma.u_sva.discards_seen),
         "record writer loss record discards": counter(dut.u_rec_dma.u_sva.loss_discards_seen),
         "record writer losses from responses": counter(dut.u_rec_dma.u_sva.cpl_losses_seen),
