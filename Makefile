@@ -39,6 +39,7 @@ help:
 	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
 	@echo "make gls         gate-level test of the synthesized block, started from X (outside CI)"
 	@echo "make formal      SymbiYosys proofs and the same properties in simulation"
+	@echo "make formal-planted  deliberate test bugs that the newer proofs must fail on (outside CI)"
 	@echo "make pnr         place and route of every unit at both corners, with equivalence (outside CI)"
 
 # Lint
@@ -172,7 +173,7 @@ FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route 
 FORMAL_SIM_DUT += lh_rec_dma
 FORMAL_SIM_SEEDS := 1 2
 
-.PHONY: formal formal-proofs formal-sim
+.PHONY: formal formal-proofs formal-sim formal-planted
 
 formal:
 	@status=0; \
@@ -202,6 +203,10 @@ formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_OUT)/proofs/$(proof)/su
 	cat $$all; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[[ $$failed -eq 0 ]]
+
+# Deliberate test bugs against the newer proofs, each on its own copy of the RTL (outside CI)
+formal-planted:
+	@dv/formal/planted.sh --out $(FORMAL_OUT)/planted
 
 formal-sim:
 	@for seed in $(FORMAL_SIM_SEEDS); do \
