@@ -27,7 +27,9 @@ is free, the proof holds for every item. Similarly a register with no reset and 
 fixed address or slot.
 
 Every proof task runs in prove mode, so a pass is a k-induction proof for all traces of any length from
-reset, not a bounded check. The depth in the tables is the induction length. The checkers also assert
+reset, not a bounded check. The depth in the tables is the induction length. The two checks of
+``lh_rec_dma_e2e`` are the exception: they run in bmc mode, so a pass there covers only the traces of at
+most that many cycles from reset. The checkers also assert
 the invariants that the induction step needs (pointer and count agreement, where the followed item sits
 in storage), and these are proved like the rest. Each proof has a cover task as well, which must reach
 every cover statement of its checker within the stated depth. It shows that the interesting cases (a
@@ -116,13 +118,13 @@ same table after a run.
      - matcher record queue at depth 4 and at the built depth 16, 256-bit records
      - prove, 12 and 6
      - pass
-     - 90, 33
+     - 126, 59 (CPU)
    * - ``lh_rec_dma_srcq``
      - ``cover``
      - depth 4
      - cover, 14
      - pass
-     - 7
+     - 3 (CPU)
    * - ``lh_rec_dma_intake``
      - ``prove``
      - as built (two 16-entry matcher queues, 64-entry main FIFO)
@@ -243,13 +245,13 @@ same table after a run.
      - 5-entry write log (3 data bursts and 2 write-backs in flight), 8-buffer table, any power-of-two ring
      - prove, 4
      - pass
-     - 145
+     - 142 (CPU)
    * - ``lh_rec_dma_cpl``
      - ``cover``
      - as ``prove``
      - cover, 24
      - pass
-     - 27
+     - 41 (CPU)
    * - ``lh_rec_dma``
      - ``prove``
      - as built, with the intake, main FIFO, descriptor fetch and completion unit cut
@@ -262,6 +264,37 @@ same table after a run.
      - cover, 40
      - pass
      - 26 (CPU)
+   * - ``lh_rec_dma_ramq``
+     - ``d4``, ``d8``
+     - main FIFO through the flop RAM, at depth 4 with 8-bit entries and at depth 8 with the built 259-bit
+       entries
+     - prove, 8
+     - pass
+     - 4, 66 (CPU)
+   * - ``lh_rec_dma_ramq``
+     - ``cover``
+     - depth 4
+     - cover, 16
+     - pass
+     - 5 (CPU)
+   * - ``lh_rec_dma_e2e``
+     - ``records``
+     - as built, with the descriptor fetch and completion unit cut, ring of 2
+     - bmc, 11
+     - pass
+     - 151 (CPU)
+   * - ``lh_rec_dma_e2e``
+     - ``ring``
+     - as built, with the intake and main FIFO cut, ring of 2
+     - bmc, 20
+     - pass
+     - 74 (CPU)
+   * - ``lh_rec_dma_e2e``
+     - ``cover_records``, ``cover_ring``
+     - as the two tasks above
+     - cover, 12 and 16
+     - pass
+     - 29, 131 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -274,10 +307,17 @@ allowed in CI, and is listed as a known issue. Its cost lies in the record count
 followed record, because without the followed record's assertions the task still took 230 seconds. The
 Yices engine had used 227 seconds of CPU and Boolector 400 seconds of wall time without an answer when
 they were stopped, and an induction depth of 1 (228 seconds) or summing the write commands by physical
-slot instead of by queue position (287 seconds) did not help either. The ``lh_rec_dma_cpl`` rows were
-measured with ``make formal-proofs`` on the shared eight-core machine, and both tasks together took 150 s
-of CPU. Its bounds run in one task with the followed burst and buffer, because on their own they took
-longer to prove.
+slot instead of by queue position (287 seconds) did not help either. Its bounds run in one task with
+the followed burst and buffer, because on their own they took longer to prove.
+
+The ``lh_rec_dma_srcq``, ``lh_rec_dma_cpl``, ``lh_rec_dma_ramq`` and ``lh_rec_dma_e2e`` rows were measured
+with ``dv/formal/run.sh`` on each proof alone, the first and last with one job and the other two with two,
+on the shared eight-core machine under load, and give each task's CPU seconds as SymbiYosys reports them.
+Four tasks take more than the two minutes a proof task is allowed in CI: the matcher queue's ``d4`` (126 s),
+the completion unit's ``prove`` (142 s), and the ``records`` (151 s) and ``cover_ring`` (131 s) tasks of
+``lh_rec_dma_e2e``. The ``records`` task gets dearer with every step, about 90 s for its eleventh step
+alone, and run for 20 steps it was still on its twelfth step when it was stopped after six minutes. Yices
+and ABC's ``bmc3`` were slower than Bitwuzla on it.
 
 Properties
 ----------
@@ -317,9 +357,10 @@ Matcher record queue
 ~~~~~~~~~~~~~~~~~~~~
 
 ``lh_rec_dma_srcq`` handles every offered record in exactly one way: queued, dropped, or lost while the
-ring is not running. A record is dropped only when the queue is full or a frozen loss record is still
-waiting, and a record is never queued while drops are open unless their loss record is frozen ahead of
-it in the same cycle. The open interval freezes in the first cycle that allows it. The open drop count
+ring is not running. A record is queued or dropped only while the ring runs, so an offered record is lost
+exactly when the ring is not running. A record is dropped only when the queue is full or a frozen loss
+record is still waiting, and a record is never queued while drops are open unless their loss record is
+frozen ahead of it in the same cycle. The open interval freezes in the first cycle that allows it. The open drop count
 equals the number of drops since the last freeze, and the drops not yet carried out by a loss record
 equal the open count plus the frozen count, so every drop is reported by exactly one loss record. A
 loss record never carries a zero count. For a followed item, which may be a record or a loss record,
@@ -336,6 +377,26 @@ there is room, and a histogram record is taken whenever there is room, the ring 
 record waits. The main FIFO never overflows. The record pushed into the main FIFO is the one taken in the
 cycle before, with its source and loss flag. A waiting matcher queue is passed by at most one grant to
 the other.
+
+Main record FIFO
+~~~~~~~~~~~~~~~~
+
+``lh_rec_dma_ramq`` is proved through the flop build of the RAM wrapper, at depth 4 with 8-bit entries and
+at depth 8 with the built 259-bit entry. The built FIFO (64 entries) uses the 32x46 macros, and the RAM
+proof shows that the macro tiling reads like the flops. The checker counts pushes minus pops. ``o_count``
+equals that count, which never exceeds the depth, and ``o_valid`` is high only while the count is not
+zero. ``o_valid`` may lag a push by up to three cycles, because a record first goes into the RAM, is read
+and then enters the three-entry prefetch buffer, and ``o_valid`` follows that buffer alone.
+
+The followed entry is picked as it is pushed, with the number of entries ahead of it. The oldest entries
+sit in the prefetch buffer, the next one may be on its way from the RAM (``inflight_r``), and the rest
+are in the RAM from the read pointer on. The checker asserts that the followed entry is in the place its
+position gives, with its data, and that it leaves on the pop after exactly the entries ahead of it. For
+the induction it also proves that the RAM count, the read in flight and the buffer count add up to the
+total, that the buffer and the read in flight never exceed three entries, and that the pointers of the
+RAM and of the buffer agree with their counts. The proof assumes a push only below the depth, which the
+intake proof shows. The cover task reaches a full FIFO with the followed entry last, its pop out of a
+full FIFO, a read in flight behind two buffered entries and a push and pop in one cycle while streaming.
 
 Stamper
 ~~~~~~~
@@ -498,6 +559,14 @@ carry the descriptor address. Together with the free choice of burst and buffer,
 matched to exactly one write, every credited record is counted in exactly one buffer, and the descriptors
 are written back in ring order with none skipped.
 
+The checker also keeps the kinds of the writes issued and not yet answered, in issue order. Every B
+handshake is decoded as exactly one of ``o_b_data`` and ``o_b_wb``, never without a handshake, and as the
+kind of the oldest of those writes, so a data response comes only while a data burst is in flight and a
+write-back response only while a write-back is. The log and the writes not yet logged hold the same
+kinds in the same order. With one AXI ID the memory answers in AW order, and the burst writer issues on AW
+in issue order, so the B is decoded as the kind of the write it answers. This rests on the proof's
+assumption that writes are logged in issue order.
+
 The induction also needs the order of the log. The checker proves that the data writes in the log and
 those waiting for it come in table order, that the head data write always belongs to the current run,
 that the run registers hold their buffer's table entry, and that buffers after the run have no credit yet.
@@ -513,8 +582,7 @@ Record writer top
 ``lh_rec_dma`` is proved with its own logic and the burst writer as built, and with the intake, the main
 FIFO, the descriptor fetch and the completion unit cut. A cut unit's outputs are free, so the prover may
 drive them in any way the assumptions below allow. Most of those assumptions are properties that the
-unit's own proof shows, and the table says which. Two rest on no proof (the main FIFO's count and
-valid, and the completion unit's decoding of B), and one is a rule of the memory side. The cut keeps the proof
+unit's own proof shows, as the table below gives, and one is a rule of the memory side. The cut keeps the proof
 small, because the sub-units' state (a 64-entry main FIFO, two 16-entry queues, the buffer table)
 would otherwise have to be carried through the induction with all of its invariants.
 
@@ -534,6 +602,64 @@ outstanding at the ports, the burst writer's ``o_data_out`` and ``o_wb_out`` equ
 command still waiting on AW, and a write-back is a single beat. The cover task reaches 32 outstanding data
 bursts, 4 outstanding write-backs, a discarded loss record with a count above one, a loss from a
 response, and a record lost at the input in the cycle of a discard of the same source.
+
+Every assumption that the top proof makes about a cut unit is a property of that unit's own proof:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - assumption of the top proof
+     - where it is proved
+   * - a matcher record is lost exactly when it is offered outside ``RUNNING``
+     - ``lh_rec_dma_srcq``: one outcome per offered record, ``a_lost_stopped``, ``a_queued_running``,
+       ``a_drop_running``
+   * - a drop only comes with an offered record in ``RUNNING``
+     - ``lh_rec_dma_srcq``: ``a_one_outcome``, ``a_drop_running``
+   * - the main FIFO is pushed only below 64 records
+     - ``lh_rec_dma_intake``: ``a_no_overflow``
+   * - the main FIFO's count moves with the pushes and pops
+     - ``lh_rec_dma_ramq``: ``a_count``
+   * - the main FIFO's head is valid only while it holds a record
+     - ``lh_rec_dma_ramq``: ``a_valid``
+   * - a B handshake is decoded as exactly one of ``o_b_data`` and ``o_b_wb``
+     - ``lh_rec_dma_cpl``: ``a_b_one``, ``a_b_fire``
+   * - ``o_b_data`` only with a data burst outstanding at the ports, ``o_b_wb`` only with a write-back
+     - ``lh_rec_dma_cpl``: ``a_b_kind``, under its assumption that writes are logged in issue order
+
+The last row holds under the completion proof's own assumptions, and one of them, that the burst writer
+logs its writes in issue order, is not proved. The step from the oldest write issued to the oldest write
+outstanding at the ports uses the memory rule below and the AXI rule that writes of one ID are answered
+in AW order. The main FIFO proof runs at depths 4 and 8, not at the built 64 entries, and the intake
+proof in turn assumes the main FIFO's count, which the main FIFO proof shows.
+
+Record writer across its sub-units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lh_rec_dma_e2e`` checks the paths that the cut proofs leave open, with two bounded tasks on the whole
+record writer as built. Each keeps the units its property runs through and cuts the others, with the
+same assumptions as the top proof, and the ring size is fixed at two descriptors (``RING_LOG2`` of 1 from
+the first cycle).
+
+The ``records`` task keeps the intake with its two matcher queues, the main FIFO and the burst writer,
+and cuts the descriptor fetch and the completion unit. The checker counts the items of each source (its
+records and loss records) from the cycle they enter a matcher queue, or a histogram record is taken,
+until their pop from the main FIFO. A followed record is picked freely as it enters, with the items of
+its source ahead of it, counting a loss record frozen in the same cycle. It must leave the main FIFO as
+itself after exactly those items, and then either be discarded, which the top proof counts as lost, or
+wait on W with its data until the beat is taken. So within the bound every accepted record leaves on W
+once and in order within its source, or is counted. Drops at a full matcher queue are reported in a loss
+record, which the matcher queue proof shows.
+
+The ``ring`` task keeps the descriptor fetch, the burst writer and the completion unit, and cuts the
+intake and the main FIFO. Software moves the tail only forward and never past ``RING_HEAD``. The head,
+the fetch index and the fetch unit's copy of the tail stay inside the ring, and the ring distance from the
+head to the fetch index never exceeds that to the tail, so ``RING_HEAD`` never passes the fetch index
+and the fetch index never passes the tail.
+
+The records cover task reaches a matcher record and a histogram record taken on W (in 8 and 7 cycles), a
+record that leaves behind others of its source, and a discarded followed record. The ring cover task
+reaches the head's first move, its wrap on the ring of two and a ring fetched up to a full tail.
 
 Assumptions
 -----------
@@ -586,10 +712,18 @@ Assumptions
      - a matcher record is lost exactly when it is offered outside ``RUNNING``, and a drop only comes
        with an offered record in ``RUNNING`` (source queue proof). The main FIFO is pushed only below
        64 records (intake proof), its count moves with the pushes and pops, and its head is valid
-       only while it holds a record. The main FIFO itself has no proof, see below. Every B handshake
-       is decoded as exactly one response of the kind of an outstanding write (``o_b_data`` or
-       ``o_b_wb``), which is the completion unit's B matching and not proved here. The memory answers
-       only a write whose address and last beat it has taken
+       only while it holds a record (main FIFO proof). Every B handshake is decoded as exactly one
+       response of the kind of an outstanding write (``o_b_data`` or ``o_b_wb``), as the completion
+       proof shows. The memory answers only a write whose address and last beat it has taken
+
+   * - ``lh_rec_dma_ramq``
+     - a push only while the count is below the depth, as the intake proof shows
+   * - ``lh_rec_dma_e2e``
+     - ``RING_LOG2`` is 1 from the first cycle. The tail moves only forward and never past
+       ``RING_HEAD``. The memory answers only a write whose address and last beat it has taken, and
+       only an accepted read, with a single beat. The ``records`` task takes the completion unit's B
+       decoding and the ``ring`` task the main FIFO's count and valid and the intake's room, each as
+       in the top proof
 
 Simulation
 ----------
@@ -627,6 +761,44 @@ fixed outside a clear and the top's size register leaves reset at one index bit 
 checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
 and answered write-backs were seen.
 
+The main FIFO's checker is bound into the whole record writer's main FIFO, at its built 64 entries on the
+macros. There it checks the count, the valid, the prefetch buffer and the followed entry in the buffer, on
+its way from the RAM and at the output, but not its RAM word, which the RAM proof covers. The
+``lh_rec_dma_e2e`` checks are bound into the whole record writer too, with the followed record picked by
+the LFSR from any of the four sources. The closing check asks for at least ten followed main FIFO entries,
+ten records followed from the inputs to W and ten to a discard.
+
+Deliberate test bugs
+--------------------
+
+To show that the newer proofs can fail, each was run against a deliberate one-line test bug in a copy of
+the RTL. ``dv/formal/planted.tsv`` lists them, and ``make formal-planted`` (``dv/formal/planted.sh``) applies
+each to its own copy of ``rtl`` and ``dv/formal`` under ``build/formal/planted`` and fails unless the named
+task finds a counterexample. ``make formal`` does not run them. These bugs are never applied to the product files. The completion proof's base case
+needs more than its four steps to reach a write-back, so its copy runs at depth 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 40 36
+
+   * - bug
+     - proof and task
+     - change
+     - result
+   * - F1
+     - ``lh_rec_dma_ramq`` ``d4``
+     - the main FIFO reads ahead while the prefetch buffer and the read in flight already hold three
+       entries (``<`` to ``<=`` in ``rd_en``)
+     - counterexample, ``a_prefetch_room``
+   * - F2
+     - ``lh_rec_dma_cpl`` ``prove``
+     - ``b_wb`` decoded from the head write alone, without the B handshake
+     - counterexample, ``a_b_fire``
+   * - F3
+     - ``lh_rec_dma_e2e`` ``records``
+     - the intake pops the head of every matcher queue that presents one, not only the granted one
+     - counterexample, ``a_track_pop``
+
 Not covered
 -----------
 
@@ -640,18 +812,21 @@ rate register, the addend clamp or the UTC offset, which the counter's unit test
 
 In the record writer they do not cover the completion unit's interrupt moderation and counters. The burst
 writer's bounds, and the top's bounds at the AXI ports, rest on B responses that the completion unit decodes
-as one response of the kind of an outstanding write. The completion proof shows that matching under its own
-assumptions, the burst writer's issue order among them, which no proof covers, and the top proof takes it as
-an assumption. The top proof checks the loss counters against the loss events of the cut units, and it does
-not follow a record from the top's inputs to W across those units. That path rests on the intake, source
-queue and burst writer proofs taken together, and on the main FIFO (``lh_rec_dma_ramq``), which has no proof
-of its own and is checked only by its assertions in simulation. ``RING_HEAD`` is not proved to stay behind the
-fetch index and the tail. The fetch proof assumes that the ring size changes only with a clear, and the top
-does not give that: its size register leaves reset at one index bit and follows ``RING_LOG2`` in the next
-cycle, and software may write ``RING_LOG2`` while the ring is stopped. After a reset the fetch index and the
-tail are at zero, but that case is not proved, and nothing in the hardware stops a ``RING_LOG2`` write after a
-tail write while the ring is stopped. The burst writer's addresses and buffer closing are checked only by its
-own assertions in the unit tests.
+as one response of the kind of an outstanding write. The completion proof shows that decoding under its own
+assumptions, and one of them, that the burst writer logs its writes in issue order and with 1 to 8 beats, is
+covered by no proof. The main FIFO is proved at depths 4 and 8, not at its built 64 entries.
+
+The path of a record from the top's inputs to W, and ``RING_HEAD`` against the fetch index and the tail, are
+checked only by the bounded ``lh_rec_dma_e2e`` tasks, so a fault that needs more than their depth from reset
+(11 cycles for the records and 20 for the ring) is not found there. Within that depth the
+main FIFO holds only a few records, and the ring is fixed at two descriptors. Induction was not tried on
+them, because it would need the invariants of every kept unit at once, and the burst writer's record
+invariants alone take its ``records`` task over three minutes. The fetch proof assumes that the ring size
+changes only with a clear, and the top does not give that: its size register leaves reset at one index bit
+and follows ``RING_LOG2`` in the next cycle, and software may write ``RING_LOG2`` while the ring is stopped.
+The ``lh_rec_dma_e2e`` tasks hold ``RING_LOG2`` at 1 from the first cycle, so they do not cover a change of
+ring size either. The burst writer's addresses and buffer closing are checked only by its own assertions in
+the unit tests.
 
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.
