@@ -126,7 +126,7 @@ module lh_rec_dma_fv (
   end
 
 `ifdef REC_DMA_CUT
-  // Cut sub-units and the memory side
+  // Cut sub-units and the memory side. Each assumption on a cut unit is proved by that unit's own proof.
   logic [MAIN_COUNT_W-1:0] q_count_r;
 
   always_ff @(posedge i_clk) begin
@@ -142,17 +142,19 @@ module lh_rec_dma_fv (
       assume (q_count == q_count_r);
     end
     if (checking) begin
-      // Matcher queues: each offered record is lost, dropped or queued, lost exactly while stopped
+      // Matcher queues (source queue proof): each offered record is lost, dropped or queued, lost exactly
+      // while stopped
       assume (in_lost == (i_mrec_valid & {N_FEEDS{!running}}));
       assume ((in_drop & ~(i_mrec_valid & {N_FEEDS{running}})) == '0);
 
-      // Intake: the main FIFO never overflows
+      // Intake (intake proof): the main FIFO never overflows
       assume (!q_push || int'(q_count_r) < MAIN_DEPTH);
 
-      // Main FIFO: a head only when it holds a record
+      // Main FIFO (main FIFO proof): a head only when it holds a record
       assume (!q_valid || q_count_r != '0);
 
-      // Completion unit: each B handshake is decoded as one response of the kind of its write
+      // Completion unit (completion proof): each B handshake is decoded as one response of the kind of
+      // its write
       assume (!(b_data && b_wb));
       assume ((b_data || b_wb) == b_take);
       assume (!b_data || data_open_r != '0);
