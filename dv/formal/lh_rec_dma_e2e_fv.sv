@@ -417,8 +417,8 @@ module lh_rec_dma_e2e_fv (
     end
   end
 
-  // Reachability, with the head's moves counted up to two
-  logic [1:0] head_moves_r;
+  // Reachability, with the head's moves counted up to four
+  logic [2:0] head_moves_r;
   logic [15:0] head_last_r;
 
   always_ff @(posedge i_clk) begin
@@ -428,15 +428,15 @@ module lh_rec_dma_e2e_fv (
     end else begin
       head_last_r <= head;
     end
-    if (i_rst_n && head != head_last_r && head_moves_r != 2'd2) begin
+    if (i_rst_n && head != head_last_r && head_moves_r != 3'd4) begin
       head_moves_r <= head_moves_r + 1'b1;
     end
   end
 
   always_comb begin
     if (checking) begin
-      c_head_moves : cover (head_moves_r == 2'd1 && head == ring_mask_r && fetch_idx == '0);
-      c_head_wrap : cover (head_moves_r == 2'd2 && head == '0);
+      c_head_moves : cover (head_moves_r == 3'd1 && fetch_idx != head);
+      c_head_wrap : cover (head_moves_r == 3'(ring_mask_r + 1'b1) && head == '0);
       c_fetch_full : cover (ring_dist(head, tail_copy) == ring_mask_r && fetch_idx == tail_copy);
     end
   end
