@@ -245,7 +245,7 @@ same table after a run.
      - 5-entry write log (3 data bursts and 2 write-backs in flight), 8-buffer table, any power-of-two ring
      - prove, 4
      - pass
-     - 142 (CPU)
+     - 102 (CPU)
    * - ``lh_rec_dma_cpl``
      - ``cover``
      - as ``prove``
@@ -270,7 +270,7 @@ same table after a run.
        entries
      - prove, 8
      - pass
-     - 4, 66 (CPU)
+     - 4, 57 (CPU)
    * - ``lh_rec_dma_ramq``
      - ``cover``
      - depth 4
@@ -284,17 +284,17 @@ same table after a run.
      - pass
      - 151 (CPU)
    * - ``lh_rec_dma_e2e``
-     - ``ring``
-     - as built, with the intake and main FIFO cut, ring of 2
+     - ``ring``, ``ring4``
+     - as built, with the intake and main FIFO cut, rings of 2 and 4
      - bmc, 20
      - pass
-     - 74 (CPU)
+     - 74, 147 (CPU)
    * - ``lh_rec_dma_e2e``
-     - ``cover_records``, ``cover_ring``
-     - as the two tasks above
-     - cover, 12 and 16
+     - ``cover_records``, ``cover_ring``, ``cover_ring4``
+     - as the three tasks above
+     - cover, 12, 16 and 16
      - pass
-     - 29, 131 (CPU)
+     - 29, 125, 150 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -311,13 +311,15 @@ slot instead of by queue position (287 seconds) did not help either. Its bounds 
 the followed burst and buffer, because on their own they took longer to prove.
 
 The ``lh_rec_dma_srcq``, ``lh_rec_dma_cpl``, ``lh_rec_dma_ramq`` and ``lh_rec_dma_e2e`` rows were measured
-with ``dv/formal/run.sh`` on each proof alone, the first and last with one job and the other two with two,
-on the shared eight-core machine under load, and give each task's CPU seconds as SymbiYosys reports them.
-Four tasks take more than the two minutes a proof task is allowed in CI: the matcher queue's ``d4`` (126 s),
-the completion unit's ``prove`` (142 s), and the ``records`` (151 s) and ``cover_ring`` (131 s) tasks of
-``lh_rec_dma_e2e``. The ``records`` task gets dearer with every step, about 90 s for its eleventh step
-alone, and run for 20 steps it was still on its twelfth step when it was stopped after six minutes. Yices
-and ABC's ``bmc3`` were slower than Bitwuzla on it.
+on the shared eight-core machine under load, and give each task's CPU seconds as SymbiYosys reports them
+for the task run alone with ``sby``, or in a run of ``dv/formal/run.sh`` with one job as the difference
+from the task before it (a task's CPU seconds are not its own when tasks of one proof run side by side). Five tasks take more than the two
+minutes a proof task is allowed in CI: the matcher queue's ``d4`` (126 s, also without its two checks of
+the running state), and the ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
+``cover_ring4`` (150 s) tasks of ``lh_rec_dma_e2e``. The completion unit's ``prove`` took 102 s alone. The ``records``
+task gets dearer with every step, about 90 s for its eleventh step alone, and run for 20 steps it was
+still on its twelfth step when it was stopped after six minutes. Yices and ABC's ``bmc3`` were slower than
+Bitwuzla on it.
 
 Properties
 ----------
@@ -636,10 +638,10 @@ proof in turn assumes the main FIFO's count, which the main FIFO proof shows.
 Record writer across its sub-units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lh_rec_dma_e2e`` checks the paths that the cut proofs leave open, with two bounded tasks on the whole
+``lh_rec_dma_e2e`` checks the paths that the cut proofs leave open, with bounded tasks on the whole
 record writer as built. Each keeps the units its property runs through and cuts the others, with the
-same assumptions as the top proof, and the ring size is fixed at two descriptors (``RING_LOG2`` of 1 from
-the first cycle).
+same assumptions as the top proof. The ring size is fixed from the first cycle, at two descriptors
+(``RING_LOG2`` of 1) in the ``records`` and ``ring`` tasks and at four (``RING_LOG2`` of 2) in ``ring4``.
 
 The ``records`` task keeps the intake with its two matcher queues, the main FIFO and the burst writer,
 and cuts the descriptor fetch and the completion unit. The checker counts the items of each source (its
@@ -651,15 +653,18 @@ wait on W with its data until the beat is taken. So within the bound every accep
 once and in order within its source, or is counted. Drops at a full matcher queue are reported in a loss
 record, which the matcher queue proof shows.
 
-The ``ring`` task keeps the descriptor fetch, the burst writer and the completion unit, and cuts the
-intake and the main FIFO. Software moves the tail only forward and never past ``RING_HEAD``. The head,
+The ``ring`` and ``ring4`` tasks keep the descriptor fetch, the burst writer and the completion unit, and
+cut the intake and the main FIFO. Software moves the tail only forward and never past ``RING_HEAD``. The head,
 the fetch index and the fetch unit's copy of the tail stay inside the ring, and the ring distance from the
 head to the fetch index never exceeds that to the tail, so ``RING_HEAD`` never passes the fetch index
 and the fetch index never passes the tail.
 
 The records cover task reaches a matcher record and a histogram record taken on W (in 8 and 7 cycles), a
-record that leaves behind others of its source, and a discarded followed record. The ring cover task
-reaches the head's first move, its wrap on the ring of two and a ring fetched up to a full tail.
+record that leaves behind others of its source, and a discarded followed record. The ring cover tasks
+reach the head's first move, its wrap (in 12 cycles on the ring of two and 14 on the ring of four) and a
+ring fetched up to a full tail. With ``RING_LOG2`` of 2 the top's size register holds one index bit in
+the first cycle after reset, so ``ring4`` also runs through the change of ring size after a reset that
+the fetch proof does not cover.
 
 Assumptions
 -----------
@@ -719,7 +724,7 @@ Assumptions
    * - ``lh_rec_dma_ramq``
      - a push only while the count is below the depth, as the intake proof shows
    * - ``lh_rec_dma_e2e``
-     - ``RING_LOG2`` is 1 from the first cycle. The tail moves only forward and never past
+     - ``RING_LOG2`` is 1 (2 in ``ring4``) from the first cycle. The tail moves only forward and never past
        ``RING_HEAD``. The memory answers only a write whose address and last beat it has taken, and
        only an accepted read, with a single beat. The ``records`` task takes the completion unit's B
        decoding and the ``ring`` task the main FIFO's count and valid and the intake's room, each as
@@ -764,8 +769,8 @@ and answered write-backs were seen.
 The main FIFO's checker is bound into the whole record writer's main FIFO, at its built 64 entries on the
 macros. There it checks the count, the valid, the prefetch buffer and the followed entry in the buffer, on
 its way from the RAM and at the output, but not its RAM word, which the RAM proof covers. The
-``lh_rec_dma_e2e`` checks are bound into the whole record writer too, with the followed record picked by
-the LFSR from any of the four sources. The closing check asks for at least ten followed main FIFO entries,
+``lh_rec_dma_e2e`` checks are bound into the whole record writer too. They follow four records at a time,
+each picked by its own LFSR from any of the four sources, so that enough of them meet a discard. The closing check asks for at least ten followed main FIFO entries,
 ten records followed from the inputs to W and ten to a discard.
 
 Deliberate test bugs
@@ -818,15 +823,14 @@ covered by no proof. The main FIFO is proved at depths 4 and 8, not at its built
 
 The path of a record from the top's inputs to W, and ``RING_HEAD`` against the fetch index and the tail, are
 checked only by the bounded ``lh_rec_dma_e2e`` tasks, so a fault that needs more than their depth from reset
-(11 cycles for the records and 20 for the ring) is not found there. Within that depth the
-main FIFO holds only a few records, and the ring is fixed at two descriptors. Induction was not tried on
-them, because it would need the invariants of every kept unit at once, and the burst writer's record
-invariants alone take its ``records`` task over three minutes. The fetch proof assumes that the ring size
-changes only with a clear, and the top does not give that: its size register leaves reset at one index bit
-and follows ``RING_LOG2`` in the next cycle, and software may write ``RING_LOG2`` while the ring is stopped.
-The ``lh_rec_dma_e2e`` tasks hold ``RING_LOG2`` at 1 from the first cycle, so they do not cover a change of
-ring size either. The burst writer's addresses and buffer closing are checked only by its own assertions in
-the unit tests.
+(11 cycles for the records and 20 for the ring) is not found there. Within that depth the main FIFO holds only
+a few records, and the ring is fixed at two or four descriptors. Induction was not tried on them, because it
+would need the invariants of every kept unit at once, and the burst writer's record invariants alone take its
+``records`` task over three minutes. The fetch proof assumes that the ring size changes only with a clear, and
+the top does not give that: its size register leaves reset at one index bit and follows ``RING_LOG2`` in the
+next cycle, and software may write ``RING_LOG2`` while the ring is stopped. The ``lh_rec_dma_e2e`` tasks hold
+``RING_LOG2`` fixed from the first cycle, so they do not cover a change of ring size by software either. The
+burst writer's addresses and buffer closing are checked only by its own assertions in the unit tests.
 
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.
