@@ -649,15 +649,16 @@ records and loss records) from the cycle they enter a matcher queue, or a histog
 until their pop from the main FIFO. A followed record is picked freely as it enters, with the items of
 its source ahead of it, counting a loss record frozen in the same cycle. It must leave the main FIFO as
 itself after exactly those items, and then either be discarded, which the top proof counts as lost, or
-wait on W with its data until the beat is taken. So within the bound every accepted record leaves on W
-once and in order within its source, or is counted. Drops at a full matcher queue are reported in a loss
-record, which the matcher queue proof shows.
+wait on W with its data until the beat is taken. So within the bound no accepted record is lost,
+duplicated or reordered within its source on its way to W, and one that does not reach W is discarded and
+counted. That a record leaves at all is not checked, because a bounded check cannot show it. Drops at a
+full matcher queue are reported in a loss record, which the matcher queue proof shows.
 
 The ``ring`` and ``ring4`` tasks keep the descriptor fetch, the burst writer and the completion unit, and
-cut the intake and the main FIFO. Software moves the tail only forward and never past ``RING_HEAD``. The head,
-the fetch index and the fetch unit's copy of the tail stay inside the ring, and the ring distance from the
-head to the fetch index never exceeds that to the tail, so ``RING_HEAD`` never passes the fetch index
-and the fetch index never passes the tail.
+cut the intake and the main FIFO. Software moves the tail only forward and never past ``RING_HEAD``. The
+head, the fetch index and the fetch unit's copy of the tail stay inside the ring, and the ring distance
+from the head to the fetch index never exceeds that to the tail, so ``RING_HEAD`` never passes the fetch
+index and the fetch index never passes the tail.
 
 The records cover task reaches a matcher record and a histogram record taken on W (in 8 and 7 cycles), a
 record that leaves behind others of its source, and a discarded followed record. The ring cover tasks
