@@ -316,7 +316,8 @@ for the task run alone with ``sby``, or in a run of ``dv/formal/run.sh`` with on
 from the task before it (a task's CPU seconds are not its own when tasks of one proof run side by side). Five tasks take more than the two
 minutes a proof task is allowed in CI: the matcher queue's ``d4`` (126 s, also without its two checks of
 the running state), and the ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
-``cover_ring4`` (150 s) tasks of ``lh_rec_dma_e2e``. The completion unit's ``prove`` took 102 s alone. The ``records``
+``cover_ring4`` (150 s) tasks of ``lh_rec_dma_e2e``. The completion unit's ``prove`` took 102 s alone. With
+``make formal-proofs`` and ``FORMAL_JOBS=1`` the whole ``lh_rec_dma_e2e`` proof took 590 s of wall time. The ``records``
 task gets dearer with every step, about 90 s for its eleventh step alone, and run for 20 steps it was
 still on its twelfth step when it was stopped after six minutes. Yices and ABC's ``bmc3`` were slower than
 Bitwuzla on it.
