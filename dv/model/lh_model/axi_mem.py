@@ -90,6 +90,7 @@ class AxiMemory:
         self.r_error_indices = set()
         self.violations = []
         self.write_hooks = []  # callables(burst) when a write burst's B is accepted
+        self.read_hooks = []  # callables(burst) when a read burst's AR is accepted
         self.sig = {name: getattr(dut, f"{prefix}_{name}") for name in (
             "awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awburst", "wvalid", "wready", "wdata",
             "wstrb", "wlast", "bvalid", "bready", "bid", "bresp", "arvalid", "arready", "arid", "araddr", "arlen",
@@ -394,6 +395,8 @@ class AxiMemory:
             burst.resp = RESP_SLVERR
             self.stats["r_err"] += 1
         self.r_queue.append(burst)
+        for hook in self.read_hooks:
+            hook(burst)
 
     def idle(self):
         return not (self.b_queue or self.r_queue or self.w_queue or self.w_early)

@@ -22,7 +22,7 @@ from lh_model import records as r  # noqa: E402
 from lh_model.axi_mem import AxiMemory  # noqa: E402
 from lh_model.frames import build_frame  # noqa: E402
 from lh_model.hist import DUMP_RECORDS, HistConfig, HistModel, parse_dump  # noqa: E402
-from lh_model.matcher import MatcherModel, MatchMsg, compare_records  # noqa: E402
+from lh_model.matcher import LINE_A, LINE_B, MatcherModel, MatchMsg, compare_records  # noqa: E402
 from lh_model.recwriter import Accounting, BusHistory, RingModel, check_completion  # noqa: E402
 from lh_model.tod import Ts  # noqa: E402
 
@@ -31,6 +31,8 @@ NS_PER_CYCLE = 3
 # a + 7 at its head, one cycle in the router
 ACCEPT_TO_LOOKUP = 8
 SCRUB_SWEEP = 4096
+
+LANES = range(16)
 
 RING_BASE = 0x0001_0000
 BUF_BASE = 0x0010_0000
@@ -117,13 +119,15 @@ class RecBench:
     # ring
 
     async def setup_ring(self, log2=6, buf_len=4096, flush_time=None, buf_timeout=2000, ring_base=RING_BASE,
-                         buf_base=BUF_BASE, post=None, enable=True, poll=40):
-        """Program the ring, post buffers and start harvesting completions."""
+                         buf_base=BUF_BASE, post=None, enable=True, poll=40, write_log2=True):
+        """Program the ring, post buffers and start harvesting completions. With `write_log2` false the ring
+        size register is left as it is, and `log2` is the size that software expects the block to use."""
         self.ring = RingModel(self.mem, ring_base, log2, buf_base, buf_len)
         self.mem.wb_region = (ring_base, ring_base + 32 * (1 << log2))
         await self.write("LH_DMA_RING_BASE_LO", ring_base & 0xFFFF_FFFF)
         await self.write("LH_DMA_RING_BASE_HI", ring_base >> 32)
-        await self.write("LH_DMA_RING_LOG2", log2)
+        if write_log2:
+            await self.write("LH_DMA_RING_LOG2", log2)
         if flush_time is not None:
             await self.write("LH_DMA_FLUSH_TIME", flush_time)
         if buf_timeout is not None:
@@ -501,6 +505,20 @@ class RecBench:
             raise TestbenchError(f"{len(problems)} problems; first: " + " | ".join(problems[:25]))
 
 
+async def traffic(bench, frames, bases=(0x10_0000, 0x20_0000), skew=150):
+    """Both feeds at line rate, B trailing A by `skew` cycles."""
+    bench.line_rate()
+    for feed in range(2):
+        seqs = [(bases[feed] + k) % (1 << 32) for k in range(32 * frames)]
+        for k in range(frames):
+            bench.send(feed, LINE_A, seqs[32 * k : 32 * k + 32], lanes=LANES)
+    await bench.wait_cycles(skew)
+    for feed in range(2):
+        seqs = [(bases[feed] + k) % (1 << 32) for k in range(32 * frames)]
+        for k in range(frames):
+            bench.send(feed, LINE_B, seqs[32 * k : 32 * k + 32], lanes=LANES)
+
+
 async def conclude(bench, drain=True, hist_records=None, allow_lost=False, since_cycle=None, check_stalls=True,
                    snapshot=False, **model_kwargs):
     """End of a test: age out what is pending, flush the record writer, compare every record with the model and
@@ -557,12 +575,14 @@ async def collect_written_back(bench):
         bench.acc.add(comp)
 
 
-async def ring_reset(bench, restart=True, limit=20_000, **setup):
+async def ring_reset(bench, restart=True, limit=20_000, while_resetting=None, **setup):
     """Ring reset through the control register, wait for STOPPED, collect the buffers it completed, and set the
-    ring up again. Returns the cycle of the reset pulse."""
+    ring up again. `while_resetting` is awaited right after the pulse. Returns the cycle of the reset pulse."""
     bench.harvesting = False
     await bench.write("LH_DMA_CTRL", 0x2)
     pulse = bench.bvalid_rises[-1]
+    if while_resetting is not None:
+        await while_resetting()
     for _ in range(limit // 20):
         state = await bench.read("LH_DMA_STATUS") & 3
         if state == 0:

@@ -3,28 +3,13 @@ reads the records back through the descriptor ring, compares them with the match
 delivered plus records reported lost equal records produced."""
 
 import cocotb
-from rec_env import RecBench, conclude, ring_reset
+from rec_env import RecBench, conclude, ring_reset, traffic
 
 from lh_model.hist import HistModel
 from lh_model.matcher import LINE_A, LINE_B
 from lh_model.recwriter import ST_BAD, ST_DONE, ST_ERROR, ST_LOSS, ST_RESET, ST_TIMEOUT, RingModel
 
 SEED = 21
-LANES = range(16)
-
-
-async def traffic(bench, frames, bases=(0x10_0000, 0x20_0000), skew=150):
-    """Both feeds at line rate, B trailing A by `skew` cycles."""
-    bench.line_rate()
-    for feed in range(2):
-        seqs = [(bases[feed] + k) % (1 << 32) for k in range(32 * frames)]
-        for k in range(frames):
-            bench.send(feed, LINE_A, seqs[32 * k : 32 * k + 32], lanes=LANES)
-    await bench.wait_cycles(skew)
-    for feed in range(2):
-        seqs = [(bases[feed] + k) % (1 << 32) for k in range(32 * frames)]
-        for k in range(frames):
-            bench.send(feed, LINE_B, seqs[32 * k : 32 * k + 32], lanes=LANES)
 
 
 @cocotb.test()
