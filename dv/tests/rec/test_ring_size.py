@@ -1,0 +1,352 @@
+"""Ring size changes at the top level: RING_LOG2 written before and after the first tail write, while running, in
+the error state and during a ring reset. Every descriptor read and every write the memory sees is placed on the
+ring that the size rule gives."""
+
+import cocotb
+from rec_env import RecBench, conclude, ring_reset, traffic
+
+SEED = 61
+STOPPED, RUNNING, RESETTING, ERROR = range(4)
+LATENCY = 30
+BUF_TIMEOUT = 600
+
+
+class RingWatch:
+    """The ring size in use, from the rule of the record writer's section, and the place of every descriptor read
+    and write burst on that ring.
+
+    The size follows RING_LOG2 until the first tail write after a hard reset or after the end of a ring reset.
+    From then on a write changes only the register, and the end of the next ring reset takes its value. Reads
+    and write-backs go through the descriptors in ring order from index 0 after either reset, and data bursts
+    fill the posted buffers in fetch order, each from its start and without gaps."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.register = 1
+        self.in_use = 1
+        self.frozen = False
+        self.reads_seen = 0
+        self.writes_seen = 0
+        self.new_era()
+        bench.mem.read_hooks.append(self._read)
+        bench.mem.write_hooks.append(self._write)
+
+    @staticmethod
+    def acting(value):
+        return min(max(value & 0x1F, 1), 16)
+
+    @property
+    def size(self):
+        return 1 << self.in_use
+
+    def new_era(self):
+        self.reads = 0
+        self.writebacks = 0
+        self.data_seq = None  # fetch position of the buffer that the last data burst went into
+        self.fill = 0  # address after that burst
+        self.data_bursts = 0
+
+    def problem(self, text):
+        self.bench.problem(f"ring of {self.size}: {text}")
+
+    # size rule
+
+    async def write_log2(self, value):
+        await self.bench.write("LH_DMA_RING_LOG2", value)
+        self.register = value & 0x1F
+        if not self.frozen:
+            self.in_use = self.acting(value)
+        seen = await self.bench.read("LH_DMA_RING_LOG2")
+        if seen != self.register:
+            self.problem(f"RING_LOG2 reads {seen} after {value} was written")
+
+    def tail_written(self):
+        self.frozen = True
+
+    def ring_reset_ended(self):
+        self.in_use = self.acting(self.register)
+        self.frozen = False
+        self.new_era()
+
+    # placement
+
+    def desc_addr(self, position):
+        return self.bench.ring.ring_base + 32 * (position % self.size)
+
+    def _read(self, burst):
+        self.reads_seen += 1
+        ring = self.bench.ring
+        index = self.reads % self.size
+        if burst.addr != self.desc_addr(self.reads) or burst.beats != 1:
+            self.problem(f"read {burst.index} of {burst.beats} beats at {burst.addr:#x}, expected descriptor "
+                         f"{index} at {self.desc_addr(self.reads):#x}")
+        elif index not in ring.posted:
+            self.problem(f"descriptor {index} read at {burst.addr:#x} before it was posted")
+        self.reads += 1
+
+    def _write(self, burst):
+        self.writes_seen += 1
+        ring = self.bench.ring
+        if burst.beats == 1 and burst.addr == self.desc_addr(self.writebacks):
+            index = self.writebacks % self.size
+            if self.writebacks >= self.reads or index not in ring.posted:
+                self.problem(f"write-back of descriptor {index} that was not fetched")
+            self.writebacks += 1
+            return
+        end = burst.addr + 32 * burst.beats
+        current = self.data_seq
+        candidates = [0] if current is None else [current, current + 1]
+        for position in candidates:
+            index = position % self.size
+            addr, length, _ = ring.posted.get(index, (None, 0, 0))
+            if addr is None or not addr <= burst.addr < addr + length:
+                continue
+            start = self.fill if position == current else addr
+            if burst.addr != start or end > addr + length:
+                self.problem(f"data burst at {burst.addr:#x} of {burst.beats} beats in buffer {index}, expected "
+                             f"it to start at {start:#x}")
+            if position >= self.reads:
+                self.problem(f"data burst into buffer {index} before its descriptor was read")
+            if position < self.writebacks:
+                self.problem(f"data burst into buffer {index} after its write-back")
+            self.data_seq = position
+            self.fill = end
+            self.data_bursts += 1
+            return
+        expected = "descriptor or buffer" if current is None else f"buffer {current % self.size} or the next"
+        self.problem(f"write {burst.index} of {burst.beats} beats at {burst.addr:#x} outside the ring's descriptors "
+                     f"and posted buffers (after {self.writebacks} write-backs, expected the {expected} or write-back "
+                     f"{self.writebacks % self.size} at {self.desc_addr(self.writebacks):#x})")
+
+    async def check_head(self):
+        """RING_HEAD once no write is outstanding."""
+        for _ in range(200):
+            if self.bench.mem.idle():
+                break
+            await self.bench.wait_cycles(20)
+        else:
+            self.problem("memory still busy where the head was to be read")
+        head = await self.bench.read("LH_DMA_RING_HEAD")
+        if head != self.writebacks % self.size:
+            self.problem(f"RING_HEAD {head} after {self.writebacks} write-backs")
+
+    def check_laps(self, laps, since=0):
+        if self.writebacks - since <= laps * self.size:
+            self.problem(f"test set-up: {self.writebacks - since} write-backs do not wrap the ring {laps} times")
+
+    def finish(self):
+        mem = self.bench.mem
+        if (self.reads_seen, self.writes_seen) != (mem.stats["ar"], mem.stats["aw"]):
+            self.bench.problem(f"placement saw {self.reads_seen} reads and {self.writes_seen} writes, the memory "
+                               f"{mem.stats['ar']} and {mem.stats['aw']}")
+
+
+async def state(bench):
+    return await bench.read("LH_DMA_STATUS") & 3
+
+
+async def expect_state(bench, want, where):
+    seen = await state(bench)
+    if seen != want:
+        bench.problem(f"{where}: ring state {seen}, expected {want}")
+
+
+async def start(dut, seed, watchdog=400_000):
+    bench = RecBench(dut, seed, write_latency=LATENCY, read_latency=LATENCY)
+    await bench.start(watchdog)
+    return bench, RingWatch(bench)
+
+
+async def setup(bench, watch, log2=None, enable=True, **kwargs):
+    """Post a whole ring and write the tail. With `log2` the size register is written first, and without it
+    software takes the size that the rule gives."""
+    if log2 is not None:
+        await watch.write_log2(log2)
+    await bench.setup_ring(log2=watch.in_use, write_log2=False, buf_timeout=BUF_TIMEOUT, enable=enable, **kwargs)
+    watch.tail_written()
+
+
+def frames_for(buffers):
+    """Frames per line and feed that fill `buffers` buffers of 4 KB, with one to spare. A frame on both feeds
+    makes 64 pair records, half a buffer."""
+    return 2 * buffers + 2
+
+
+async def run_traffic(bench, frames, bases):
+    await traffic(bench, frames, bases)
+    await bench.wait_traffic()
+    await bench.flush_dma()
+
+
+async def reset_ring(bench, watch, while_resetting=None):
+    await ring_reset(bench, restart=False, while_resetting=while_resetting)
+    watch.ring_reset_ended()
+    # clear the old descriptors, because posting leaves the last one of the new ring as it is
+    bench.mem.clear(bench.ring.ring_base, 32 * bench.ring.size)
+
+
+async def after_tail(dut, seed, first, second):
+    """The main case: a size written after the first tail write, while the ring is still stopped, waits for the
+    next ring reset."""
+    bench, watch = await start(dut, seed)
+    await setup(bench, watch, log2=first, enable=False)
+    await watch.write_log2(second)
+    await expect_state(bench, STOPPED, "after the second size write")
+    if watch.size != 1 << first:
+        bench.problem(f"model: size {watch.size} in use after the tail write")
+    await bench.write("LH_DMA_CTRL", 1)
+    await run_traffic(bench, frames_for(2 * watch.size + 1), (0x10_0000, 0x20_0000))
+    watch.check_laps(2)
+    await watch.check_head()
+
+    await reset_ring(bench, watch)
+    if watch.size != 1 << second:
+        bench.problem(f"model: size {watch.size} in use after the ring reset")
+    await setup(bench, watch)
+    await run_traffic(bench, frames_for(watch.size + 1), (0x50_0000, 0x60_0000))
+    watch.check_laps(1)
+    await watch.check_head()
+
+    await conclude(bench, allow_lost=True)
+    watch.finish()
+    dut._log.info(f"ring of {1 << first}, then {1 << second}: {watch.reads_seen} descriptor reads, "
+                  f"{watch.writes_seen} writes placed")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_size_after_tail_larger(dut):
+    """RING_LOG2 goes from 2 to 4 after the tail write: the ring of 4 wraps twice, and the ring of 16 takes over
+    at the ring reset."""
+    await after_tail(dut, SEED, 2, 4)
+
+
+@cocotb.test()
+async def test_size_after_tail_smaller(dut):
+    """RING_LOG2 goes from 3 to 2 after the tail write: the ring of 8 wraps twice, and the ring of 4 takes over at
+    the ring reset."""
+    await after_tail(dut, SEED + 1, 3, 2)
+
+
+async def while_running(dut, seed, first, second):
+    """A size written while the ring runs waits for the next ring reset."""
+    bench, watch = await start(dut, seed)
+    await setup(bench, watch, log2=first)
+    task = cocotb.start_soon(run_traffic(bench, frames_for(4 + 2 * watch.size + 1), (0x10_0000, 0x20_0000)))
+    while watch.writebacks < 4:
+        await bench.wait_cycles(20)
+    await expect_state(bench, RUNNING, "before the size write")
+    await watch.write_log2(second)
+    written_at = watch.writebacks
+    await task
+    watch.check_laps(2, since=written_at)
+    await watch.check_head()
+
+    await reset_ring(bench, watch)
+    await setup(bench, watch)
+    await run_traffic(bench, frames_for(max(watch.size, 1 << first) + 1), (0x50_0000, 0x60_0000))
+    watch.check_laps(1)
+    await watch.check_head()
+
+    await conclude(bench, allow_lost=True)
+    watch.finish()
+    bench.finish()
+
+
+async def in_error_and_resetting(dut, seed, first, in_error, resetting):
+    """A size written in the error state waits for the next ring reset, and one written while the ring resets
+    takes effect at the end of that reset."""
+    bench, watch = await start(dut, seed, watchdog=500_000)
+    await setup(bench, watch, log2=first)
+    task = cocotb.start_soon(run_traffic(bench, frames_for(10), (0x10_0000, 0x20_0000)))
+    while watch.writebacks < 6:
+        await bench.wait_cycles(20)
+
+    # fail the next data bursts, and hold every response so that write-backs are still due after the size write
+    ring = bench.ring
+    bench.mem.write_latency = 400
+    bench.mem.b_error_ranges = [(ring.buf_base, ring.buf_base + ring.size * ring.buf_len)]
+    for _ in range(500):
+        if await state(bench) == ERROR:
+            break
+        await bench.wait_cycles(10)
+    bench.mem.b_error_ranges = []
+    await expect_state(bench, ERROR, "after a data burst failed")
+    await watch.write_log2(in_error)
+    written_at = watch.writebacks
+    await task
+    bench.mem.write_latency = LATENCY
+    if watch.writebacks <= written_at:
+        bench.problem("test set-up: no write-back in the error state after the size write")
+    await watch.check_head()
+
+    await reset_ring(bench, watch)
+    await setup(bench, watch)
+    # hold the writes again so that the next ring reset waits for them
+    bench.mem.write_latency = 400
+    task = cocotb.start_soon(run_traffic(bench, frames_for(12), (0x50_0000, 0x60_0000)))
+    while watch.writebacks < (1 << first) + 1:
+        await bench.wait_cycles(20)
+
+    async def size_write():
+        await watch.write_log2(resetting)
+        if await state(bench) != RESETTING:
+            bench.problem("test set-up: the ring reset ended before the size write")
+
+    await reset_ring(bench, watch, while_resetting=size_write)
+    await task
+    bench.mem.write_latency = LATENCY
+    await setup(bench, watch)
+    await run_traffic(bench, frames_for(watch.size + 1), (0x90_0000, 0xA0_0000))
+    watch.check_laps(1)
+    await watch.check_head()
+
+    await conclude(bench, allow_lost=True)
+    watch.finish()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_size_while_running(dut):
+    """RING_LOG2 goes from 3 to 5 while the ring runs. The ring of 8 wraps twice more, and the ring of 32 takes
+    over at the ring reset."""
+    await while_running(dut, SEED + 2, 3, 5)
+
+
+@cocotb.test()
+async def test_size_in_error_and_resetting(dut):
+    """A data burst fails on the ring of 4, and RING_LOG2 is written with 4 in the error state. The buffers are
+    written back on the ring of 4, and the ring of 16 takes over at the ring reset. In a later ring reset with
+    bursts in flight RING_LOG2 is written with 3, and the ring of 8 takes over at its end."""
+    await in_error_and_resetting(dut, SEED + 3, 2, 4, 3)
+
+
+@cocotb.test()
+async def test_size_before_tail(dut):
+    """The usual flow: sizes written after a hard reset and after a ring reset, before the tail write, take effect,
+    the last one written counting. RING_LOG2 0 acts as 1 and 17 as 16."""
+    bench, watch = await start(dut, SEED + 4)
+    await watch.write_log2(4)
+    await watch.write_log2(0)
+    await setup(bench, watch)
+    if watch.size != 2:
+        bench.problem(f"model: size {watch.size} in use for RING_LOG2 0")
+    await run_traffic(bench, frames_for(2 * watch.size + 1), (0x10_0000, 0x20_0000))
+    watch.check_laps(2)
+    await watch.check_head()
+
+    # a ring of 65536 descriptors, of which six are posted and kept posted, far from the buffers
+    await reset_ring(bench, watch)
+    await watch.write_log2(1)
+    await watch.write_log2(17)
+    await setup(bench, watch, ring_base=0x80_0000, post=6)
+    bench.harvesting = False
+    await run_traffic(bench, frames_for(3), (0x50_0000, 0x60_0000))
+    await bench.harvest_once(repost=False)
+    if watch.writebacks < 3:
+        bench.problem(f"test set-up: {watch.writebacks} buffers used on the ring of 65536")
+    await watch.check_head()
+
+    await conclude(bench, allow_lost=True)
+    watch.finish()
+    bench.finish()
