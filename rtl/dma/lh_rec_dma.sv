@@ -82,6 +82,8 @@ module lh_rec_dma
   logic error_go;
   logic drained;
   logic clear;
+  logic ring_unused_r;
+  logic ring_size_load;
   logic [15:0] ring_mask_r;
   logic [AXI_ADDR_W-1:0] ring_base_r;
   logic [RING_HI_W-1:0] ring_hi_inc_r;
@@ -200,10 +202,24 @@ module lh_rec_dma
     end
   end
 
-  // Ring size mask, 1 to 16 index bits
+  // Ring size in use, 1 to 16 index bits. It follows RING_LOG2 one cycle late only while the ring is
+  // unused, from a hard reset or the end of a ring reset up to the first tail write, because the fetch
+  // index, the tail copy and the head are all masked with it. A tail write in the same cycle wins.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      ring_unused_r <= 1'b1;
+    end else if (i_cfg.tail_wr) begin
+      ring_unused_r <= 1'b0;
+    end
+  end
+
+  assign ring_size_load = clear || (ring_unused_r && !i_cfg.tail_wr);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_mask_r <= 16'h0001;
+    end else if (!ring_size_load) begin
+      ring_mask_r <= ring_mask_r;
     end else if (i_cfg.ring_log2 == '0) begin
       ring_mask_r <= 16'h0001;
     end else if (i_cfg.ring_log2 >= 5'd16) begin
@@ -629,6 +645,16 @@ module lh_rec_dma
   a_clear_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear |-> (q_count == '0) && intake_empty);
+
+  // Ring size changes only at the ring's reset point
+  a_ring_size_at_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $changed(ring_mask_r) |-> (u_fetch.fetch_idx_r == '0) && (u_fetch.resp_idx_r == '0)
+      && (u_fetch.tail_r == '0) && (head == '0) && (u_cpl.wb_idx_r == '0) && fetch_idle && !head_valid
+      && burst_idle && cpl_idle && (data_out == '0) && (wb_out == '0));
+  a_ring_size_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cfg.tail_wr && !clear |=> $stable(ring_mask_r));
 `endif
 
 endmodule
