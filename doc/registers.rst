@@ -604,7 +604,10 @@ The record writer section defines the ring, the descriptor status and each count
      - ``RING_LOG2``
      - RW
      - 1
-     - [4:0] the ring holds 2^n descriptors, n from 1 to 16
+     - [4:0] the ring holds 2^n descriptors, n from 1 to 16. The record writer takes a new
+       value while the ring is unused (from a hard reset or the end of a ring reset up to the
+       first ``RING_TAIL`` write) and at the end of each ring reset, and keeps its size
+       otherwise. A write reads back at once in every state
    * - 0x614
      - ``RING_TAIL``
      - RW

@@ -53,7 +53,8 @@ Descriptors and buffers
 
 A descriptor is 32 bytes in little-endian words. Descriptor n sits at ``RING_BASE + 32 * n``
 (the low five bits of ``RING_BASE`` are ignored), and the ring holds ``2^RING_LOG2`` of them.
-A ``RING_LOG2`` of 0 acts as 1, and values above 16 act as 16.
+A ``RING_LOG2`` of 0 acts as 1, and values above 16 act as 16. The unit takes a new size only
+while the ring is unused, see Ring size below.
 
 .. list-table::
    :header-rows: 1
@@ -288,6 +289,53 @@ that cycle clears the fetch index, the tail copy, ``RING_HEAD``, the descriptor 
 sticky write error. A tail write during ``RESETTING`` is lost, so software waits for
 ``STOPPED`` before posting again.
 
+Ring size
+---------
+
+The fetch index, the tail copy, the write-back index and ``RING_HEAD`` all wrap at the ring
+size, so the unit keeps its own copy of the size and changes it only while all four are at zero
+and no descriptor read, burst or write-back is in flight. We call the ring unused from a hard
+reset, and from the end of a ring reset, until the first tail write is taken. While the ring is
+unused the size in use follows ``i_cfg.ring_log2`` one cycle late: the value of cycle c is in
+use in cycle c+1, unless ``tail_wr`` is high in cycle c. The first tail write is masked with the
+size in use in its own cycle, and it freezes that size. From then on ``RING_LOG2`` can still be
+written and reads back the value written, but the size in use stays until the end of the next
+ring reset. The cycle that ends a ring reset (the one that clears the fetch index) takes the
+``ring_log2`` of that cycle, which is in use from the next cycle. A tail write in that cycle is
+lost, like any tail write during ``RESETTING``.
+
+On the register bus a ``RING_LOG2`` write in cycle w reaches ``i_cfg.ring_log2`` in cycle w+1,
+and the size is in use in cycle w+2. The register block raises ``tail_wr`` one cycle after a
+``RING_TAIL`` write, so even a tail write in cycle w+1 is masked with the new size. The usual
+order after a hard reset (``RING_LOG2``, then ``RING_TAIL``, then ``ENABLE``) therefore needs no
+ring reset, and neither does a new size written after a ring reset has ended.
+
+.. list-table:: A ``RING_LOG2`` write in each ring state
+   :header-rows: 1
+   :widths: 36 64
+
+   * - State at the write
+     - Size in use
+   * - ``STOPPED``, unused
+     - the new size, from the second cycle after the register write
+   * - ``RUNNING``, unused (``ENABLE`` set before the first tail write)
+     - the new size, as in ``STOPPED``. Nothing is fetched or written before a tail write, so
+       the change is safe and software may post in either order
+   * - ``STOPPED`` after a tail write
+     - unchanged until the end of the next ring reset, which takes the register's value then
+   * - ``RUNNING`` after a tail write
+     - as above
+   * - ``ERROR``
+     - as above
+   * - ``RESETTING``
+     - the end of this ring reset takes the register's value, so the new size is in use once
+       the state is ``STOPPED``
+
+Software that wants a new size after the first tail write therefore writes ``RING_LOG2`` and
+then pulses ``RING_RESET``, in either order, and waits for ``STOPPED``. A write of
+``RING_LOG2`` that is not followed by a ring reset is kept in the register and takes effect at
+the next ring reset, whenever that comes.
+
 Errors
 ------
 
@@ -382,7 +430,7 @@ A hard reset returns to ``STOPPED`` with every counter, pointer and queue cleare
 transactions in flight are abandoned, so the memory side must be reset with the unit. In the
 first cycle after reset a matcher record is counted lost, ``o_hrec_ready`` is low and no AXI
 valid is high. Reset also clears the unit's copy of the time bus, so after a one-cycle reset no
-loss record can take a drop time from before it. ``RING_BASE``, ``RING_LOG2`` and the timing
+loss record can take a drop time from before it. ``RING_BASE`` and the timing
 fields must only change while the ring is ``STOPPED``. The unit takes two cycles to follow a
 new ``RING_BASE``, so it must be written at least two cycles before ``ENABLE`` is set, which
 the register block's write timing ensures.
