@@ -3,7 +3,9 @@ the error state and during a ring reset. Every descriptor read and every write t
 ring that the size rule gives."""
 
 import cocotb
-from rec_env import RecBench, conclude, ring_reset, traffic
+from rec_env import BUF_BASE, RING_BASE, RecBench, conclude, ring_reset, traffic
+
+from lh_model.recwriter import RingModel
 
 SEED = 61
 STOPPED, RUNNING, RESETTING, ERROR = range(4)
@@ -51,11 +53,14 @@ class RingWatch:
 
     # size rule
 
-    async def write_log2(self, value):
-        await self.bench.write("LH_DMA_RING_LOG2", value)
+    def log2_written(self, value):
         self.register = value & 0x1F
         if not self.frozen:
             self.in_use = self.acting(value)
+
+    async def write_log2(self, value):
+        await self.bench.write("LH_DMA_RING_LOG2", value)
+        self.log2_written(value)
         seen = await self.bench.read("LH_DMA_RING_LOG2")
         if seen != self.register:
             self.problem(f"RING_LOG2 reads {seen} after {value} was written")
@@ -323,8 +328,8 @@ async def test_size_in_error_and_resetting(dut):
 
 @cocotb.test()
 async def test_size_before_tail(dut):
-    """The usual flow: sizes written after a hard reset and after a ring reset, before the tail write, take effect,
-    the last one written counting. RING_LOG2 0 acts as 1 and 17 as 16."""
+    """The usual flow: sizes written after a hard reset, and after a ring reset with the ring enabled, before the
+    tail write take effect, the last one written counting. RING_LOG2 0 acts as 1 and 17 as 16."""
     bench, watch = await start(dut, SEED + 4)
     await watch.write_log2(4)
     await watch.write_log2(0)
@@ -335,8 +340,11 @@ async def test_size_before_tail(dut):
     watch.check_laps(2)
     await watch.check_head()
 
-    # a ring of 65536 descriptors, of which six are posted and kept posted, far from the buffers
+    # a ring of 65536 descriptors, of which six are posted and kept posted, far from the buffers. The sizes are
+    # written with the ring enabled before the tail write, which leaves it unused.
     await reset_ring(bench, watch)
+    await bench.write("LH_DMA_CTRL", 1)
+    await expect_state(bench, RUNNING, "enabled before the tail write")
     await watch.write_log2(1)
     await watch.write_log2(17)
     await setup(bench, watch, ring_base=0x80_0000, post=6)
@@ -345,6 +353,70 @@ async def test_size_before_tail(dut):
     await bench.harvest_once(repost=False)
     if watch.writebacks < 3:
         bench.problem(f"test set-up: {watch.writebacks} buffers used on the ring of 65536")
+    await watch.check_head()
+
+    await conclude(bench, allow_lost=True)
+    watch.finish()
+    bench.finish()
+
+
+async def post_next_to_size_write(bench, watch, value, size_first):
+    """Post a whole ring, then write RING_LOG2 and RING_TAIL without waiting between them, in the order given.
+    Returns the cycles of the two register writes."""
+    if size_first:
+        watch.log2_written(value)
+        watch.tail_written()
+    else:
+        watch.tail_written()
+        watch.log2_written(value)
+    bench.ring = RingModel(bench.mem, RING_BASE, watch.in_use, BUF_BASE, 4096)
+    bench.mem.wb_region = (RING_BASE, RING_BASE + 32 * bench.ring.size)
+    await bench.write("LH_DMA_RING_BASE_LO", RING_BASE)
+    await bench.write("LH_DMA_RING_BASE_HI", 0)
+    await bench.write("LH_DMA_BUF_TIMEOUT", BUF_TIMEOUT)
+    tail = bench.ring.post()
+    writes = [("LH_DMA_RING_LOG2", value), ("LH_DMA_RING_TAIL", tail)]
+    if not size_first:
+        writes.reverse()
+    count = len(bench.env.csr_writes)
+    tasks = [cocotb.start_soon(bench.write(reg, data)) for reg, data in writes]
+    for task in tasks:
+        await task
+    done = bench.env.csr_writes[count:]
+    names = [bench.csr.addr(reg) for reg, _ in writes]
+    if [w.addr for w in done] != names:
+        bench.problem(f"test set-up: register writes {[hex(w.addr) for w in done]}, expected {names}")
+    await bench.write("LH_DMA_CTRL", 1)
+    bench.start_harvest()
+    return [w.cycle for w in done]
+
+
+@cocotb.test()
+async def test_size_write_next_to_tail(dut):
+    """RING_LOG2 and RING_TAIL written as close together as the register bus allows. With the size first, the
+    tail write is masked with the new size (a ring of 4 after 5 was written). With the tail first, after a ring
+    reset, the size written right after it (3) waits for the next ring reset."""
+    bench, watch = await start(dut, SEED + 5)
+    await watch.write_log2(5)
+    cycles = await post_next_to_size_write(bench, watch, 2, size_first=True)
+    dut._log.info(f"RING_LOG2 then RING_TAIL in cycles {cycles}")
+    await run_traffic(bench, frames_for(2 * watch.size + 1), (0x10_0000, 0x20_0000))
+    watch.check_laps(2)
+    await watch.check_head()
+
+    await reset_ring(bench, watch)
+    cycles = await post_next_to_size_write(bench, watch, 3, size_first=False)
+    dut._log.info(f"RING_TAIL then RING_LOG2 in cycles {cycles}")
+    if watch.size != 4:
+        bench.problem(f"model: size {watch.size} in use after the tail write")
+    await run_traffic(bench, frames_for(2 * watch.size + 1), (0x50_0000, 0x60_0000))
+    watch.check_laps(2)
+    await watch.check_head()
+
+    await reset_ring(bench, watch)
+    await setup(bench, watch)
+    await run_traffic(bench, frames_for(watch.size + 1), (0x90_0000, 0xA0_0000))
+    watch.check_laps(1)
     await watch.check_head()
 
     await conclude(bench, allow_lost=True)
