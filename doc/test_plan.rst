@@ -86,6 +86,9 @@ Cases
        ``rec:test_dma.test_ring_reset_mid_traffic`` (ring reset), ``ptp:test_engine.test_restart_in_mid_exchange``
        (PTP restart), ``ptp:test_engine.test_block_reset_in_mid_exchange``, ``sync_reset:test_reset_while_locked``,
        and the unit testbenches' reset tests
+   * - a new ring size written after the first tail write, while stopped, running, in the error state and during a
+       ring reset, and the sizes written before it
+     - ``rec:test_ring_size``, see the ring size section below
    * - line rate with 1 us memory latency (target 1)
      - ``rec:test_target1.test_target1_line_rate``
    * - the whole block: the servo locks from 50 ppm while all four feed ports run at line rate with 1 us memory
@@ -146,11 +149,66 @@ out-of-order case to test. Besides the AXI rules of the record writer's section,
    * - ``test_ring_reset_meets_error``, ``test_ring_reset_meets_read_error``
      - a failed burst, and then a failed descriptor read, answered in the cycle of the ring reset pulse, which
        must win (both known issues)
+   * - ``test_tail_write_while_resetting``
+     - a tail write during a ring reset is lost, and fetching starts at descriptor 0 after the next one
 
 The module takes about 40 s of CPU per seed, the simulator's build included (``make test-dma
 TEST_MODULE=test_lh_rec_dma_axi``, 41 s at seed 1 and 39 s at seed 2).
-   * - ``test_tail_write_while_resetting``
-     - a tail write during a ring reset is lost, and fetching starts at descriptor 0 after the next one
+
+The ring size
+-------------
+
+The tests in ``test_ring_size`` of the ``rec`` suite drive the record writer's ring size rule through the block's
+ports, at line rate on both feeds with 30 cycles of memory latency unless the table says otherwise. A placement
+monitor on the memory model works out the size in use from the register writes alone. The size follows
+``RING_LOG2`` until the first tail write after a hard reset or after the end of a ring reset, and from then on it
+waits for the end of the next ring reset, which takes the register's value. Against that size the monitor checks
+that
+
+* descriptors are read and written back in ring order from index 0 after either reset, and only posted ones,
+* data bursts fill the posted buffers in fetch order, each from its start and without gaps, and never after the
+  buffer's write-back,
+* no other read or write reaches the memory, and the monitor saw every read and write that the memory took,
+* ``RING_HEAD`` equals the write-backs seen modulo the size whenever no write is outstanding, and ``RING_LOG2``
+  reads back the value written.
+
+Each test then compares the records with the matcher model and checks the accounting identity. Every ring is run
+long enough to wrap it the number of times the table gives, and a run that falls short fails the test. The
+expected sizes come from the monitor, never from the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sizes written and rings used
+   * - ``test_size_after_tail_larger``
+     - 2, the tail, then 4 while still stopped: the ring of 4 wraps twice, and after a ring reset the ring of 16
+       wraps once
+   * - ``test_size_after_tail_smaller``
+     - 3, the tail, then 2 while still stopped: the ring of 8 wraps twice, and after a ring reset the ring of 4
+       wraps once
+   * - ``test_size_while_running``
+     - 3, then 5 after four write-backs: the ring of 8 wraps twice more, and after a ring reset the ring of 32 wraps
+       once
+   * - ``test_size_in_error_and_resetting``
+     - 2, then 4 in the error state after a failed data burst, with responses held for 400 cycles so that
+       write-backs are still due. They land on the ring of 4, and after a ring reset the ring of 16 is used. With
+       responses held again, 3 is written during the next ring reset (the state is read back as ``RESETTING``),
+       and the ring of 8 wraps once.
+   * - ``test_size_before_tail``
+     - 4 then 0 after a hard reset: the ring of 2 wraps twice. After a ring reset the ring is enabled, 1 and then
+       17 are written, and 6 descriptors are posted on a ring of 65,536 at another base, of which at least 3 are
+       used.
+   * - ``test_size_write_next_to_tail``
+     - 5, then 2 and the tail without waiting: the ring of 4 wraps twice. After a ring reset, the tail and then 3
+       without waiting: the ring of 4 wraps twice again, and after the next ring reset the ring of 8 wraps once.
+
+The register bus puts two writes three cycles apart at the closest, so the case of a tail write in the cycle
+after a new size reaches the record writer is not reached from the ports. A hard reset after a tail write, with
+a new size waiting in the register, is not tested.
+
+The module takes about 135 s of CPU per seed, the simulator's build included (``make test-rec
+TEST_MODULE=test_ring_size``, 141 s at seed 1 and 130 s at seed 2). The ``rec`` suite runs it at seed 1 only.
 
 Cover points
 ------------
