@@ -296,8 +296,9 @@ The fetch index, the tail copy, the write-back index and ``RING_HEAD`` all wrap 
 size, so the unit keeps its own copy of the size and changes it only while all four are at zero
 and no descriptor read, burst or write-back is in flight. We call the ring unused from a hard
 reset, and from the end of a ring reset, until the first tail write is taken. While the ring is
-unused the size in use follows ``i_cfg.ring_log2`` one cycle late: the value of cycle c is in
-use in cycle c+1, unless ``tail_wr`` is high in cycle c. The first tail write is masked with the
+unused, and during a hard reset, the size in use follows ``i_cfg.ring_log2`` one cycle late: the
+value of cycle c is in use in cycle c+1, unless ``tail_wr`` is high in cycle c. So a size that
+is held through a hard reset never changes. The first tail write is masked with the
 size in use in its own cycle, and it freezes that size. From then on ``RING_LOG2`` can still be
 written and reads back the value written, but the size in use stays until the end of the next
 ring reset. The cycle that ends a ring reset (the one that clears the fetch index) takes the

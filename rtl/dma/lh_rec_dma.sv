@@ -205,6 +205,7 @@ module lh_rec_dma
   // Ring size in use, 1 to 16 index bits. It follows RING_LOG2 one cycle late only while the ring is
   // unused, from a hard reset or the end of a ring reset up to the first tail write, because the fetch
   // index, the tail copy and the head are all masked with it. A tail write in the same cycle wins.
+  // Reset loads the size rather than a constant, so that a size held through reset never changes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       ring_unused_r <= 1'b1;
@@ -213,12 +214,10 @@ module lh_rec_dma
     end
   end
 
-  assign ring_size_load = clear || (ring_unused_r && !i_cfg.tail_wr);
+  assign ring_size_load = !i_rst_n || clear || (ring_unused_r && !i_cfg.tail_wr);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_mask_r <= 16'h0001;
-    end else if (!ring_size_load) begin
+    if (!ring_size_load) begin
       ring_mask_r <= ring_mask_r;
     end else if (i_cfg.ring_log2 == '0) begin
       ring_mask_r <= 16'h0001;
