@@ -26,7 +26,8 @@ module lh_rec_dma_fetch_fv (
   logic started_r = 1'b0;
   logic checking;
   logic restart;
-  logic [15:0] mask_r;
+  logic unused_r;
+  logic [15:0] mask_last_r;
   logic [15:0] tail_step;
   logic [16:0] posted_r;
   logic [3:0] accepted_r;
@@ -45,18 +46,23 @@ module lh_rec_dma_fetch_fv (
   assign checking = started_r && i_rst_n;
   assign restart  = !i_rst_n || i_clear;
 
-  // The ring size is a power of two and is changed only with a clear
+  // The ring size is a power of two. It may change only while the ring is unused, from a reset or a
+  // clear up to the first tail write after it, and a tail write holds it from the next cycle, as the
+  // top gives.
   always_ff @(posedge i_clk) begin
+    mask_last_r <= i_ring_mask;
     if (restart) begin
-      mask_r <= i_ring_mask;
+      unused_r <= 1'b1;
+    end else if (i_tail_wr) begin
+      unused_r <= 1'b0;
     end
   end
 
   always_comb begin
     if (started_r) begin
       assume ((i_ring_mask & (i_ring_mask + 1'b1)) == '0);
-      if (!restart) begin
-        assume (i_ring_mask == mask_r);
+      if (!unused_r) begin
+        assume (i_ring_mask == mask_last_r);
       end
     end
   end
@@ -100,12 +106,16 @@ module lh_rec_dma_fetch_fv (
     if (checking) begin
       // The fetch index never passes the tail
       a_no_pass : assert (!ar_issue || posted_r != '0);
-      a_posted : assert (posted_r <= 17'(mask_r));
-      a_tail_distance : assert (16'(posted_r) == ((tail_r - fetch_idx_r) & mask_r));
-      a_indices_in_ring : assert (((fetch_idx_r | resp_idx_r | tail_r) & ~mask_r) == '0);
+      a_posted : assert (posted_r <= 17'(i_ring_mask));
+      a_tail_distance : assert (16'(posted_r) == ((tail_r - fetch_idx_r) & i_ring_mask));
+      a_indices_in_ring : assert (((fetch_idx_r | resp_idx_r | tail_r) & ~i_ring_mask) == '0);
+
+      // An unused ring is at its reset point, so a new size meets no index
+      a_unused_at_reset : assert (!unused_r || (fetch_idx_r == '0 && resp_idx_r == '0 && tail_r == '0
+          && posted_r == '0 && inflight_r == '0 && accepted_r == '0 && cache_count_r == '0));
 
       // The response index follows the fetch index by the reads in flight
-      a_resp_behind : assert (((fetch_idx_r - resp_idx_r) & mask_r) == (16'(inflight_r) & mask_r));
+      a_resp_behind : assert (((fetch_idx_r - resp_idx_r) & i_ring_mask) == (16'(inflight_r) & i_ring_mask));
       a_inflight : assert (inflight_r == accepted_r + 4'(o_axi_arvalid));
       a_accepted : assert (int'(accepted_r) <= DESC_CACHE_DEPTH);
       a_cache_bound : assert (int'(cache_count_r) + int'(inflight_r) <= DESC_CACHE_DEPTH);
@@ -113,11 +123,29 @@ module lh_rec_dma_fetch_fv (
     end
   end
 
-  // Reachability: a full cache, and a fetch that stops at the tail
+  // Fetches after a new size that followed a clear of a used ring
+  logic fetched_r;
+  logic cleared_r;
+  logic resized_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetched_r <= 1'b0;
+      cleared_r <= 1'b0;
+      resized_r <= 1'b0;
+    end else begin
+      fetched_r <= fetched_r || ar_issue;
+      cleared_r <= cleared_r || (i_clear && fetched_r);
+      resized_r <= resized_r || (cleared_r && i_ring_mask != mask_last_r);
+    end
+  end
+
+  // Reachability: a full cache, a fetch that stops at the tail, and a fetch in a ring resized after use
   always_comb begin
     if (checking) begin
       c_cache_full : cover (int'(cache_count_r) == DESC_CACHE_DEPTH);
       c_at_tail : cover (posted_r == '0 && fetch_idx_r != '0 && inflight_r == '0 && o_head_valid);
+      c_resized_fetch : cover (resized_r && ar_issue && fetch_idx_r != '0);
     end
   end
 

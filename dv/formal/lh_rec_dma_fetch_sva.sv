@@ -23,18 +23,25 @@ module lh_rec_dma_fetch_sva (
   import lh_pkg::*;
 
   logic restart;
-  logic [15:0] mask_r;
+  logic unused_r;
+  logic [15:0] mask_last_r;
   logic [15:0] tail_step;
   logic [16:0] posted_r;
   logic [3:0] accepted_r;
   int unsigned stops_seen;
+  int unsigned resizes_seen;
 
   assign restart   = !i_rst_n || i_clear;
   assign tail_step = ((i_tail & i_ring_mask) - tail_r) & i_ring_mask;
 
   always_ff @(posedge i_clk) begin
+    mask_last_r <= i_ring_mask;
     if (restart) begin
-      mask_r   <= i_ring_mask;
+      unused_r <= 1'b1;
+    end else if (i_tail_wr) begin
+      unused_r <= 1'b0;
+    end
+    if (restart) begin
       posted_r <= '0;
     end else begin
       posted_r <= posted_r + (i_tail_wr ? 17'(tail_step) : 17'd0) - 17'(ar_issue);
@@ -55,12 +62,21 @@ module lh_rec_dma_fetch_sva (
     end
   end
 
-  // Environment: a power-of-two ring changed only with a clear, a tail that never laps, single-beat
-  // responses to accepted reads, and a clear only from a drained and stopped ring
+  // Size changes, so that the rule on them is seen to act
+  initial resizes_seen = 0;
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && unused_r && i_ring_mask != mask_last_r) begin
+      resizes_seen <= resizes_seen + 1;
+    end
+  end
+
+  // Environment: a power-of-two ring resized only while unused (from a reset or a clear up to the first
+  // tail write), a tail that never laps, single-beat responses to accepted reads, and a clear only from a
+  // drained and stopped ring
   a_mask_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ring_mask & (i_ring_mask + 1'b1)) == '0);
   a_mask_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |-> i_ring_mask == mask_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !unused_r |-> i_ring_mask == mask_last_r);
   a_tail_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tail_wr && !i_clear |-> posted_r + 17'(tail_step) <= 17'(i_ring_mask));
@@ -75,18 +91,24 @@ module lh_rec_dma_fetch_sva (
   a_no_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_issue |-> posted_r != '0);
   a_posted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) posted_r <= 17'(mask_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) posted_r <= 17'(i_ring_mask));
   a_tail_distance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      16'(posted_r) == ((tail_r - fetch_idx_r) & mask_r));
+      16'(posted_r) == ((tail_r - fetch_idx_r) & i_ring_mask));
   a_indices_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((fetch_idx_r | resp_idx_r | tail_r) & ~mask_r) == '0);
+      ((fetch_idx_r | resp_idx_r | tail_r) & ~i_ring_mask) == '0);
+
+  // An unused ring is at its reset point, so a new size meets no index
+  a_unused_at_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unused_r |-> fetch_idx_r == '0 && resp_idx_r == '0 && tail_r == '0 && posted_r == '0
+      && inflight_r == '0 && accepted_r == '0 && cache_count_r == '0);
 
   // The response index follows the fetch index by the reads in flight
   a_resp_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((fetch_idx_r - resp_idx_r) & mask_r) == (16'(inflight_r) & mask_r));
+      ((fetch_idx_r - resp_idx_r) & i_ring_mask) == (16'(inflight_r) & i_ring_mask));
   a_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r == accepted_r + 4'(o_axi_arvalid));
   a_accepted :

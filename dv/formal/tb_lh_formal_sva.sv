@@ -806,9 +806,9 @@ module tb_lh_formal_sva;
     rd_cfg.enable = rd_enable;
     rd_cfg.ring_reset = rd_ring_reset;
     rd_cfg.ring_base = 64'h1000_0000;
-    // Two ring entries, because the size register leaves reset at one index bit and the fetch proof
-    // takes the size as fixed outside a clear
-    rd_cfg.ring_log2 = 5'd1;
+    // Eight ring entries, held through resets, because the completion unit's checker takes the size as
+    // fixed outside a clear
+    rd_cfg.ring_log2 = 5'd3;
     rd_cfg.tail = rd_tail;
     rd_cfg.tail_wr = rd_tail_wr;
     rd_cfg.flush_time = 16'd8;

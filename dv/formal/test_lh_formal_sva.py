@@ -84,6 +84,7 @@ class Bench:
         self.df_posted = 0
         self.df_tail = 0
         self.df_running = False
+        self.df_unused = True
         self.cp_running = True
         self.cp_mask = 3
 
@@ -171,6 +172,7 @@ class Bench:
         self.df_posted = 0
         self.df_tail = 0
         self.df_running = False
+        self.df_unused = True
         self.cp_running = True
 
     # Outputs of the cycle that has just ended, sampled before its rising edge
@@ -185,11 +187,13 @@ class Bench:
         if int(dut.df_clear.value):
             self.df_posted = 0
             self.df_tail = 0
+            self.df_unused = True
         else:
             self.df_posted -= int(dut.u_fetch.ar_issue.value)
             if int(dut.df_tail_wr.value):
                 self.df_posted += (int(dut.df_tail.value) - self.df_tail) & self.df_mask
                 self.df_tail = int(dut.df_tail.value) & self.df_mask
+                self.df_unused = False
         self.df_reads += int(dut.df_arvalid.value) and int(dut.df_arready.value)
         self.df_reads -= int(dut.df_rvalid.value)
         in_valid = int(dut.fifo_in_valid.value)
@@ -435,15 +439,16 @@ class Bench:
         dut.bw_b_data.value = int(answer and self.bw_writes[0] == 0)
         dut.bw_b_wb.value = int(answer and self.bw_writes[0] == 1)
 
-        # Descriptor fetch: the tail moved forward by up to the free ring, runs and stops, and a clear with
-        # a new ring size once a stopped ring has drained
+        # Descriptor fetch: the tail moved forward by up to the free ring, runs and stops, a clear once a
+        # stopped ring has drained, and new ring sizes while the ring is unused, as the top gives them
         drained = self.df_reads == 0 and not int(dut.df_arvalid.value)
         clear = not self.df_running and drained and rng.random() < 0.05
         if rng.random() < (0.003 if self.df_running else 0.05):
             self.df_running = not self.df_running
         if clear:
-            self.df_mask = rng.choice((3, 7, 15, 63))
             self.df_running = False
+        if self.df_unused and rng.random() < 0.3:
+            self.df_mask = rng.choice((3, 7, 15, 63))
         dut.df_clear.value = int(clear)
         dut.df_running.value = int(self.df_running)
         dut.df_ring_mask.value = self.df_mask
@@ -487,12 +492,12 @@ class Bench:
 
 
 class RecordWriter:
-    """Record writer top: records from both matchers and both histogram inputs, a software ring of two
+    """Record writer top: records from both matchers and both histogram inputs, a software ring of eight
     descriptors, and a memory whose ready, latency and errors change at random. It draws from its own
     random stream, so the other units see the same traffic as without it."""
 
     RING_BASE = 0x1000_0000
-    RING_SIZE = 2
+    RING_SIZE = 8
     BUF_BASE = 0x2000_0000
 
     def __init__(self, dut):
@@ -669,6 +674,7 @@ async def proof_properties_under_random_traffic(dut):
         "records written by the burst writer": counter(dut.u_burst.u_sva.tracked_written),
         "records discarded by the burst writer": counter(dut.u_burst.u_sva.tracked_discarded),
         "descriptor fetches held at the tail": counter(dut.u_fetch.u_sva.stops_seen),
+        "descriptor ring size changes": counter(dut.u_fetch.u_sva.resizes_seen),
         "bursts credited by the completion unit": counter(dut.u_cpl.u_sva.bursts_credited),
         "bursts lost by the completion unit": counter(dut.u_cpl.u_sva.bursts_lost),
         "buffers written back with bytes": counter(dut.u_cpl.u_sva.buffers_written),
