@@ -3,9 +3,10 @@
 from collections import deque
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from dma_env import (DESC_BYTES, ERROR, N_SRC, REC_LOSS, RESP_OKAY, RESP_SLVERR, RUNNING, RESETTING, ST_BAD,
-                     ST_DONE, ST_ERROR, STOPPED, AxiMem, Env, Ring)
+                     ST_DONE, ST_ERROR, STOPPED, AxiMem, Env, Ring, TbError)
 
 RESP_DECERR = 3
 STRB_DATA = (1 << 32) - 1
@@ -1008,5 +1009,231 @@ async def test_tail_write_while_resetting(dut):
     env.ring.reap()
     assert env.ring.completed, "nothing completed after the tail was written again"
     check_registers(env, RUNNING, lossless=False)
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+def size_mask(log2):
+    """Index mask of a RING_LOG2 value, 0 acting as 1 and values above 16 as 16."""
+    return (1 << min(max(log2, 1), 16)) - 1
+
+
+class RingSizeModel:
+    """The ring size in use as the specification gives it, compared with the unit's in every cycle.
+
+    The size follows ring_log2 one cycle late while the ring is unused, which it is from a hard reset or the
+    end of a ring reset (the RESETTING cycle before STOPPED) up to the first tail write. Otherwise it holds.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.mask = None
+        self.unused = False
+        self.last = None
+        self.log2_changed = None
+        self.tail_gap = None
+        self.checked = 0
+        self.changes = 0
+
+    def step(self, state_now):
+        reset, log2, tail_wr, state = self.last
+        clear = not reset and state == RESETTING and state_now == STOPPED
+        if reset or clear or (self.unused and not tail_wr):
+            mask = size_mask(log2)
+            self.unused = True
+        else:
+            mask = self.mask
+            self.unused = self.unused and not tail_wr
+        if self.mask is not None and mask != self.mask:
+            self.changes += 1
+        self.mask = mask
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            now = (not int(dut.i_rst_n.value), int(dut.cfg_ring_log2.value), int(dut.cfg_tail_wr.value),
+                   int(dut.sts_state.value))
+            if self.last is not None:
+                self.step(now[3])
+                if now[1] != self.last[1]:
+                    self.log2_changed = self.env.cycle
+            if now[2] and self.log2_changed is not None:
+                self.tail_gap = self.env.cycle - self.log2_changed
+            if self.mask is not None:
+                got = int(dut.u_dut.ring_mask_r.value)
+                if got != self.mask:
+                    raise TbError(f"ring size {got + 1} in use in cycle {self.env.cycle}, expected {self.mask + 1}")
+                self.checked += 1
+            self.last = now
+
+
+async def start_sized(dut, salt, log2):
+    """A unit whose ring size is followed by the model from a hard reset on."""
+    env = await start(dut, salt, log2=log2, tail_noise=True)
+    model = RingSizeModel(env)
+    cocotb.start_soon(model.run())
+    mem = env.mem
+    mem.strict_stream = False
+    mem.wlat = mem.rlat = 20
+    mem.b_extra = lambda kind: mem.rng.randrange(20)
+    env.set_cfg(flush_time=16, buf_timeout=40)
+    await env.hard_reset(3)
+    return env, model
+
+
+async def expect_size(model, size, what):
+    """The model's size, two cycles on so that it has seen the cycle that the test has just reached."""
+    await model.env.cycles(2)
+    assert model.mask == size - 1, f"{what}: the specification gives a ring of {model.mask + 1}, the test {size}"
+
+
+def new_ring(env, log2):
+    """Software's ring and the memory's view of it at a new size, with noise above the index bits of every
+    tail write so that a tail masked with the wrong size reads other descriptors."""
+    env.ring = RaggedRing(env, RING_BASE, log2, env.ring.next_buf, tail_noise=True)
+    env.mem.restart_ring(RING_BASE, 1 << log2)
+
+
+async def wrap_ring(env, size, wraps=2):
+    """Traffic until the ring has wrapped, the memory checking every descriptor read and write-back address
+    against a ring of size entries, then the head."""
+    mem = env.mem
+    env.auto_repost = size - 1
+    done_before = len(mem.wb_responses)
+    env.m_rate = [0.3, 0.1]
+    await env.wait_for(lambda: len(mem.wb_responses) - done_before >= wraps * size + 1, 40000, "ring wraps")
+    env.auto_repost = 0
+    await env.drain()
+    await settle(env)
+    env.ring.reap()
+    assert not mem.violations, mem.violations[0]
+    assert env.status("head") == env.ring.cons == mem.wb_since_restart % size
+
+
+@cocotb.test()
+async def test_ring_size_before_use(dut):
+    """While the ring is unused the size follows RING_LOG2 one cycle late, checked in every cycle: after a hard
+    reset, after a ring reset with ENABLE set before the first tail write, and with the tail written one cycle
+    after the size, the earliest the register block allows. A size that changes in the cycle of the first tail
+    write is not taken. Each size is then run until the ring wraps twice."""
+    env, model = await start_sized(dut, 20, log2=3)
+
+    # stopped after a hard reset
+    for log2 in (0, 5, 17, 16, 2, 4):
+        env.set_cfg(ring_log2=log2)
+        await env.cycles(3)
+        await expect_size(model, 1 << min(max(log2, 1), 16), f"RING_LOG2 {log2} while stopped")
+    env.set_cfg(ring_log2=2)
+    await env.cycles(1)
+    new_ring(env, 2)
+    env.ring.post(3)
+    await env.cycles(2)
+    assert model.tail_gap == 1, f"test set-up: tail written {model.tail_gap} cycles after the size"
+    env.set_cfg(ring_log2=4)
+    await env.cycles(3)
+    await expect_size(model, 4, "RING_LOG2 after the first tail write")
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+    await wrap_ring(env, 4)
+    check_registers(env, RUNNING, lossless=False)
+
+    # running before the first tail write after a ring reset
+    await ring_reset(env)
+    await expect_size(model, 16, "end of the ring reset")
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+    env.set_cfg(ring_log2=1)
+    await env.cycles(5)
+    await expect_size(model, 2, "RING_LOG2 while running and unused")
+    new_ring(env, 1)
+    await wrap_ring(env, 2)
+
+    # a size written in the cycle of the first tail write
+    await ring_reset(env)
+    new_ring(env, 1)
+    env.set_cfg(ring_log2=3)
+    env.ring.post(1)
+    await env.cycles(3)
+    assert model.tail_gap == 0, f"test set-up: tail written {model.tail_gap} cycles after the size"
+    await expect_size(model, 2, "RING_LOG2 in the cycle of the first tail write")
+    env.set_cfg(enable=1)
+    await wrap_ring(env, 2)
+    check_registers(env, RUNNING, lossless=False)
+    assert model.changes >= 8, f"only {model.changes} size changes seen"
+    dut._log.info("ring size checked in %d cycles, %d changes", model.checked, model.changes)
+    env.check_identity()
+    env.check_order(strict_gaps=False)
+
+
+@cocotb.test()
+async def test_ring_size_held_after_tail_write(dut):
+    """After the first tail write a RING_LOG2 write leaves the size in use alone while the ring is stopped,
+    running or in error, and the end of the next ring reset takes the value then written. A write during
+    RESETTING is taken at its end. The size is checked in every cycle and each one run until the ring wraps."""
+    env, model = await start_sized(dut, 21, log2=2)
+    mem = env.mem
+    new_ring(env, 2)
+
+    # stopped after a tail write, then running
+    env.ring.post(3)
+    await env.cycles(4)
+    env.set_cfg(ring_log2=1)
+    await env.cycles(10)
+    await expect_size(model, 4, "RING_LOG2 while stopped after a tail write")
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+    await wrap_ring(env, 4)
+    env.set_cfg(ring_log2=3)
+    env.m_rate = [0.3, 0.1]
+    await env.cycles(200)
+    await expect_size(model, 4, "RING_LOG2 while running")
+    await wrap_ring(env, 4)
+    check_registers(env, RUNNING, lossless=False)
+    await ring_reset(env)
+    await expect_size(model, 8, "end of the ring reset after a write while running")
+    new_ring(env, 3)
+
+    # in error after a failed descriptor read
+    env.set_cfg(enable=1)
+    await wrap_ring(env, 8, wraps=1)
+    fail_at = mem.ar_index + 2
+    mem.r_resp = lambda addr, index: RESP_DECERR if index == fail_at else RESP_OKAY
+    env.auto_repost = 7
+    env.m_rate = [0.3, 0.1]
+    await env.wait_for(lambda: env.status("state") == ERROR, 10000, "error state")
+    env.auto_repost = 0
+    env.set_cfg(ring_log2=1)
+    await idle_after_error(env)
+    await expect_size(model, 8, "RING_LOG2 in the error state")
+    mem.r_resp = None
+    await ring_reset(env)
+    await expect_size(model, 2, "end of the ring reset after a write in error")
+    new_ring(env, 1)
+    env.set_cfg(enable=1)
+    await wrap_ring(env, 2)
+
+    # resetting, held there by slow write responses
+    env.auto_repost = 1
+    env.m_rate = [0.3, 0.1]
+    mem.b_extra = lambda kind: 300
+    await env.cycles(300)
+    env.auto_repost = 0
+    pulse_ring_reset(env)
+    await env.wait_for(lambda: env.status("state") == RESETTING, 10, "resetting state")
+    env.set_cfg(ring_log2=2)
+    await env.cycles(5)
+    assert env.status("state") == RESETTING, "test set-up: the ring reset ended before the write"
+    await expect_size(model, 2, "RING_LOG2 during RESETTING")
+    mem.b_extra = lambda kind: mem.rng.randrange(20)
+    await wait_stopped(env)
+    await expect_size(model, 4, "end of a ring reset with a write during it")
+    new_ring(env, 2)
+    env.set_cfg(enable=1)
+    await wrap_ring(env, 4)
+    check_registers(env, RUNNING, lossless=False)
+    assert model.changes >= 3, f"only {model.changes} size changes seen"
+    dut._log.info("ring size checked in %d cycles, %d changes", model.checked, model.changes)
     env.check_identity()
     env.check_order(strict_gaps=False)
