@@ -228,16 +228,16 @@ same table after a run.
      - 62
    * - ``lh_rec_dma_fetch``
      - ``prove``
-     - as built (8-entry cache, 16-bit ring indices, any power-of-two ring)
+     - as built (8-entry cache, 16-bit ring indices, any power-of-two ring, resized while unused)
      - prove, 4
      - pass
-     - 5
+     - 6 (CPU)
    * - ``lh_rec_dma_fetch``
      - ``cover``
      - as built
      - cover, 14
      - pass
-     - 1
+     - 3 (CPU)
    * - ``lh_rec_dma_cpl``
      - ``prove``
      - 5-entry write log (3 data bursts and 2 write-backs in flight), 8-buffer table, any power-of-two ring
@@ -265,7 +265,7 @@ same table after a run.
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
-The ``lh_ptp_engine_dreq``, ``lh_tod``, ``lh_rec_dma_burst`` and ``lh_rec_dma_fetch`` rows were measured
+The ``lh_ptp_engine_dreq``, ``lh_tod`` and ``lh_rec_dma_burst`` rows were measured
 later with ``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of
 a proof run one after the other, and each time there is the task's end less the previous task's end. The rows
 marked CPU were measured each task alone with one job, and give its CPU seconds (user and system). The
@@ -461,6 +461,12 @@ the fetch index to the tail. Every index stays inside the ring. The response ind
 index by exactly the reads in flight, which are the reads accepted on AR and not yet answered plus the
 one waiting on AR, and the cache entries and reads in flight together never exceed the 8-entry cache.
 
+The ring size may change while the ring is unused, which it is from a reset or a clear up to the first
+tail write, and the checker keeps its own copy of that flag. While it is set, the fetch, response and
+tail indices are zero and nothing is posted, in flight or cached, so a new size meets no index. The
+cover task reaches a fetch past the first entry of a ring whose size changed after a clear of a ring
+that had fetched.
+
 Record completion
 ~~~~~~~~~~~~~~~~~
 
@@ -569,8 +575,9 @@ Assumptions
        intake proof shows. The valid may lag the count, as it does in the main FIFO, whose prefetch
        buffer fills two cycles after a push
    * - ``lh_rec_dma_fetch``
-     - the ring size is a power of two and changes only with a clear, the tail moves only forward and
-       never laps the fetch index, each response is a single beat for an accepted read, and a clear
+     - the ring size is a power of two and changes only while the ring is unused, from a reset or a clear
+       up to the first tail write after it (a tail write holds the size from its own cycle on), as the
+       top gives and its assertion checks. The tail moves only forward and never laps the fetch index, each response is a single beat for an accepted read, and a clear
        comes only from a stopped ring with no read in flight, as the top's drain logic gives
    * - ``lh_rec_dma_cpl``
      - a buffer is taken only with table room and no buffer open, bursts and closes go to the open buffer, a
@@ -622,9 +629,11 @@ error responses that change at random, slow phases that fill the queues) and a s
 posts descriptors behind ``RING_HEAD``, pauses the ring and resets it now and then and after every
 error. Its own stream of random numbers leaves the other units' traffic unchanged. Every sub-unit
 checker is bound in it too, so the assumptions of the top proof and of the sub-unit proofs are checked
-there against the real units. The ring has two entries, because the fetch proof takes the ring size as
-fixed outside a clear and the top's size register leaves reset at one index bit (see below). The test
-checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
+there against the real units. The ring has eight entries and ``RING_LOG2`` stays at 3, resets included,
+because the completion proof still takes the ring size as fixed outside a clear, and the top takes a new
+size in the cycle after a clear or while the ring is unused. The stand-alone descriptor fetch takes a new
+size at random while its ring is unused, as the top would, and the closing check asks for at least ten
+such changes. The test checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
 and answered write-backs were seen.
 
 Not covered
@@ -646,11 +655,9 @@ an assumption. The top proof checks the loss counters against the loss events of
 not follow a record from the top's inputs to W across those units. That path rests on the intake, source
 queue and burst writer proofs taken together, and on the main FIFO (``lh_rec_dma_ramq``), which has no proof
 of its own and is checked only by its assertions in simulation. ``RING_HEAD`` is not proved to stay behind the
-fetch index and the tail. The fetch proof assumes that the ring size changes only with a clear, and the top
-does not give that: its size register leaves reset at one index bit and follows ``RING_LOG2`` in the next
-cycle, and software may write ``RING_LOG2`` while the ring is stopped. After a reset the fetch index and the
-tail are at zero, but that case is not proved, and nothing in the hardware stops a ``RING_LOG2`` write after a
-tail write while the ring is stopped. The burst writer's addresses and buffer closing are checked only by its
+fetch index and the tail. The top's rule for the ring size (a new size only while the ring is unused) is
+checked by its own assertions in simulation and not proved. The completion proof still assumes that the
+size changes only with a clear, which is stronger than the top gives. The burst writer's addresses and buffer closing are checked only by its
 own assertions in the unit tests.
 
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
