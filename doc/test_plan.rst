@@ -207,8 +207,8 @@ The register bus puts two writes three cycles apart at the closest, so the case 
 after a new size reaches the record writer is not reached from the ports. A hard reset after a tail write, with
 a new size waiting in the register, is not tested.
 
-The module takes about 135 s of CPU per seed, the simulator's build included (``make test-rec
-TEST_MODULE=test_ring_size``, 141 s at seed 1 and 130 s at seed 2). The ``rec`` suite runs it at seed 1 only.
+The module takes about 150 s of CPU per seed, the simulator's build included (``make test-rec
+TEST_MODULE=test_ring_size``, 146 s at seed 1 and 151 s at seed 2). The ``rec`` suite runs it at seed 1 only.
 
 Cover points
 ------------
