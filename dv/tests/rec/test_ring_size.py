@@ -1,6 +1,4 @@
-"""Ring size changes at the top level: RING_LOG2 written before and after the first tail write, while running, in
-the error state and during a ring reset. Every descriptor read and every write the memory sees is placed on the
-ring that the size rule gives."""
+"""Ring size writes in each ring state, with every descriptor read and memory write placed on the expected ring."""
 
 import cocotb
 from rec_env import BUF_BASE, RING_BASE, RecBench, conclude, ring_reset, traffic
@@ -14,13 +12,8 @@ BUF_TIMEOUT = 600
 
 
 class RingWatch:
-    """The ring size in use, from the rule of the record writer's section, and the place of every descriptor read
-    and write burst on that ring.
-
-    The size follows RING_LOG2 until the first tail write after a hard reset or after the end of a ring reset.
-    From then on a write changes only the register, and the end of the next ring reset takes its value. Reads
-    and write-backs go through the descriptors in ring order from index 0 after either reset, and data bursts
-    fill the posted buffers in fetch order, each from its start and without gaps."""
+    """The ring size in use by the rule of the record writer's section, worked out from the register writes, and
+    the place of every descriptor read and write burst on that ring."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -46,7 +39,6 @@ class RingWatch:
         self.writebacks = 0
         self.data_seq = None  # fetch position of the buffer that the last data burst went into
         self.fill = 0  # address after that burst
-        self.data_bursts = 0
 
     def problem(self, text):
         self.bench.problem(f"ring of {self.size}: {text}")
@@ -116,7 +108,6 @@ class RingWatch:
                 self.problem(f"data burst into buffer {index} after its write-back")
             self.data_seq = position
             self.fill = end
-            self.data_bursts += 1
             return
         expected = "descriptor or buffer" if current is None else f"buffer {current % self.size} or the next"
         self.problem(f"write {burst.index} of {burst.beats} beats at {burst.addr:#x} outside the ring's descriptors "
