@@ -333,9 +333,10 @@ ring reset, and neither does a new size written after a ring reset has ended.
        the state is ``STOPPED``
 
 Software that wants a new size after the first tail write therefore writes ``RING_LOG2`` and
-then pulses ``RING_RESET``, in either order, and waits for ``STOPPED``. A write of
-``RING_LOG2`` that is not followed by a ring reset is kept in the register and takes effect at
-the next ring reset, whenever that comes.
+pulses ``RING_RESET``, in either order, and waits for ``STOPPED`` before it posts again. No
+write is lost at the end of a ring reset: one that reaches ``i_cfg.ring_log2`` after the
+clearing cycle finds the ring unused. A ``RING_LOG2`` write that is not followed by a ring
+reset stays in the register and takes effect at the next ring reset, whenever that comes.
 
 Errors
 ------
