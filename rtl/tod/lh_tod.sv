@@ -13,6 +13,7 @@ module lh_tod
     input  tod_cfg_t   i_cfg,
     input  servo_cmd_t i_servo,
     output tod_bus_t   o_tod,
+    output elapsed_t   o_elapsed,
     output tod_sts_t   o_sts
 );
 
@@ -490,6 +491,17 @@ module lh_tod
     end
   end
 
+  // Step-free count, marked where the bus shows a step or set
+  lh_tod_elapsed #(
+      .ADDEND_W(ADDEND_W)
+  ) u_elapsed (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_addend (addend_d1_r),
+      .i_show   (show_r[STEP_SHOW_DEPTH]),
+      .o_elapsed(o_elapsed)
+  );
+
   // Snapshot of the bus and UTC seconds of the request cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -585,6 +597,11 @@ module lh_tod
   a_utc_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       utc_sec_r == o_tod.now.sec - SEC_W'(utc_off_r));
+
+  // The elapsed count is marked in the cycle the bus shows a new epoch
+  a_elapsed_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tod.stepped |->
+      o_elapsed.mark_valid && o_elapsed.mark == o_elapsed.count);
 `endif
 
 endmodule
