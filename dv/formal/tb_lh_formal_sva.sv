@@ -307,6 +307,7 @@ module tb_lh_formal_sva;
   tod_cfg_t tod_cfg;
   servo_cmd_t tod_servo;
   tod_bus_t tod_bus;
+  elapsed_t tod_elapsed;
   tod_sts_t tod_sts;
 
   always_comb begin
@@ -330,12 +331,13 @@ module tb_lh_formal_sva;
   end
 
   lh_tod u_tod (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (tod_cfg),
-      .i_servo(tod_servo),
-      .o_tod  (tod_bus),
-      .o_sts  (tod_sts)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (tod_cfg),
+      .i_servo  (tod_servo),
+      .o_tod    (tod_bus),
+      .o_elapsed(tod_elapsed),
+      .o_sts    (tod_sts)
   );
 
   // Message stamper

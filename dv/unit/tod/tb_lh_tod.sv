@@ -41,6 +41,7 @@ module tb_lh_tod;
   tod_cfg_t           cfg;
   servo_cmd_t         servo;
   tod_bus_t           tod;
+  elapsed_t           elapsed;
   tod_sts_t           sts;
 
   // Bus and status, flattened
@@ -72,6 +73,9 @@ module tb_lh_tod;
   logic        [39:0] sts_addend_max;
   logic               sts_evt_servo_taken;
   logic               sts_evt_servo_refused;
+  logic        [63:0] elapsed_count;
+  logic               elapsed_mark_valid;
+  logic        [63:0] elapsed_mark;
 
   int unsigned        cycles;
 
@@ -110,12 +114,13 @@ module tb_lh_tod;
   end
 
   lh_tod dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_cfg  (cfg),
-      .i_servo(servo),
-      .o_tod  (tod),
-      .o_sts  (sts)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cfg    (cfg),
+      .i_servo  (servo),
+      .o_tod    (tod),
+      .o_elapsed(elapsed),
+      .o_sts    (sts)
   );
 
   assign tod_sec = tod.now.sec;
@@ -146,6 +151,9 @@ module tb_lh_tod;
   assign sts_addend_max = sts.addend_max;
   assign sts_evt_servo_taken = sts.evt_servo_taken;
   assign sts_evt_servo_refused = sts.evt_servo_refused;
+  assign elapsed_count = elapsed.count;
+  assign elapsed_mark_valid = elapsed.mark_valid;
+  assign elapsed_mark = elapsed.mark;
 
   // Cycle watchdog over the whole run
   initial cycles = 0;

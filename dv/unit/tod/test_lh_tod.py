@@ -36,6 +36,7 @@ OUT_SIGNALS = {
     "cnt_clamp": "sts_cnt_clamp", "evt_refused": "sts_evt_refused", "evt_snap": "sts_evt_snap",
     "addend_min": "sts_addend_min", "addend_max": "sts_addend_max",
     "evt_servo_taken": "sts_evt_servo_taken", "evt_servo_refused": "sts_evt_servo_refused",
+    "elapsed_count": "elapsed_count", "elapsed_mark_valid": "elapsed_mark_valid", "elapsed_mark": "elapsed_mark",
 }
 SIGNED_OUT = {"utc_offset": 16, "slew_remain": 64}
 

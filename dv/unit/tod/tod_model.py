@@ -17,6 +17,8 @@ STEP_SHOW = 7    # cycles from a step pulse to the first bus cycle showing it
 SET_SHOW = 5     # the same for a set
 APPLY = 3        # cycles from a pulse to the offset change or counter load
 BUS_DELAY = 4    # the bus shows P(m - 4)
+ELAPSED_DELAY = 3   # the elapsed count shows E(m - 3)
+ELAPSED_MOD = 1 << 96
 
 
 def ts_to_units(sec, ns, subns):
@@ -114,6 +116,9 @@ class Outputs:
     addend_max: int
     evt_servo_taken: int
     evt_servo_refused: int
+    elapsed_count: int
+    elapsed_mark_valid: int
+    elapsed_mark: int
 
 
 @dataclass
@@ -171,6 +176,13 @@ class TodModel:
     snap_utc_sec: int = 0
     snap_valid: int = 0
     evt_snap: int = 0
+    # elapsed count in 2^-32 ns: the addend of the cycle before is added every cycle, and the count shows the
+    # sum of ELAPSED_DELAY cycles before
+    elapsed: int = 0
+    elapsed_history: list = field(default_factory=lambda: [0] * ELAPSED_DELAY)
+    elapsed_count: int = 0
+    elapsed_mark_valid: int = 0
+    elapsed_mark: int = 0
 
     def outputs(self):
         return Outputs(
@@ -183,7 +195,8 @@ class TodModel:
             cnt_step=self.cnt_step, cnt_set=self.cnt_set, cnt_refused=self.cnt_refused,
             cnt_clamp=self.cnt_clamp, evt_refused=self.evt_refused, evt_snap=self.evt_snap,
             addend_min=self.addend_min, addend_max=self.addend_max, evt_servo_taken=self.evt_servo_taken,
-            evt_servo_refused=self.evt_servo_refused)
+            evt_servo_refused=self.evt_servo_refused, elapsed_count=self.elapsed_count,
+            elapsed_mark_valid=self.elapsed_mark_valid, elapsed_mark=self.elapsed_mark)
 
     def bus_units(self):
         return ts_to_units(*self.bus)
@@ -304,6 +317,14 @@ class TodModel:
         sec_edge = 1 if (bus[0] != self.bus[0] and not stepped) else 0
         epoch = (self.epoch + stepped) % 16
 
+        # Elapsed count: the rate addend alone, marked in the first bus cycle of a step or set
+        elapsed = (self.elapsed + self.addend_prev) % ELAPSED_MOD
+        elapsed_history = (self.elapsed_history + [elapsed])[-ELAPSED_DELAY - 1:]
+        elapsed_count = elapsed_history[0] >> 32
+        if stepped:
+            self.elapsed_mark = elapsed_count
+            self.elapsed_mark_valid = 1
+
         # UTC offset
         utc_pend_val, utc_apply_sec, utc_pend, utc_off = (
             self.utc_pend_val, self.utc_apply_sec, self.utc_pend, self.utc_off)
@@ -356,3 +377,6 @@ class TodModel:
         self.utc_pend_val, self.utc_apply_sec, self.utc_pend, self.utc_off = (
             utc_pend_val, utc_apply_sec, utc_pend, utc_off)
         self.utc_sec = utc_sec
+        self.elapsed = elapsed
+        self.elapsed_history = elapsed_history
+        self.elapsed_count = elapsed_count
