@@ -38,6 +38,8 @@ OUT_SIGNALS = {
     "evt_servo_taken": "sts_evt_servo_taken", "evt_servo_refused": "sts_evt_servo_refused",
     "elapsed_count": "elapsed_count", "elapsed_mark_valid": "elapsed_mark_valid", "elapsed_mark": "elapsed_mark",
 }
+RATE_FIELDS = ("addend", "addend_wr", "addend_min", "addend_max", "clamp_wr", "srv_own", "srv_addend_wr",
+               "srv_addend")
 SIGNED_OUT = {"utc_offset": 16, "slew_remain": 64}
 
 
@@ -62,6 +64,7 @@ class TodEnv:
         self.rate = 0
         self.own = 0
         self.checked = 0
+        self.rate_only = None
 
     def drive(self, cfg):
         for name, width in CFG_SIGNALS.items():
@@ -96,6 +99,13 @@ class TodEnv:
         self.rate = 0
         self.own = 0
         self.model = TodModel()
+        if self.rate_only is not None:
+            self.rate_only = TodModel()
+
+    def follow_rate_only(self):
+        """From the next reset, also check the elapsed count against a model that sees the addend and clamp
+        writes alone, so that no other command may move it."""
+        self.rate_only = TodModel()
 
     async def tick(self, **pulses):
         """Check this cycle, apply its inputs and move to the next falling edge. Returns the checked outputs."""
@@ -103,6 +113,9 @@ class TodEnv:
         cfg = Cfg(slew_rate=self.rate, srv_own=self.own, **pulses)
         self.drive(cfg)
         self.model.advance(cfg)
+        if self.rate_only is not None:
+            assert got["elapsed_count"] == self.rate_only.elapsed_count, f"cycle {self.model.cycle}: count moved"
+            self.rate_only.advance(Cfg(**{name: getattr(cfg, name) for name in RATE_FIELDS}))
         await FallingEdge(self.dut.clk)
         return got
 
@@ -760,3 +773,224 @@ async def test_servo_random_mix(dut):
             pulses.update(slew_wr=1, slew_amt=rng.randint(-100 * SUBNS_ONE, 100 * SUBNS_ONE))
         await env.tick(**pulses)
     dut._log.info("steps %d sets %d refused %d", env.model.cnt_step, env.model.cnt_set, env.model.cnt_refused)
+
+
+def count_steps(outs):
+    """Increments of the elapsed count between consecutive checked cycles."""
+    return [after["elapsed_count"] - before["elapsed_count"] for before, after in zip(outs, outs[1:])]
+
+
+async def watch_mark(env, taken, **pulses):
+    """Issue one command and follow the mark through the cycles after it. A taken step or set is marked with
+    the count of the first cycle that shows it, and a refused one leaves the mark as it was."""
+    before = await env.tick(**pulses)
+    outs = await env.idle(12)
+    shown = [index for index, out in enumerate(outs) if out["stepped"]]
+    if not taken:
+        assert not shown
+        assert all((out["elapsed_mark_valid"], out["elapsed_mark"]) ==
+                   (before["elapsed_mark_valid"], before["elapsed_mark"]) for out in outs)
+        return outs
+    assert len(shown) == 1, f"shown in {shown}"
+    first = shown[0]
+    for out in outs[:first]:
+        assert (out["elapsed_mark_valid"], out["elapsed_mark"]) == (
+            before["elapsed_mark_valid"], before["elapsed_mark"])
+    for out in outs[first:]:
+        assert out["elapsed_mark_valid"] == 1 and out["elapsed_mark"] == outs[first]["elapsed_count"]
+    assert outs[first]["epoch"] != outs[first - 1]["epoch"]
+    return outs
+
+
+@cocotb.test()
+async def test_elapsed_from_reset(dut):
+    """The elapsed count is 0 up to cycle 3 after reset and then 3 ns more in every cycle, with no mark."""
+    env = await start(dut)
+    outs = await env.idle(400)
+    for cycle, out in enumerate(outs):
+        assert out["elapsed_count"] == 3 * max(cycle - 3, 0), f"cycle {cycle}: {out['elapsed_count']}"
+        assert out["elapsed_mark_valid"] == 0 and out["elapsed_mark"] == 0
+
+
+@cocotb.test()
+async def test_elapsed_follows_addend(dut):
+    """The count follows addend writes from the seventh cycle after the pulse, with the value clamped to the
+    range in force, through range writes that re-clamp, servo writes, and addends of 0, 2^-32 ns and the
+    largest value, which carries out of the fraction in every cycle."""
+    env = await start(dut)
+    await env.idle(10)
+
+    async def write(expected, **pulses):
+        previous = env.model.addend_cur
+        await env.tick(**pulses)
+        outs = await env.idle(300)
+        steps = count_steps(outs)
+        # steps[j] is the increment into cycle k+2+j
+        for step in steps[:5]:
+            assert step - (previous >> 32) in (0, 1)
+        for step in steps[5:]:
+            assert step - (expected >> 32) in (0, 1), f"addend {expected:#x}: step {step}"
+        total = outs[-1]["elapsed_count"] - outs[5]["elapsed_count"]
+        assert abs(total * FRAC_ONE - (len(outs) - 6) * expected) < FRAC_ONE
+        assert outs[-1]["addend"] == expected
+
+    await write(ns_to_addend(3.0001), addend_wr=1, addend=ns_to_addend(3.0001))
+    await write(ADDEND_MAX_RESET, addend_wr=1, addend=ns_to_addend(3.5))
+    await write(ADDEND_MIN_RESET, addend_wr=1, addend=ns_to_addend(2.0))
+    await write(ns_to_addend(2.0), clamp_wr=1, addend_min=ns_to_addend(1.5), addend_max=ns_to_addend(7.5))
+    await write(ns_to_addend(7.25), addend_wr=1, addend=ns_to_addend(7.25))
+    await write(ns_to_addend(7.5), clamp_wr=1, addend_min=0, addend_max=ns_to_addend(7.5),
+                addend_wr=1, addend=ns_to_addend(9.0))
+    await write((1 << 40) - 1, clamp_wr=1, addend_min=0, addend_max=(1 << 40) - 1,
+                addend_wr=1, addend=(1 << 40) - 1)
+    await write(0, addend_wr=1, addend=0)
+    await write(1, addend_wr=1, addend=1)
+    env.own = 1
+    await write(ns_to_addend(3.02), srv_addend_wr=1, srv_addend=ns_to_addend(3.02))
+    # A register write refused while the servo owns the counter leaves the count's rate alone
+    await write(ns_to_addend(3.02), addend_wr=1, addend=ns_to_addend(5.0))
+    env.own = 0
+    await write(ADDEND_NOMINAL, addend_wr=1, addend=ADDEND_NOMINAL)
+    assert env.model.cnt_refused == 1
+
+
+@cocotb.test()
+async def test_elapsed_step_free(dut):
+    """Steps of both signs, sets, slews, UTC changes, snapshots and servo steps leave the count as a model with
+    the addend writes alone predicts, and each taken step or set marks it in its first bus cycle. Refused
+    steps and sets, the first of them before any mark, leave the mark as it was."""
+    env = await start(dut)
+    env.follow_rate_only()
+
+    # Refused before anything was marked: below zero, invalid ns, a set with invalid ns
+    await env.idle(20)
+    await watch_mark(env, False, **reg_step_fields(-SUBNS_ONE * 10**6))
+    await watch_mark(env, False, step_wr=1, step_ns=NS_PER_SEC)
+    await watch_mark(env, False, set_wr=1, set_sec=4, set_ns=NS_PER_SEC + 1)
+    assert env.model.cnt_refused == 3 and env.model.elapsed_mark_valid == 0
+
+    # Forward and backward steps, sets forward and back in time
+    await watch_mark(env, True, **reg_step_fields(NS_PER_SEC * SUBNS_ONE))
+    await watch_mark(env, True, **reg_step_fields(-(NS_PER_SEC // 2) * SUBNS_ONE))
+    await watch_mark(env, True, set_wr=1, set_sec=1000, set_ns=5)
+    await watch_mark(env, True, set_wr=1, set_sec=2, set_ns=NS_PER_SEC - 100)
+    await watch_mark(env, True, **reg_step_fields(-SUBNS_ONE))
+
+    # Refused after marks: below zero, and a step in the busy cycles of the one before
+    bus = env.model.bus_units()
+    await watch_mark(env, False, **reg_step_fields(-bus - 1))
+    refused = env.model.cnt_refused
+    await env.step(3 * SUBNS_ONE)
+    await env.idle(1)
+    await env.step(5 * SUBNS_ONE)
+    outs = await env.idle(12)
+    shown = [out for out in outs if out["stepped"]]
+    assert len(shown) == 1 and env.model.cnt_refused == refused + 1
+    assert outs[-1]["elapsed_mark"] == shown[0]["elapsed_count"]
+    await watch_mark(env, True, **reg_step_fields(7 * SUBNS_ONE))
+
+    # Slews both ways, at the limit and below it, a UTC change across a second, and snapshots
+    env.rate = 0xFFFF_FFFF
+    await watch_mark(env, False, slew_wr=1, slew_amt=-200 * SUBNS_ONE)
+    await env.idle(600)
+    env.rate = 0x0010_0000
+    await watch_mark(env, False, slew_wr=1, slew_amt=90 * SUBNS_ONE)
+    await watch_mark(env, False, utc_wr=1, utc_pending=37, utc_apply_sec=3)
+    await env.idle(400)
+    await watch_mark(env, False, snap_req=1)
+    await watch_mark(env, True, set_wr=1, set_sec=9, set_ns=0)
+    assert env.model.slew_active == 0
+
+    # Servo steps while it owns the counter, meeting register commands, and one refused
+    env.own = 1
+    await watch_mark(env, True, **servo_step_fields(-40 * SUBNS_ONE))
+    await watch_mark(env, True, **reg_step_fields(SUBNS_ONE), **servo_step_fields(5 * SUBNS_ONE))
+    await watch_mark(env, False, srv_step_wr=1, srv_step_ns=NS_PER_SEC)
+    env.own = 0
+    await env.idle(20)
+    assert env.model.cnt_step == 7 and env.model.cnt_set == 3
+
+
+@cocotb.test()
+async def test_elapsed_reset(dut):
+    """A reset in the middle of steps, sets and addend writes clears the count, the mark and its valid flag,
+    and a step, a set or an addend write in the first cycle after the reset is counted from zero."""
+    rng = random.Random(SEED * 101 + 13)
+    env = await start(dut)
+    for round_index in range(12):
+        await env.tick(addend_wr=1, addend=rng.randint(ADDEND_MIN_RESET, ADDEND_MAX_RESET))
+        await env.idle(rng.randint(20, 60))
+        await watch_mark(env, True, **reg_step_fields(rng.randint(1, 10**6) * SUBNS_ONE))
+        if round_index % 2:
+            await env.set_time(rng.randint(1, 100), 0)
+        else:
+            await env.step(-rng.randint(1, 1000) * SUBNS_ONE)
+        # Reset from the pulse cycle to after the bus has shown it
+        await env.idle(rng.randint(0, 8))
+        assert env.model.elapsed_mark_valid == 1
+        await env.reset(1 + round_index % 3)
+        command = round_index % 3
+        if command == 0:
+            out = await env.step(5 * SUBNS_ONE)
+        elif command == 1:
+            out = await env.set_time(3, 0)
+        else:
+            out = await env.tick(addend_wr=1, addend=ns_to_addend(7.0), clamp_wr=1, addend_min=0,
+                                 addend_max=ns_to_addend(8.0))
+        assert (out["elapsed_count"], out["elapsed_mark_valid"], out["elapsed_mark"]) == (0, 0, 0)
+        outs = [out] + await env.idle(20)
+        counts = [out["elapsed_count"] for out in outs]
+        if command == 2:
+            # The new rate from cycle 7
+            assert counts[:8] == [0, 0, 0, 0, 3, 6, 9, 16]
+        else:
+            assert counts == [3 * max(cycle - 3, 0) for cycle in range(21)]
+        # A step shows in cycle 7, a set in cycle 5
+        marks = [(out["elapsed_mark_valid"], out["elapsed_mark"]) for out in outs]
+        if command == 0:
+            assert marks[:7] == [(0, 0)] * 7 and marks[7:] == [(1, 12)] * 14
+        elif command == 1:
+            assert marks[:5] == [(0, 0)] * 5 and marks[5:] == [(1, 6)] * 16
+        else:
+            assert marks == [(0, 0)] * 21
+
+
+@cocotb.test()
+async def test_elapsed_random_mix(dut):
+    """Random register and servo commands, with the count held to a model that sees the addend writes alone."""
+    rng = random.Random(SEED * 101 + 14)
+    env = await start(dut)
+    env.follow_rate_only()
+    marks = 0
+    for _ in range(15000):
+        pulses = {}
+        if rng.random() < 0.003:
+            env.own ^= 1
+        if rng.random() < 0.005:
+            env.rate = rng.choice([rng.randint(0, 0x0200_0000), 0xFFFF_FFFF])
+        if rng.random() < 0.02:
+            pulses.update(addend_wr=1, addend=rng.randint(ADDEND_MIN_RESET - 2**28, ADDEND_MAX_RESET + 2**28))
+        if rng.random() < 0.02:
+            pulses.update(srv_addend_wr=1, srv_addend=rng.randint(ADDEND_MIN_RESET - 2**28, ADDEND_MAX_RESET + 2**28))
+        if rng.random() < 0.004:
+            low = rng.randint(ns_to_addend(1.0), ns_to_addend(3.0))
+            pulses.update(clamp_wr=1, addend_min=low, addend_max=low + rng.randint(0, ns_to_addend(2.0)))
+        if rng.random() < 0.03:
+            pulses.update(**reg_step_fields(rng.randint(-10**9, 10**9)))
+        if rng.random() < 0.03:
+            pulses.update(**servo_step_fields(rng.randint(-10**9, 10**9)))
+        if rng.random() < 0.006:
+            pulses.update(set_wr=1, set_sec=rng.randint(0, 50), set_ns=rng.randint(NS_PER_SEC - 3000, NS_PER_SEC + 10))
+        if rng.random() < 0.01:
+            pulses.update(slew_wr=1, slew_amt=rng.randint(-100 * SUBNS_ONE, 100 * SUBNS_ONE))
+        if rng.random() < 0.005:
+            pulses.update(utc_wr=1, utc_pending=rng.randint(-40, 40), utc_apply_sec=rng.randint(0, 52))
+        if rng.random() < 0.01:
+            pulses.update(snap_req=1)
+        out = await env.tick(**pulses)
+        if out["stepped"]:
+            assert out["elapsed_mark_valid"] == 1 and out["elapsed_mark"] == out["elapsed_count"]
+            marks += 1
+    assert marks > 100
+    dut._log.info("marks %d steps %d sets %d refused %d", marks, env.model.cnt_step, env.model.cnt_set,
+                  env.model.cnt_refused)
