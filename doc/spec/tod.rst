@@ -48,6 +48,9 @@ Ports
    * - ``o_tod``
      - ``tod_bus_t``
      - Time bus, registered
+   * - ``o_elapsed``
+     - ``elapsed_t``
+     - Step-free elapsed count in ns and its mark, registered
    * - ``o_sts``
      - ``tod_sts_t``
      - Status, counters and event pulses, all registered
@@ -216,6 +219,30 @@ Bus flags
 A rollover that coincides with the first cycle of a step or set is not flagged as ``sec_edge``, even if
 the seconds go up by one.
 
+Elapsed count
+-------------
+
+``o_elapsed`` gives the matchers a time base for their age-out that steps and sets never move, because a
+step larger than the age-out would otherwise retire every pending entry at once. It is a count of ns since
+reset with a 32-bit fraction kept inside the unit. Together they form E(n) in 2^-32 ns, with E(0) = 0 and
+E(n+1) = E(n) + c(n-1), where c(n) = 3.0 ns for n < 0 as above. Only the addend in use advances it. The
+slew, steps, sets, UTC changes and snapshots never move it.
+
+``o_elapsed.count`` in cycle m is E(m-3) >> 32, modulo 2^64, and 0 for m < 3. With the nominal addend it
+reads 0 in cycles 0 to 3, 3 ns in cycle 4, 6 ns in cycle 5, and so on. Each cycle it moves by the whole ns of
+the addend or one more. With an addend or range pulse in cycle k, c changes in k+2 and the increment from
+cycle k+6 to k+7 is the first at the new rate, two cycles ahead of the bus. The 96-bit add runs in three
+32-bit lanes skewed like the counter's, and the count is re-aligned before its output register, so it never
+shows a half-carried value.
+
+``mark_valid`` is 0 after reset. In every cycle with ``o_tod.stepped``, ``mark`` takes the count of that same
+cycle and ``mark_valid`` goes to 1, and both hold until the next such cycle. So in the first bus cycle of a
+step (k+7) or a set (k+5), ``mark`` equals ``count``. A refused step or set never shows on the bus and leaves
+both as they were. For example, with the nominal addend, a set in cycle 10 after reset shows in cycle 15 and
+marks 36 ns, the count of cycle 15.
+
+A reset of any length clears the count, the fraction, ``mark`` and ``mark_valid``.
+
 UTC offset
 ----------
 
@@ -294,16 +321,17 @@ Latency summary
    * - Pulse in cycle k
      - First effect
    * - ``addend_wr``, ``clamp_wr``, servo ``addend_wr``
-     - ``addend`` and ``cnt_clamp`` in k+2, bus increment from k+8 to k+9, a refusal in k+1
+     - ``addend`` and ``cnt_clamp`` in k+2, elapsed count increment from k+6 to k+7, bus increment from k+8
+       to k+9, a refusal in k+1
    * - ``slew_wr``
      - ``slew_active`` in k+3, first slewed bus increment from k+8 to k+9
    * - ``step_wr``
-     - ``cnt_step`` in k+3, bus and ``stepped`` in k+7, refusal in k+1 or k+3
+     - ``cnt_step`` in k+3, bus, ``stepped`` and the elapsed mark in k+7, refusal in k+1 or k+3
    * - servo ``step_wr``
-     - ``cnt_step`` and ``evt_servo_taken`` in k+3, bus and ``stepped`` in k+7, ``evt_servo_refused`` in k+1
-       or k+3
+     - ``cnt_step`` and ``evt_servo_taken`` in k+3, bus, ``stepped`` and the elapsed mark in k+7,
+       ``evt_servo_refused`` in k+1 or k+3
    * - ``set_wr``
-     - ``cnt_set`` in k+3, bus and ``stepped`` in k+5, refusal in k+1 or k+3
+     - ``cnt_set`` in k+3, bus, ``stepped`` and the elapsed mark in k+5, refusal in k+1 or k+3
    * - ``utc_wr``
      - ``utc_pending`` in k+1, switch in k+2 at the earliest
    * - ``snap_req``
@@ -318,7 +346,9 @@ as do the ns lanes inside the counter and the offset. A ``sec_edge`` moves the s
 the epoch changes only with ``stepped``. The slew step stays within the limit of the addend it is added
 to, ``utc_sec`` matches the bus seconds less the offset in force, and only one step or set is in the
 pipeline at a time. The split seconds sums of a step and of its check against zero are compared with plain
-sums.
+sums. From cycle m-1 to m the elapsed count moves by the whole ns of c(m-5) or one more, so it never goes
+backward except where it wraps at 2^64. In a cycle with ``stepped`` the mark equals the count,
+in any other cycle it holds, and it is 0 while ``mark_valid`` is 0.
 
 Unit testbench
 --------------
@@ -336,3 +366,11 @@ with ``own`` at 0, at 1, in the same cycle and with ``own`` toggling, a servo st
 a register set in the same cycle, servo steps in every busy cycle after a register step and register steps in
 every busy cycle after a servo step, servo steps refused by either check, servo steps landing around the
 rollover (each moving the epoch on), and 20,000 cycles of random register and servo commands.
+
+The elapsed count and its mark are compared with the model in every cycle of every test. Their own tests
+cover the count from reset, addend writes of 0, 2^-32 ns, the largest value and values outside the range,
+range writes and servo writes, and taken and refused steps, sets and servo steps, with each mark checked
+against the count of its first bus cycle. In two of them the count is also held, cycle by cycle, to a second
+model that sees only the addend and range writes, through steps of both signs, sets, slews, UTC changes,
+snapshots and 15,000 cycles of random commands. Resets at points from the pulse of a step or set to after
+it shows are followed by a step, a set or an addend write in cycle 0.
