@@ -12,6 +12,7 @@ module lh_ab_match
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  tod_bus_t         i_tod,
+    input  elapsed_t         i_elapsed,
     input  match_cfg_t       i_cfg,
     input  logic             i_msg_valid,
     output logic             o_msg_ready,
@@ -30,120 +31,127 @@ module lh_ab_match
   // Bus and commands
   // Bus copy; the second edge and step marks are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  tod_bus_t                    tod_r;
+  tod_bus_t                      tod_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        ready_r;
-  logic                        flush_r;
-  logic                        resync_r;
-  logic                        clear_table;
+  elapsed_t                      elapsed_r;
+  logic        [THRESHOLD_W-1:0] threshold_r;
+  logic                          ready_r;
+  logic                          flush_r;
+  logic                          resync_r;
+  logic                          clear_table;
 
   // Issue
-  logic                        lookup;
-  logic                        scrub_want;
-  logic                        scrub_go;
-  logic                        scrub_pause;
-  logic                        issue_valid;
-  logic        [ WINDOW_W-1:0] issue_idx;
-  logic        [ WINDOW_W-1:0] scrub_ptr_r;
-  logic        [   GATE_W-1:0] gate_level;
-  logic        [          3:0] rec_inflight;
+  logic                          lookup;
+  logic                          scrub_want;
+  logic                          scrub_go;
+  logic                          scrub_pause;
+  logic                          issue_valid;
+  logic        [   WINDOW_W-1:0] issue_idx;
+  logic        [   WINDOW_W-1:0] scrub_ptr_r;
+  logic        [     GATE_W-1:0] gate_level;
+  logic        [            3:0] rec_inflight;
 
   // Read stage
-  logic                        s1_valid_r;
-  logic                        s1_scrub_r;
-  logic        [ WINDOW_W-1:0] s1_idx_r;
-  smsg_t                       s1_msg_r;
-  slot_state_e                 tbl_state;
-  entry_t                      tbl_entry;
-  cutoff_t                     cutoff;
-  logic                        s1_same_prev;
-  logic        [    SEQ_W-1:0] s1_dist_high;
-  logic        [    SEQ_W-1:0] s1_dist_prev;
-  logic        [ SEQ_HI_W-1:0] s1_base_high;
-  logic        [ SEQ_HI_W-1:0] s1_base_prev;
-  logic                        s1_aged_tbl;
-  logic                        s1_aged_prev;
+  logic                          s1_valid_r;
+  logic                          s1_scrub_r;
+  logic        [   WINDOW_W-1:0] s1_idx_r;
+  smsg_t                         s1_msg_r;
+  slot_state_e                   tbl_state;
+  entry_t                        tbl_entry;
+  logic        [     SLOT_W-1:0] s1_age;
+  logic                          s1_same_prev;
+  logic        [      SEQ_W-1:0] s1_dist_high;
+  logic        [      SEQ_W-1:0] s1_dist_prev;
+  logic        [   SEQ_HI_W-1:0] s1_base_high;
+  logic        [   SEQ_HI_W-1:0] s1_base_prev;
+  logic                          s1_aged_tbl;
 
   // Resolve stage
-  logic                        s2_valid_r;
-  logic                        s2_scrub_r;
-  logic        [ WINDOW_W-1:0] s2_idx_r;
-  smsg_t                       s2_msg_r;
-  slot_state_e                 s2_state_r;
-  entry_t                      s2_entry_r;
-  logic                        s2_same_prev_r;
-  logic        [    SEQ_W-1:0] s2_dist_high_r;
-  logic        [    SEQ_W-1:0] s2_dist_prev_r;
-  logic        [ SEQ_HI_W-1:0] s2_base_high_r;
-  logic        [ SEQ_HI_W-1:0] s2_base_prev_r;
-  logic                        s2_aged_tbl_r;
-  logic                        s2_aged_prev_r;
+  logic                          s2_valid_r;
+  logic                          s2_scrub_r;
+  logic        [   WINDOW_W-1:0] s2_idx_r;
+  smsg_t                         s2_msg_r;
+  slot_state_e                   s2_state_r;
+  entry_t                        s2_entry_r;
+  logic                          s2_same_prev_r;
+  logic        [      SEQ_W-1:0] s2_dist_high_r;
+  logic        [      SEQ_W-1:0] s2_dist_prev_r;
+  logic        [   SEQ_HI_W-1:0] s2_base_high_r;
+  logic        [   SEQ_HI_W-1:0] s2_base_prev_r;
+  logic                          s2_aged_tbl_r;
 
-  logic                        fwd_prev;
-  slot_state_e                 cur_state;
-  entry_t                      cur_entry;
-  logic                        cur_aged;
-  logic        [    SEQ_W-1:0] high_dist;
-  logic        [ SEQ_HI_W-1:0] window_base;
-  entry_t                      msg_entry;
-  logic                        is_lookup;
-  logic                        is_scrub;
-  logic                        late;
-  logic                        ahead;
-  logic                        same_seq;
-  logic                        in_window;
+  logic                          fwd_prev;
+  slot_state_e                   cur_state;
+  entry_t                        cur_entry;
+  logic                          cur_aged;
+  logic        [      SEQ_W-1:0] high_dist;
+  logic        [   SEQ_HI_W-1:0] window_base;
+  entry_t                        msg_entry;
+  logic                          is_lookup;
+  logic                          is_scrub;
+  logic                          late;
+  logic                          ahead;
+  logic                          same_seq;
+  logic                          in_window;
 
   // Outcomes
-  logic                        do_install;
-  logic                        do_evict;
-  logic                        do_pair;
-  logic                        do_dup;
-  logic                        do_late;
-  logic                        do_retire;
-  logic                        set_high;
-  slot_wr_t                    wr_nxt;
-  rec_req_t                    req_nxt;
+  logic                          do_install;
+  logic                          do_evict;
+  logic                          do_pair;
+  logic                          do_dup;
+  logic                          do_late;
+  logic                          do_retire;
+  logic                          set_high;
+  slot_wr_t                      wr_nxt;
+  rec_req_t                      req_nxt;
 
   // Write stage and high-water sequence
-  slot_wr_t                    wr_r;
-  slot_wr_t                    wr_ram_r;
-  rec_req_t                    req_r;
-  logic                        set_high_r;
-  logic        [    SEQ_W-1:0] high_r;
-  logic                        high_valid_r;
+  slot_wr_t                      wr_r;
+  slot_wr_t                      wr_ram_r;
+  rec_req_t                      req_r;
+  logic                          set_high_r;
+  logic        [      SEQ_W-1:0] high_r;
+  logic                          high_valid_r;
 
   // Counters, one cycle behind the resolve stage to keep the adds off its path
-  logic                        count_lookup_r;
-  logic                        count_install_r;
-  logic                        count_pair_r;
-  logic                        count_dup_r;
-  logic                        count_late_r;
-  logic                        count_evict_r;
-  logic                        count_retire_r;
-  logic                        count_clear_r;
-  logic                        scrub_pause_r;
-  logic        [PENDING_W-1:0] pending_r;
-  logic        [PENDING_W-1:0] pending_nxt;
-  logic        [    CNT_W-1:0] cnt_lookups_r;
-  logic        [    CNT_W-1:0] cnt_installs_r;
-  logic        [    CNT_W-1:0] cnt_pairs_r;
-  logic        [    CNT_W-1:0] cnt_late_r;
-  logic        [    CNT_W-1:0] cnt_dup_r;
-  logic        [    CNT_W-1:0] cnt_aged_seq_r;
-  logic        [    CNT_W-1:0] cnt_aged_r;
-  logic        [    CNT_W-1:0] cnt_flushed_r;
-  logic        [    CNT_W-1:0] cnt_stamp_invalid_r;
-  logic        [    CNT_W-1:0] cnt_scrub_pause_r;
-  logic                        stamp_invalid;
+  logic                          count_lookup_r;
+  logic                          count_install_r;
+  logic                          count_pair_r;
+  logic                          count_dup_r;
+  logic                          count_late_r;
+  logic                          count_evict_r;
+  logic                          count_retire_r;
+  logic                          count_clear_r;
+  logic                          scrub_pause_r;
+  logic        [  PENDING_W-1:0] pending_r;
+  logic        [  PENDING_W-1:0] pending_nxt;
+  logic        [      CNT_W-1:0] cnt_lookups_r;
+  logic        [      CNT_W-1:0] cnt_installs_r;
+  logic        [      CNT_W-1:0] cnt_pairs_r;
+  logic        [      CNT_W-1:0] cnt_late_r;
+  logic        [      CNT_W-1:0] cnt_dup_r;
+  logic        [      CNT_W-1:0] cnt_aged_seq_r;
+  logic        [      CNT_W-1:0] cnt_aged_r;
+  logic        [      CNT_W-1:0] cnt_flushed_r;
+  logic        [      CNT_W-1:0] cnt_stamp_invalid_r;
+  logic        [      CNT_W-1:0] cnt_scrub_pause_r;
+  logic                          stamp_invalid;
 
-  // Bus copy and commands. Reset clears the copy as it clears the bus, because after a one-cycle
-  // reset the copy would otherwise show the time from before the reset for a cycle.
+  // Bus and elapsed copies and commands. Reset clears the copies as it clears the bus, because after a
+  // one-cycle reset they would otherwise show the time from before the reset for a cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tod_r <= '0;
+      tod_r     <= '0;
+      elapsed_r <= '0;
     end else begin
-      tod_r <= i_tod;
+      tod_r     <= i_tod;
+      elapsed_r <= i_elapsed;
     end
+  end
+
+  // Age-out threshold in slots, followed through reset like the register
+  always_ff @(posedge i_clk) begin
+    threshold_r <= age_threshold(i_cfg.age_out_ns);
   end
 
   always_ff @(posedge i_clk) begin
@@ -207,17 +215,9 @@ module lh_ab_match
       .i_flush (clear_table)
   );
 
-  lh_match_cutoff u_cutoff (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_sec_lo    (tod_r.now.sec[SEC_LO_W-1:0]),
-      .i_ns        (tod_r.now.ns),
-      .i_age_out_ns(i_cfg.age_out_ns),
-      .o_cutoff    (cutoff)
-  );
-
   // Read stage: the operation now resolving may write this slot and move H, so we prepare both
-  // the table's view and the view after that operation, and the resolve stage picks one.
+  // the table's view and the view after that operation, and the resolve stage picks one. An entry
+  // that operation installs takes the elapsed slot we age against now, so it is never aged here.
   assign s1_same_prev = s2_valid_r && (s2_idx_r == s1_idx_r);
   assign s1_dist_high = high_r - s1_msg_r.seq;
   assign s1_dist_prev = s2_msg_r.seq - s1_msg_r.seq;
@@ -225,8 +225,8 @@ module lh_ab_match
       high_r[SEQ_W-1:WINDOW_W] - SEQ_HI_W'(1);
   assign s1_base_prev = (s1_idx_r <= s2_msg_r.seq[WINDOW_W-1:0]) ? s2_msg_r.seq[SEQ_W-1:WINDOW_W] :
       s2_msg_r.seq[SEQ_W-1:WINDOW_W] - SEQ_HI_W'(1);
-  assign s1_aged_tbl = stamp_older(tbl_entry.sec_lo, tbl_entry.ns, cutoff);
-  assign s1_aged_prev = stamp_older(s2_msg_r.stamp.sec[SEC_LO_W-1:0], s2_msg_r.stamp.ns, cutoff);
+  assign s1_age = elapsed_r.count[SLOT_LO+:SLOT_W] - tbl_entry.installed;
+  assign s1_aged_tbl = s1_age > SLOT_W'(threshold_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,14 +248,13 @@ module lh_ab_match
     s2_base_high_r <= s1_base_high;
     s2_base_prev_r <= s1_base_prev;
     s2_aged_tbl_r  <= s1_aged_tbl;
-    s2_aged_prev_r <= s1_aged_prev;
   end
 
   // Resolve stage: the slot as left by the operation just ahead
   assign fwd_prev = s2_same_prev_r && wr_r.en;
   assign cur_state = fwd_prev ? wr_r.state : s2_state_r;
   assign cur_entry = fwd_prev ? wr_r.entry : s2_entry_r;
-  assign cur_aged = fwd_prev ? s2_aged_prev_r : s2_aged_tbl_r;
+  assign cur_aged = !fwd_prev && s2_aged_tbl_r;
   assign high_dist = set_high_r ? s2_dist_prev_r : s2_dist_high_r;
   assign window_base = set_high_r ? s2_base_prev_r : s2_base_high_r;
 
@@ -277,8 +276,9 @@ module lh_ab_match
     msg_entry.flags     = s2_msg_r.flags;
     msg_entry.epoch     = s2_msg_r.epoch;
     msg_entry.sec_lo    = s2_msg_r.stamp.sec[SEC_LO_W-1:0];
-    msg_entry.ns        = s2_msg_r.stamp.ns;
+    msg_entry.ns        = s2_msg_r.stamp.ns[NS_W-1:0];
     msg_entry.subns     = s2_msg_r.stamp.subns;
+    msg_entry.installed = elapsed_r.count[SLOT_LO+:SLOT_W];
   end
 
   always_comb begin
@@ -497,6 +497,7 @@ module lh_ab_match
       .i_rst_n        (i_rst_n),
       .i_sec          (tod_r.now.sec),
       .i_epoch        (tod_r.epoch),
+      .i_elapsed      (elapsed_r),
       .i_req          (req_r),
       .o_rec_valid    (o_rec_valid),
       .o_rec          (o_rec),
@@ -523,16 +524,15 @@ module lh_ab_match
     o_sts.cnt_scrub_pause   = cnt_scrub_pause_r;
   end
 
-  // Stamp older than the cutoff, with seconds compared serially in 8 bits
-  function automatic logic stamp_older(input logic [SEC_LO_W-1:0] sec_lo, input logic [31:0] ns,
-                                       input cutoff_t cut);
-    logic [SEC_LO_W-1:0] sec_diff;
-    sec_diff = cut.sec_lo - sec_lo;
-    if (sec_diff == '0) begin
-      return ns < cut.ns;
+  // Age-out time clamped to 2^21 - 1 ns, in whole slots. The ns below a slot are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [THRESHOLD_W-1:0] age_threshold(input logic [31:0] age_ns);
+    if (age_ns[31:AGE_CLAMP_W] != '0) begin
+      return '1;
     end
-    return !sec_diff[SEC_LO_W-1];
+    return age_ns[AGE_CLAMP_W-1:SLOT_LO];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   // Shadow of the table, written where the table is written. The resolve stage must see exactly the
@@ -597,6 +597,72 @@ module lh_ab_match
   a_scrub_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_go |-> int'(i_rec_level) + int'(rec_inflight) + int'(s1_valid_r) + int'(s2_valid_r) < SCRUB_GATE);
+
+  // Age rule: a visit of cycle c ages its entry on i_elapsed and the clamped AGE_OUT_NS of cycle c,
+  // at every forwarding distance
+  a_age_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_scrub && cur_state == SLOT_PENDING |->
+      cur_aged == (SLOT_W'($past(
+      i_elapsed.count[SLOT_LO+:SLOT_W], 2
+  ) - cur_entry.installed) > SLOT_W'(age_threshold(
+      $past(i_cfg.age_out_ns, 2)
+  ))));
+
+  a_retire_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_scrub && cur_state == SLOT_PENDING |-> do_retire == (cur_aged || !in_window));
+
+  // An install of cycle c keeps the slot of i_elapsed of cycle c + 1
+  a_install_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      do_install || do_evict |-> wr_nxt.entry.installed == $past(
+      i_elapsed.count[SLOT_LO+:SLOT_W]
+  ));
+
+  // Exactness rule of a table stamp, on the bus and elapsed copies of the write stage: same epoch,
+  // and not installed in or before the slot of the last step or set
+  logic [SLOT_W:0] check_mark_age;
+  logic [SLOT_W:0] check_entry_age;
+  logic            check_entry_exact;
+  logic            check_pair_stamp;
+  logic            check_pair_skew;
+
+  always_comb begin
+    if ((elapsed_r.count[ELAPSED_W-1:SLOT_LO] - elapsed_r.mark[ELAPSED_W-1:SLOT_LO]) >= (ELAPSED_W - SLOT_LO)'(WINDOW)) begin
+      check_mark_age = (SLOT_W + 1)'(WINDOW);
+    end else begin
+      check_mark_age = (SLOT_W + 1)'(elapsed_r.count[ELAPSED_W-1:SLOT_LO] - elapsed_r.mark[ELAPSED_W-1:SLOT_LO]);
+    end
+    check_entry_age = (SLOT_W + 1)'(SLOT_W'(elapsed_r.count[SLOT_LO+:SLOT_W] - req_r.entry.installed));
+    check_entry_exact = req_r.entry.epoch == tod_r.epoch &&
+        !(elapsed_r.mark_valid && check_entry_age >= check_mark_age);
+    check_pair_stamp = req_r.entry.line == LINE_B || check_entry_exact;
+    check_pair_skew = check_entry_exact && req_r.entry.epoch == req_r.msg.epoch &&
+        req_r.entry.flags == '0 && req_r.msg.flags == '0;
+  end
+
+  a_exact_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && $past(
+      req_r.kind, 4
+  ) == RK_SOLO_ENTRY |-> o_rec[16+RF_STAMP_VALID] == $past(
+      check_entry_exact, 4
+  ));
+
+  a_exact_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && $past(
+      req_r.kind, 4
+  ) == RK_PAIR |-> o_rec[16+RF_STAMP_VALID] == $past(
+      check_pair_stamp, 4
+  ) && o_rec[16+RF_SKEW_VALID] == $past(
+      check_pair_skew, 4
+  ));
+
+  // An incoming message keeps its own stamp
+  a_exact_msg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && $past(
+      req_r.kind, 4
+  ) == RK_SOLO_MSG |-> o_rec[16+RF_STAMP_VALID]);
 `endif
 
 endmodule

@@ -6,6 +6,14 @@ package lh_match_pkg;
   localparam int SEQ_HI_W = SEQ_W - WINDOW_W;
   localparam int SEC_LO_W = 8;
   localparam int EPOCH_W = 4;
+  localparam int NS_W = 30;
+
+  // Age-out on the elapsed count, in slots of 1,024 ns. The install slot is count[21:10], and the
+  // age-out time is clamped to 2^21 - 1 ns, so that every wait below 2^12 slots compares exactly.
+  localparam int SLOT_LO = 10;
+  localparam int SLOT_W = 12;
+  localparam int AGE_CLAMP_W = SLOT_LO + SLOT_W - 1;
+  localparam int THRESHOLD_W = SLOT_W - 1;
 
   // The scrubber runs only while the record FIFO and our own pipeline hold fewer records than this
   localparam int SCRUB_GATE = MATCH_FIFO_DEPTH / 2;
@@ -26,8 +34,9 @@ package lh_match_pkg;
     stamp_flags_t        flags;
     logic [EPOCH_W-1:0]  epoch;
     logic [SEC_LO_W-1:0] sec_lo;
-    logic [31:0]         ns;
+    logic [NS_W-1:0]     ns;
     logic [15:0]         subns;
+    logic [SLOT_W-1:0]   installed;
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);
@@ -68,11 +77,5 @@ package lh_match_pkg;
     stamp_flags_t       flags;
     logic               exact;
   } rec_msg_t;
-
-  // Age-out cutoff: bus time less the age-out time, seconds cut to 8 bits
-  typedef struct packed {
-    logic [SEC_LO_W-1:0] sec_lo;
-    logic [31:0]         ns;
-  } cutoff_t;
 
 endpackage

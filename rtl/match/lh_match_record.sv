@@ -1,7 +1,9 @@
 // Record stage of the A/B matcher: builds pair and one-sided records from resolved operations.
 // The first stage rebuilds a table entry's full seconds from the bus seconds and forms the subns part
 // of the skew, the next two take the rest of the skew through the shared timestamp subtractor, and the
-// last packs the record and the histogram sample into the output registers.
+// last packs the record and the histogram sample into the output registers. Alongside, a table entry
+// installed in or before the elapsed slot of the last step or set loses its exactness, which catches
+// the 4-bit epoch coming round again.
 module lh_match_record
   import lh_pkg::*;
   import lh_match_pkg::*;
@@ -12,6 +14,10 @@ module lh_match_record
     input  logic             i_rst_n,
     input  logic      [47:0] i_sec,
     input  logic      [ 3:0] i_epoch,
+    // The slot arithmetic drops the count's low bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  elapsed_t         i_elapsed,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  rec_req_t         i_req,
     output logic             o_rec_valid,
     output rec_t             o_rec,
@@ -23,6 +29,7 @@ module lh_match_record
 
   localparam logic [3:0] SOURCE = 4'(FEED);
   localparam int SKEW_DELAY = TS_SUB_LAT;
+  localparam int MARK_W = ELAPSED_W - SLOT_LO;
 
   // Stage three: views of the entry and the incoming message
   logic      [  SEC_LO_W-1:0]      sec_back;
@@ -36,6 +43,21 @@ module lh_match_record
   logic                            view_borrow;
   logic      [   SUBNS_W-1:0]      view_subns;
 
+  // Entry against the last step or set
+  logic      [    SLOT_W-1:0]      entry_age;
+  logic                            entry_first;
+  logic                            entry_second;
+  logic      [    SLOT_W-1:0]      entry_age_r;
+  logic      [    MARK_W-1:0]      mark_age_r;
+  logic                            mark_valid_r;
+  logic                            entry_first_r;
+  logic                            entry_second_r;
+  logic                            entry_before_mark;
+  logic      [  SKEW_DELAY:1]      first_old_r;
+  logic      [  SKEW_DELAY:1]      second_old_r;
+  logic                            first_exact;
+  logic                            second_exact;
+
   // Stage four onwards
   logic      [  SKEW_DELAY:0]      valid_r;
   rec_kind_e [  SKEW_DELAY:0]      kind_r;
@@ -46,7 +68,7 @@ module lh_match_record
   logic      [SKEW_DELAY-1:0]      b_later_r;
   logic                            b_later;
   logic                            skew_borrow_r;
-  logic      [   SUBNS_W-1:0]      skew_subns_r    [SKEW_DELAY+1];
+  logic      [   SUBNS_W-1:0]      skew_subns_r      [SKEW_DELAY+1];
 
   // Skew
   ts_t                             sub_second;
@@ -91,7 +113,7 @@ module lh_match_record
     entry_view.line        = i_req.entry.line;
     entry_view.seq         = {i_req.entry.seq_hi, i_req.idx};
     entry_view.stamp.sec   = i_sec - 48'(sec_back);
-    entry_view.stamp.ns    = i_req.entry.ns;
+    entry_view.stamp.ns    = 32'(i_req.entry.ns);
     entry_view.stamp.subns = i_req.entry.subns;
     entry_view.epoch       = i_req.entry.epoch;
     entry_view.latency     = i_req.entry.latency;
@@ -131,6 +153,35 @@ module lh_match_record
       valid_r[0] <= 1'b0;
     end else begin
       valid_r[0] <= req_valid;
+    end
+  end
+
+  // Ages in slots against the last step or set. The full-width mark age gets a stage of its own, and
+  // the compare with the entry's age waits for it.
+  assign entry_age    = i_elapsed.count[SLOT_LO+:SLOT_W] - i_req.entry.installed;
+  assign entry_first  = i_req.kind == RK_SOLO_ENTRY || (req_pair && entry_is_a);
+  assign entry_second = req_pair && !entry_is_a;
+
+  always_ff @(posedge i_clk) begin
+    entry_age_r    <= entry_age;
+    mark_age_r     <= i_elapsed.count[ELAPSED_W-1:SLOT_LO] - i_elapsed.mark[ELAPSED_W-1:SLOT_LO];
+    mark_valid_r   <= i_elapsed.mark_valid;
+    entry_first_r  <= entry_first;
+    entry_second_r <= entry_second;
+  end
+
+  assign entry_before_mark = mark_valid_r && (mark_age_r[MARK_W-1:SLOT_W] == '0) &&
+      (entry_age_r >= mark_age_r[SLOT_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    first_old_r[1]  <= entry_before_mark && entry_first_r;
+    second_old_r[1] <= entry_before_mark && entry_second_r;
+  end
+
+  for (genvar stage = 2; stage <= SKEW_DELAY; stage++) begin : g_old
+    always_ff @(posedge i_clk) begin
+      first_old_r[stage]  <= first_old_r[stage-1];
+      second_old_r[stage] <= second_old_r[stage-1];
     end
   end
 
@@ -202,15 +253,19 @@ module lh_match_record
   end
 
   // Last stage: flags, record and sample
-  assign first   = first_r[SKEW_DELAY];
-  assign second  = second_r[SKEW_DELAY];
+  assign first = first_r[SKEW_DELAY];
+  assign second = second_r[SKEW_DELAY];
   assign is_pair = (kind_r[SKEW_DELAY] == RK_PAIR);
+  assign first_exact = first.exact && !first_old_r[SKEW_DELAY];
+  assign second_exact = second.exact && !second_old_r[SKEW_DELAY];
 
+  // Only a table stamp can lose exactness, and a pair keeps A's stamp valid whenever A is exact
   always_comb begin
     flags = '0;
     if (is_pair) begin
-      stamp_valid = first.exact && (first.epoch == second.epoch);
-      skew_ok = stamp_valid && second.exact && (first.flags == '0) && (second.flags == '0);
+      stamp_valid = first_exact;
+      skew_ok = first_exact && second_exact && (first.epoch == second.epoch) && (first.flags == '0) &&
+          (second.flags == '0);
       flags[RF_STAMP_VALID] = stamp_valid;
       flags[RF_SKEW_VALID] = skew_ok;
       flags[RF_LAT_A_VALID] = first.lat_valid;
@@ -221,7 +276,7 @@ module lh_match_record
       flags[RF_FLAGS_A+:3] = first.flags;
       flags[RF_FLAGS_B+:3] = second.flags;
     end else begin
-      stamp_valid = first.exact;
+      stamp_valid = first_exact;
       skew_ok = 1'b0;
       flags[RF_STAMP_VALID] = stamp_valid;
       flags[RF_LINE_B] = (first.line == LINE_B);

@@ -26,9 +26,15 @@ RF_WIN_A, RF_WIN_B, RF_LINE_B, RF_FLAGS_A, RF_FLAGS_B = 4, 5, 6, 7, 10
 REC_LATENCY = 7
 SCRUB_GATE = 8
 READ_TO_RESOLVE = 2
-CUTOFF_TOD_LAG = 2
-CUTOFF_AGE_LAG = 3
+INSTALL_LEAD = 1
 REBUILD_TOD_LEAD = 2
+
+SLOT_LO = 10
+SLOT_W = 12
+SLOTS = 1 << SLOT_W
+AGE_CLAMP_NS = (1 << 21) - 1
+MARK_SLOTS_MASK = (1 << (64 - SLOT_LO)) - 1
+NS_STORED_MASK = (1 << 30) - 1
 
 
 @dataclass(frozen=True)
@@ -52,6 +58,26 @@ class Tod:
     ns: int
     subns: int = 0
     epoch: int = 0
+
+
+@dataclass(frozen=True)
+class Elapsed:
+    count: int = 0
+    mark_valid: int = 0
+    mark: int = 0
+
+
+def slot_of(count):
+    return (count >> SLOT_LO) % SLOTS
+
+
+def age_threshold(age_out_ns):
+    """Age-out time in whole slots, clamped to 2^21 - 1 ns."""
+    return min(age_out_ns, AGE_CLAMP_NS) >> SLOT_LO
+
+
+def mark_age_slots(elapsed: Elapsed):
+    return min(((elapsed.count >> SLOT_LO) - (elapsed.mark >> SLOT_LO)) & MARK_SLOTS_MASK, SLOTS)
 
 
 @dataclass
@@ -101,6 +127,10 @@ def pack_tod(tod: Tod) -> int:
     return pack([(tod.sec, 48), (tod.ns, 32), (tod.subns, 16), (tod.epoch, 4), (0, 1), (0, 1)])
 
 
+def pack_elapsed(elapsed: Elapsed) -> int:
+    return pack([(elapsed.count, 64), (elapsed.mark_valid, 1), (elapsed.mark, 64)])
+
+
 STATUS_FIELDS = [("high_valid", 1), ("high_seq", 32), ("pending", 13), ("cnt_lookups", 32),
                  ("cnt_installs", 32), ("cnt_pairs", 32), ("cnt_late", 32), ("cnt_dup", 32),
                  ("cnt_aged_seq", 32), ("cnt_aged", 32), ("cnt_flushed", 32),
@@ -147,6 +177,7 @@ class MatchModel:
         self.feed = feed
         self.cycle_no = -1
         self.tods = {}
+        self.elapsed = {}
         self.ages = {}
         self.expected = deque()
         self.stamp_invalid_due = deque()
@@ -177,12 +208,15 @@ class MatchModel:
 
     # Cycle
 
-    def cycle(self, rst_n, msg, rec_level, flush, resync, scrub_en, age_out_ns, tod: Tod):
+    def cycle(self, rst_n, msg, rec_level, flush, resync, scrub_en, age_out_ns, tod: Tod,
+              elapsed: Elapsed):
         """Inputs of one cycle; msg is a Msg or None. Returns (accepted, scrubbed)."""
         self.cycle_no += 1
         now = self.cycle_no
-        # Reset clears the matcher's copy of the bus, so a reset cycle counts as time 0 in epoch 0
+        # Reset clears the matcher's copies of the bus and the elapsed count, so a reset cycle counts as
+        # time 0 in epoch 0, with no step or set
         self.tods[now] = tod if rst_n else Tod(0, 0)
+        self.elapsed[now] = elapsed if rst_n else Elapsed()
         self.ages[now] = age_out_ns
 
         if not rst_n:
@@ -237,6 +271,7 @@ class MatchModel:
         self.snapshots[now] = (self.sts.copy(), False)
         self.snapshots.pop(now - 64, None)
         self.tods.pop(now - 64, None)
+        self.elapsed.pop(now - 64, None)
         self.ages.pop(now - 64, None)
         for old in [key for key in self.issued if key < now - 16]:
             self.issued.pop(old, None)
@@ -286,28 +321,28 @@ class MatchModel:
             self.sts.cnt_aged_seq += 1
             self._record_solo(cyc, self._entry_view(cyc, idx, entry), REASON_AGED_SEQ,
                               [entry["msg"]])
-            self._install(idx, msg, counted_pending=False)
+            self._install(cyc, idx, msg, counted_pending=False)
         elif state == PENDING and entry["line"] != msg.line:
             self.sts.cnt_pairs += 1
             self.sts.pending -= 1
             self.state[idx] = PAIRED
-            self.entry[idx] = self._entry_of(msg)
+            self.entry[idx] = self._entry_of(cyc, msg)
             self._record_pair(cyc, idx, entry, msg)
         elif state in (PENDING, PAIRED) and same:
             self.sts.cnt_dup += 1
             self._record_solo(cyc, self._msg_view(msg), REASON_DUPLICATE, [msg])
         else:
-            self._install(idx, msg, counted_pending=True)
+            self._install(cyc, idx, msg, counted_pending=True)
         if ahead:
             self.high = seq
             self.high_valid = True
 
-    def _install(self, idx, msg, counted_pending):
+    def _install(self, cyc, idx, msg, counted_pending):
         self.sts.cnt_installs += 1
         if counted_pending:
             self.sts.pending += 1
         self.state[idx] = PENDING
-        self.entry[idx] = self._entry_of(msg)
+        self.entry[idx] = self._entry_of(cyc, msg)
 
     def _scrub(self, cyc, idx):
         if self.state[idx] != PENDING:
@@ -315,7 +350,7 @@ class MatchModel:
         entry = self.entry[idx]
         seq = (entry["seq_hi"] << 12) | idx
         in_window = (not self.high_valid) or ((self.high - seq) & SEQ_MASK) < WINDOW
-        aged = self._older(cyc, entry)
+        aged = self.aged(cyc, entry)
         if in_window and not aged:
             return
         self.sts.cnt_aged += 1
@@ -323,29 +358,36 @@ class MatchModel:
         self.state[idx] = EMPTY
         self._record_solo(cyc, self._entry_view(cyc, idx, entry), REASON_AGED, [entry["msg"]])
 
-    def _older(self, cyc, entry):
-        tod = self.tods[cyc - CUTOFF_TOD_LAG]
-        age = self.ages[cyc - CUTOFF_AGE_LAG]
-        cut = tod.sec * NS_PER_SEC + tod.ns - age
-        cut_sec_lo = (cut // NS_PER_SEC) % 256
-        cut_ns = cut % NS_PER_SEC
-        sec_diff = (cut_sec_lo - entry["sec_lo"]) % 256
-        if sec_diff == 0:
-            return entry["ns"] < cut_ns
-        return sec_diff < 128
+    def aged(self, cyc, entry):
+        """A visit of cycle cyc ages on the elapsed count and the age-out time of that cycle."""
+        age = (slot_of(self.elapsed[cyc].count) - entry["installed"]) % SLOTS
+        return age > age_threshold(self.ages[cyc])
 
     # Entries and views
 
-    @staticmethod
-    def _entry_of(msg: Msg):
-        return {"seq_hi": msg.seq >> 12, "line": msg.line, "sec_lo": msg.sec % 256, "ns": msg.ns,
-                "subns": msg.subns, "epoch": msg.epoch, "latency": msg.latency,
-                "lat_valid": msg.lat_valid, "winner": msg.winner, "flags": msg.flags, "msg": msg}
+    def _entry_of(self, cyc, msg: Msg):
+        installed = slot_of(self.elapsed[cyc + INSTALL_LEAD].count)
+        return {"seq_hi": msg.seq >> 12, "line": msg.line, "sec_lo": msg.sec % 256,
+                "ns": msg.ns & NS_STORED_MASK, "subns": msg.subns, "epoch": msg.epoch,
+                "latency": msg.latency, "lat_valid": msg.lat_valid, "winner": msg.winner,
+                "flags": msg.flags, "installed": installed, "msg": msg}
 
     @staticmethod
     def _msg_view(msg: Msg) -> View:
         return View(msg.line, msg.seq, msg.sec, msg.ns, msg.subns, msg.epoch, msg.latency,
                     msg.lat_valid, msg.winner, msg.flags, 1)
+
+    def entry_exact(self, cyc, entry):
+        """Same epoch as the bus, and installed after the slot of the last step or set."""
+        tod = self.tods[cyc + REBUILD_TOD_LEAD]
+        elapsed = self.elapsed[cyc + REBUILD_TOD_LEAD]
+        if entry["epoch"] != tod.epoch:
+            return False
+        if elapsed.mark_valid:
+            age = (slot_of(elapsed.count) - entry["installed"]) % SLOTS
+            if age >= mark_age_slots(elapsed):
+                return False
+        return True
 
     def _entry_view(self, cyc, idx, entry) -> View:
         tod = self.tods[cyc + REBUILD_TOD_LEAD]
@@ -353,7 +395,7 @@ class MatchModel:
         sec = (tod.sec - back) & SEC_MASK
         return View(entry["line"], (entry["seq_hi"] << 12) | idx, sec, entry["ns"], entry["subns"],
                     entry["epoch"], entry["latency"], entry["lat_valid"], entry["winner"],
-                    entry["flags"], int(entry["epoch"] == tod.epoch))
+                    entry["flags"], int(self.entry_exact(cyc, entry)))
 
     # Records
 
@@ -397,8 +439,10 @@ class MatchModel:
             skew = ival_to_rival(ival)
         else:
             skew = (1 << 31) - 1 if second.sec > first.sec else -(1 << 31)
-        stamp_valid = int(first.exact and first.epoch == second.epoch)
-        skew_valid = int(stamp_valid and second.exact and first.flags == 0 and second.flags == 0)
+        # Only a table stamp can lose exactness. The skew also needs one epoch and no stamp flag.
+        stamp_valid = int(first.exact)
+        skew_valid = int(first.exact and second.exact and first.epoch == second.epoch and
+                         first.flags == 0 and second.flags == 0)
         flags = (stamp_valid << RF_STAMP_VALID) | (skew_valid << RF_SKEW_VALID)
         flags |= (first.lat_valid << RF_LAT_A_VALID) | (second.lat_valid << RF_LAT_B_VALID)
         flags |= (first.winner << RF_WIN_A) | (second.winner << RF_WIN_B)

@@ -9,6 +9,7 @@ module tb_lh_ab_match;
   logic                                i_clk;
   logic                                i_rst_n;
   logic       [  $bits(tod_bus_t)-1:0] tod;
+  logic       [  $bits(elapsed_t)-1:0] elapsed;
   logic                                flush;
   logic                                resync;
   logic                                scrub_en;
@@ -46,6 +47,7 @@ module tb_lh_ab_match;
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_tod      (tod_bus_t'(tod)),
+      .i_elapsed  (elapsed_t'(elapsed)),
       .i_cfg      (cfg),
       .i_msg_valid(msg_valid),
       .o_msg_ready(msg_ready),

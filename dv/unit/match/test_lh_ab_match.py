@@ -8,8 +8,8 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from match_model import (LINE_A, LINE_B, NS_PER_SEC, REASON_AGED, REASON_AGED_SEQ,
-                         REASON_DUPLICATE, REASON_LATE, RF_STAMP_VALID, MatchModel, Msg, Tod,
-                         pack_msg, pack_tod, unpack_status)
+                         REASON_DUPLICATE, REASON_LATE, RF_STAMP_VALID, Elapsed, MatchModel, Msg,
+                         Tod, pack_elapsed, pack_msg, pack_tod, unpack_status)
 
 FEED = 1
 CYCLE_NS = 3
@@ -57,6 +57,18 @@ class Bench:
         self.drain_rate = 1.0
         self.check_status = True
         self.bus_hist = {}
+        # Elapsed count as the counter gives it: integer ns advanced by a rate addend in 2^-32 ns
+        # (3 ns within 60 ppm), a step or set marking the count of the first cycle that shows it. It
+        # draws from its own stream, so the traffic of each test stays as it was.
+        count_rng = random.Random(f"{name}-elapsed-{cocotb.RANDOM_SEED}")
+        self.count = count_rng.getrandbits(40)
+        self.count_frac = 0
+        spread = (CYCLE_NS << 32) * 60 // 10**6
+        self.addend = (CYCLE_NS << 32) + count_rng.randint(-spread, spread)
+        self.mark_valid = 0
+        self.mark = 0
+        self.mark_due = False
+        self.count_hist = {}
 
     # Bus time
 
@@ -69,6 +81,29 @@ class Bench:
         """A commanded step: time jumps and the epoch moves on."""
         self.advance_time(ns)
         self.epoch = (self.epoch + 1) % 16
+        self.mark_due = True
+
+    def set_time(self, sec, ns, epoch=None):
+        """An absolute set, which moves the epoch on like a step."""
+        self.sec, self.ns = sec, ns
+        self.epoch = (self.epoch + 1) % 16 if epoch is None else epoch
+        self.mark_due = True
+
+    def reset_clock(self):
+        """The counter's own reset: time 0 in epoch 0, elapsed count 0 and no step."""
+        self.sec, self.ns, self.epoch = 0, 0, 0
+        self.count, self.count_frac = 0, 0
+        self.mark_valid, self.mark, self.mark_due = 0, 0, False
+
+    def advance_count(self):
+        total = self.count_frac + self.addend
+        self.count = (self.count + (total >> 32)) & ((1 << 64) - 1)
+        self.count_frac = total & 0xFFFF_FFFF
+
+    def jump_count(self, count):
+        """Move the elapsed count, which the unit sees only at its port, as if time had passed."""
+        assert count >= self.count, "the elapsed count never goes back"
+        self.count = count
 
     def make_msg(self, spec: Spec) -> Msg:
         total = self.sec * NS_PER_SEC + self.ns - spec.delay_ns
@@ -95,9 +130,14 @@ class Bench:
             self.rec_level = min(self.fifo, 31)
         tod = Tod(self.sec, self.ns, 0, self.epoch)
         self.bus_hist[self.cycle] = self.sec * NS_PER_SEC + self.ns
+        if self.mark_due:
+            self.mark_valid, self.mark, self.mark_due = 1, self.count, False
+        elapsed = Elapsed(self.count, self.mark_valid, self.mark)
+        self.count_hist[self.cycle] = self.count
         dut = self.dut
         dut.i_rst_n.value = self.rst_n
         dut.tod.value = pack_tod(tod)
+        dut.elapsed.value = pack_elapsed(elapsed)
         dut.flush.value = flush
         dut.resync.value = resync
         dut.scrub_en.value = self.scrub_en
@@ -106,7 +146,7 @@ class Bench:
         dut.msg_valid.value = int(msg is not None)
         dut.msg.value = pack_msg(msg) if msg is not None else self.rng.getrandbits(171)
         accepted, _ = self.model.cycle(self.rst_n, msg, self.rec_level, flush, resync,
-                                       self.scrub_en, self.age_out, tod)
+                                       self.scrub_en, self.age_out, tod, elapsed)
         if msg is not None:
             self.offered += 1
         if accepted:
@@ -114,6 +154,7 @@ class Bench:
             self.stamps.append((msg.seq, (((msg.sec >> 32) & 0xFFFF) << 80) | (msg.subns << 64) |
                                 ((msg.sec & 0xFFFFFFFF) << 32) | msg.ns))
         self.advance_time(CYCLE_NS)
+        self.advance_count()
         return accepted
 
     def check_outputs(self):
