@@ -129,6 +129,7 @@ module lh_tsu (
 
   // Time bus
   tod_bus_t tod_bus;
+  elapsed_t elapsed;
   tod_cfg_t tod_cfg;
   tod_sts_t tod_sts;
 
@@ -206,12 +207,13 @@ module lh_tsu (
 
   // Time of day
   lh_tod u_tod (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (tod_cfg),
-      .i_servo(servo_cmd),
-      .o_tod  (tod_bus),
-      .o_sts  (tod_sts)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (tod_cfg),
+      .i_servo  (servo_cmd),
+      .o_tod    (tod_bus),
+      .o_elapsed(elapsed),
+      .o_sts    (tod_sts)
   );
 
   // Feed ports
@@ -329,6 +331,7 @@ module lh_tsu (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_tod      (tod_bus),
+        .i_elapsed  (elapsed),
         .i_cfg      (match_cfg[feed]),
         .i_msg_valid(match_valid[feed]),
         .o_msg_ready(match_ready[feed]),
