@@ -173,16 +173,16 @@ same table after a run.
      - 1
    * - ``lh_tod``
      - ``prove``
-     - as built (48-bit seconds, 40-bit addend)
+     - as built (48-bit seconds, 40-bit addend, 64-bit elapsed count)
      - prove, 8
      - pass
-     - 41
+     - 57
    * - ``lh_tod``
      - ``cover``
      - as built
      - cover, 16
      - pass
-     - 11
+     - 24
 
    * - ``lh_msg_stamp``
      - ``prove``
@@ -277,7 +277,8 @@ they were stopped, and an induction depth of 1 (228 seconds) or summing the writ
 slot instead of by queue position (287 seconds) did not help either. The ``lh_rec_dma_cpl`` rows were
 measured with ``make formal-proofs`` on the shared eight-core machine, and both tasks together took 150 s
 of CPU. Its bounds run in one task with the followed burst and buffer, because on their own they took
-longer to prove.
+longer to prove. The ``lh_tod`` rows were measured again the same way after the elapsed count was added,
+on the shared eight-core machine, and the two tasks took 75 s of CPU together (54 s for ``prove``).
 
 Properties
 ----------
@@ -415,9 +416,17 @@ up or slows down the time by at most 1/512 of the addend in use. A snapshot hold
 time, epoch and UTC seconds of the cycle of its ``snap_req``, all from that same cycle, until the next
 request.
 
+The elapsed count is checked against a 96-bit sum that the checker keeps of the addend alone
+(``addend_d1_r``, the addend in use one cycle later), so the count equals that sum three cycles later in
+ns whatever steps, sets, slews and UTC changes the prover drives, and it wraps only with the sum at 2^64 ns.
+``mark_valid`` is high exactly from the first cycle with ``stepped`` on, the mark equals the count in every
+cycle with ``stepped``, holds in every other cycle, and is zero while ``mark_valid`` is low.
+
 To close the induction the checker also proves that the slew limit follows the current addend, that the
 registered step never exceeds it, that the counter's ns lanes and the step unit's offset stay below 10^9,
-and that the counter's copies less 10^9 match the registers they stand for.
+that the counter's copies less 10^9 match the registers they stand for, and that each lane of the elapsed
+count and its registered carry agree with the checker's sum of the matching cycle. The cover task reaches a
+second step or set that moves the mark.
 
 Delay_Req scheduler
 ~~~~~~~~~~~~~~~~~~~
@@ -635,7 +644,7 @@ per second) or the feed receive units. The stamper proof checks when a stamp lea
 time, its flags or the decision latency, which the stamper's unit tests check against the model. The histogram
 proof follows bin counts only, not the header's totals, saturation flags, time or merged count. In the matcher
 the proofs do not check the late and window decisions or the record contents against a reference, which the
-matcher's unit tests do. In the counter they do not check that time advances by the right amount, the slew
+matcher's unit tests do. In the counter they do not check that the bus time advances by the right amount, the slew
 rate register, the addend clamp or the UTC offset, which the counter's unit tests do.
 
 In the record writer they do not cover the completion unit's interrupt moderation and counters. The burst

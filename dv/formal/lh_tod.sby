@@ -1,4 +1,4 @@
-# lh_tod: forward time, the slew bound and whole snapshots, by k-induction
+# lh_tod: forward time, the slew bound, whole snapshots and the elapsed count, by k-induction
 [tasks]
 prove
 cover
@@ -13,7 +13,7 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang --top lh_tod lh_pkg.sv lh_tod_less.sv lh_tod_step.sv lh_tod_counter.sv lh_tod.sv lh_tod_fv.sv
+read_slang --top lh_tod lh_pkg.sv lh_tod_less.sv lh_tod_step.sv lh_tod_counter.sv lh_tod_elapsed.sv lh_tod.sv lh_tod_fv.sv
 prep -top lh_tod
 
 [files]
@@ -21,5 +21,6 @@ prep -top lh_tod
 ../../rtl/tod/lh_tod_less.sv
 ../../rtl/tod/lh_tod_step.sv
 ../../rtl/tod/lh_tod_counter.sv
+../../rtl/tod/lh_tod_elapsed.sv
 ../../rtl/tod/lh_tod.sv
 lh_tod_fv.sv

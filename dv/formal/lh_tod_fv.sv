@@ -1,9 +1,10 @@
-// Proof checker of lh_tod: forward time, the slew bound and whole snapshots
+// Proof checker of lh_tod: forward time, the slew bound, whole snapshots and the step-free elapsed count
 module lh_tod_fv (
     input logic                    i_clk,
     input logic                    i_rst_n,
     input lh_pkg::tod_cfg_t        i_cfg,
     input lh_pkg::tod_bus_t        o_tod,
+    input lh_pkg::elapsed_t        o_elapsed,
     input lh_pkg::tod_sts_t        o_sts,
     input logic                    apply_step,
     input logic                    apply_set,
@@ -22,7 +23,14 @@ module lh_tod_fv (
     input logic             [31:0] off_ns_d1_r,
     input logic             [33:0] add_ns_less_r,
     input logic             [ 8:0] add_ns_r,
-    input logic             [33:0] off_ns_less_d1_r
+    input logic             [33:0] off_ns_less_d1_r,
+    input logic             [31:0] elapsed_frac_r,
+    input logic                    elapsed_frac_carry_r,
+    input logic             [ 7:0] elapsed_add_ns_r,
+    input logic             [31:0] elapsed_low_r,
+    input logic                    elapsed_low_carry_r,
+    input logic             [31:0] elapsed_low_d1_r,
+    input logic             [31:0] elapsed_high_r
 );
 
   import lh_pkg::*;
@@ -44,6 +52,12 @@ module lh_tod_fv (
   ts_t snap_time_r;
   logic [3:0] snap_epoch_r;
   logic [47:0] snap_utc_sec_r;
+  logic [95:0] elapsed_ref_r;
+  logic [95:0] elapsed_ref_d1_r;
+  logic [95:0] elapsed_ref_d2_r;
+  logic [95:0] elapsed_ref_d3_r;
+  logic marked_r;
+  logic [63:0] mark_prev_r;
 
   // Start in reset
   always_ff @(posedge i_clk) begin
@@ -97,6 +111,24 @@ module lh_tod_fv (
     end
   end
 
+  // Elapsed time in 2^-32 ns from the addend alone, and the cycles the count lags it by
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elapsed_ref_r    <= '0;
+      elapsed_ref_d1_r <= '0;
+      elapsed_ref_d2_r <= '0;
+      elapsed_ref_d3_r <= '0;
+      marked_r         <= 1'b0;
+    end else begin
+      elapsed_ref_r    <= elapsed_ref_r + 96'(addend_d1_r);
+      elapsed_ref_d1_r <= elapsed_ref_r;
+      elapsed_ref_d2_r <= elapsed_ref_d1_r;
+      elapsed_ref_d3_r <= elapsed_ref_d2_r;
+      marked_r         <= marked_r || o_tod.stepped;
+    end
+    mark_prev_r <= o_elapsed.mark;
+  end
+
   always_comb begin
     if (checking) begin
       // Time goes forward except where a taken command shows, or the seconds wrap at 2^48
@@ -133,6 +165,29 @@ module lh_tod_fv (
         a_snap_epoch : assert (o_sts.snap_epoch == snap_epoch_r);
         a_snap_utc : assert (o_sts.snap_utc_sec == snap_utc_sec_r);
       end
+
+      // The elapsed count is the sum of the addends alone, whatever steps, sets and slews do, and the mark
+      // is the count of the last cycle that showed a step or set
+      a_elapsed_count : assert (o_elapsed.count == elapsed_ref_d3_r[95:32]);
+      a_mark_valid : assert (o_elapsed.mark_valid == (marked_r || o_tod.stepped));
+      if (o_tod.stepped) begin
+        a_mark_taken : assert (o_elapsed.mark == o_elapsed.count);
+      end else if (bus_valid_r) begin
+        a_mark_held : assert (o_elapsed.mark == mark_prev_r);
+      end
+      if (!o_elapsed.mark_valid) begin
+        a_mark_reset : assert (o_elapsed.mark == '0);
+      end
+
+      // Elapsed lanes against the sum, each lane one cycle behind the one below
+      a_elapsed_frac : assert (elapsed_frac_r == elapsed_ref_r[31:0]);
+      a_elapsed_ns_carry :
+      assert (elapsed_ref_r[95:32] == elapsed_ref_d1_r[95:32] + 64'(elapsed_add_ns_r) +
+                                      64'(elapsed_frac_carry_r));
+      a_elapsed_low : assert (elapsed_low_r == elapsed_ref_d1_r[63:32]);
+      a_elapsed_low_carry :
+      assert (elapsed_ref_d1_r[95:64] == elapsed_ref_d2_r[95:64] + 32'(elapsed_low_carry_r));
+      a_elapsed_whole : assert ({elapsed_high_r, elapsed_low_d1_r} == elapsed_ref_d2_r[95:32]);
     end
   end
 
@@ -145,6 +200,7 @@ module lh_tod_fv (
              slew_diff == 41'(addend_prev_r >> SLEW_LIMIT_SHIFT) && eff_r < {1'b0, addend_prev_r});
       c_stepped : cover (o_tod.stepped && step_shift_r[4]);
       c_snap : cover (snap_seen_r && o_sts.snap_utc_sec != '0 && o_tod.now.sec != o_sts.snap_time.sec);
+      c_mark_again : cover (o_tod.stepped && marked_r && o_elapsed.mark != mark_prev_r);
     end
   end
 
@@ -155,6 +211,7 @@ bind lh_tod lh_tod_fv u_fv (
     .i_rst_n    (i_rst_n),
     .i_cfg      (i_cfg),
     .o_tod      (o_tod),
+    .o_elapsed  (o_elapsed),
     .o_sts      (o_sts),
     .apply_step (apply_step),
     .apply_set  (apply_set),
@@ -173,5 +230,12 @@ bind lh_tod lh_tod_fv u_fv (
     .off_ns_d1_r(u_counter.off_ns_d1_r),
     .add_ns_less_r(u_counter.add_ns_less_r),
     .add_ns_r(u_counter.add_ns_r),
-    .off_ns_less_d1_r(u_counter.off_ns_less_d1_r)
+    .off_ns_less_d1_r(u_counter.off_ns_less_d1_r),
+    .elapsed_frac_r(u_elapsed.frac_r),
+    .elapsed_frac_carry_r(u_elapsed.frac_carry_r),
+    .elapsed_add_ns_r(u_elapsed.add_ns_r),
+    .elapsed_low_r(u_elapsed.low_r),
+    .elapsed_low_carry_r(u_elapsed.low_carry_r),
+    .elapsed_low_d1_r(u_elapsed.low_d1_r),
+    .elapsed_high_r(u_elapsed.high_r)
 );

@@ -4,6 +4,7 @@ module lh_tod_sva (
     input logic                    i_rst_n,
     input lh_pkg::tod_cfg_t        i_cfg,
     input lh_pkg::tod_bus_t        o_tod,
+    input lh_pkg::elapsed_t        o_elapsed,
     input lh_pkg::tod_sts_t        o_sts,
     input logic                    apply_step,
     input logic                    apply_set,
@@ -26,6 +27,11 @@ module lh_tod_sva (
   ts_t snap_time_r;
   logic [3:0] snap_epoch_r;
   logic [47:0] snap_utc_sec_r;
+  logic [95:0] elapsed_ref_r;
+  logic [95:0] elapsed_ref_d1_r;
+  logic [95:0] elapsed_ref_d2_r;
+  logic [95:0] elapsed_ref_d3_r;
+  logic marked_r;
   int unsigned steps_seen;
   int unsigned slew_limit_seen;
   int unsigned snaps_seen;
@@ -60,6 +66,23 @@ module lh_tod_sva (
       snap_time_r <= o_tod.now;
       snap_epoch_r <= o_tod.epoch;
       snap_utc_sec_r <= o_sts.utc_sec;
+    end
+  end
+
+  // Elapsed time in 2^-32 ns from the addend alone, and the cycles the count lags it by
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elapsed_ref_r    <= '0;
+      elapsed_ref_d1_r <= '0;
+      elapsed_ref_d2_r <= '0;
+      elapsed_ref_d3_r <= '0;
+      marked_r         <= 1'b0;
+    end else begin
+      elapsed_ref_r    <= elapsed_ref_r + 96'(addend_d1_r);
+      elapsed_ref_d1_r <= elapsed_ref_r;
+      elapsed_ref_d2_r <= elapsed_ref_d1_r;
+      elapsed_ref_d3_r <= elapsed_ref_d2_r;
+      marked_r         <= marked_r || o_tod.stepped;
     end
   end
 
@@ -105,6 +128,21 @@ module lh_tod_sva (
       o_sts.snap_valid |-> snap_seen_r && o_sts.snap_time == snap_time_r &&
       o_sts.snap_epoch == snap_epoch_r && o_sts.snap_utc_sec == snap_utc_sec_r);
 
+  // The elapsed count is the sum of the addends alone, whatever steps, sets and slews do, and the mark is the
+  // count of the last cycle that showed a step or set
+  a_elapsed_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_elapsed.count == elapsed_ref_d3_r[95:32]);
+  a_mark_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_elapsed.mark_valid == (marked_r || o_tod.stepped));
+  a_mark_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tod.stepped |-> o_elapsed.mark == o_elapsed.count);
+  a_mark_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bus_valid_r && !o_tod.stepped |-> o_elapsed.mark == $past(o_elapsed.mark));
+  a_mark_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_elapsed.mark_valid |-> o_elapsed.mark == '0);
+
 endmodule
 
 bind lh_tod lh_tod_sva u_sva (
@@ -112,6 +150,7 @@ bind lh_tod lh_tod_sva u_sva (
     .i_rst_n    (i_rst_n),
     .i_cfg      (i_cfg),
     .o_tod      (o_tod),
+    .o_elapsed  (o_elapsed),
     .o_sts      (o_sts),
     .apply_step (apply_step),
     .apply_set  (apply_set),
