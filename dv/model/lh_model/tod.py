@@ -98,6 +98,9 @@ SEC_MOD = 1 << SEC_BITS
 BUS_DELAY = 4
 # a consuming unit registers the bus once more
 CONSUMER_DELAY = 1
+# the elapsed count in cycle m is E(m - 3) in whole ns, modulo 2^64
+ELAPSED_DELAY = 3
+ELAPSED_BITS = 64
 # a step or set taken in cycle j keeps the step pipeline busy in cycles j+1 to j+BUSY_CYCLES
 BUSY_CYCLES = 6
 # the slew step is limited to 1/512 of the addend in use, which keeps message stamps in order
@@ -120,13 +123,21 @@ class BusCycle:
     sec_edge: bool
 
 
+@dataclass
+class Elapsed:
+    count: int
+    mark_valid: bool
+    mark: int
+
+
 class TodModel:
     """Cycle model of lh_tod, from its specification.
 
     Cycles here are counted in the environment's numbering. ``reset(first)`` says which cycle is the counter's
     cycle 0 (the first with the reset released). Command pulses are given in the cycle they reach the counter
     (``pulse_*``); the register block's own latency is added by the caller. ``now(k)`` is the counter's bus in
-    cycle k and ``bus(k)`` what a consuming unit works with in cycle k (the bus registered once more).
+    cycle k and ``bus(k)`` what a consuming unit works with in cycle k (the bus registered once more). ``elapsed(k)`` is
+    the step-free elapsed count and its mark in cycle k.
     """
 
     def __init__(self):
@@ -160,6 +171,9 @@ class TodModel:
         self.bus_next = BUS_DELAY
         self.set_loads = set()
         self.utc_writes = []  # (counter cycle, value, apply second)
+        self.E = {0: 0, 1: ADDEND_NOMINAL}  # elapsed time in 2^-32 ns, E(n+1) = E(n) + c(n-1)
+        self.elapsed_cache = {}
+        self.elapsed_next = 0
 
     # Cycle conversions
     def counter_cycle(self, cycle):
@@ -257,6 +271,7 @@ class TodModel:
             if c_now != self.req_addend:
                 self.cnt_clamp = (self.cnt_clamp + 1) & 0xFFFF_FFFF
         self.c[n] = c_now
+        self.E[n + 2] = self.E[n + 1] + c_now
         sigma = self.sigma.get(n - 1, 1)
         if "set" in kinds:
             self.R[n] = 0
@@ -328,7 +343,7 @@ class TodModel:
         while self.n <= n:
             self._compute(self.n)
             self.n += 1
-            for table in (self.A, self.O, self.c, self.s, self.R, self.sigma, self.P):
+            for table in (self.A, self.O, self.c, self.s, self.R, self.sigma, self.P, self.E):
                 table.pop(self.n - 600, None)
 
     def _now_units(self, m):
@@ -366,6 +381,34 @@ class TodModel:
             self.bus_cache.pop(j - 4000, None)
             self.bus_next += 1
         return self.bus_cache[m]
+
+    def elapsed(self, cycle):
+        """o_elapsed of lh_tod in environment cycle `cycle`."""
+        return self.elapsed_counter(self.counter_cycle(cycle))
+
+    def elapsed_counter(self, m):
+        if m < 0:
+            return Elapsed(0, False, 0)
+        if m in self.elapsed_cache:
+            return self.elapsed_cache[m]
+        if m < self.elapsed_next:
+            raise ValueError(f"elapsed count of counter cycle {m} is no longer kept")
+        while self.elapsed_next <= m:
+            j = self.elapsed_next
+            k = j - ELAPSED_DELAY
+            count = 0
+            if k > 0:
+                self._advance(k - 2)
+                count = (self.E[k] >> FRAC_BITS) % (1 << ELAPSED_BITS)
+            prev = self.elapsed_counter(j - 1)
+            if self.now_counter(j).stepped:
+                value = Elapsed(count, True, count)
+            else:
+                value = Elapsed(count, prev.mark_valid, prev.mark)
+            self.elapsed_cache[j] = value
+            self.elapsed_cache.pop(j - 4000, None)
+            self.elapsed_next += 1
+        return self.elapsed_cache[m]
 
     def bus(self, cycle):
         """(time, epoch) that a consuming unit holds in environment cycle `cycle`."""

@@ -1,6 +1,6 @@
 """The counter model against the worked examples and rules of the time-of-day specification."""
 
-from lh_model.tod import ADDEND_NOMINAL, IVAL_PER_SEC, TodModel, Ts, step_fields
+from lh_model.tod import ADDEND_NOMINAL, IVAL_PER_SEC, Elapsed, TodModel, Ts, step_fields
 
 
 def ns_units(ns):
@@ -136,3 +136,30 @@ def test_utc_change_at_second():
     assert tod.utc_state(edge - 1) == (0, True)
     assert tod.utc_state(edge) == (37, False)
     assert tod.utc_seconds(edge) == 5
+
+
+def test_elapsed_from_reset_and_set_example():
+    # 0 in cycles 0 to 3, then 3 ns a cycle, and a set in cycle 10 shown in 15 marks the count of cycle 15
+    tod = TodModel()
+    tod.reset(100)
+    tod.pulse(110, "set", sec=5, ns=0, subns=0)
+    assert [tod.elapsed(100 + m).count for m in range(7)] == [0, 0, 0, 0, 3, 6, 9]
+    assert tod.elapsed(114) == Elapsed(33, False, 0)
+    assert tod.elapsed(115) == Elapsed(36, True, 36)
+    assert tod.elapsed(140) == Elapsed(111, True, 36)
+
+
+def test_elapsed_ignores_steps_and_slews_and_follows_the_addend():
+    tod = TodModel()
+    tod.pulse(10, "step", sec=3, ns=0, subns=0)
+    tod.pulse(30, "slew", amount=-1000 << 16)
+    tod.pulse(40, "step", sec=-10, ns=0, subns=0)  # refused, below zero
+    tod.pulse(50, "addend", value=7 << 32)
+    tod.pulse(50, "clamp", min=0, max=8 << 32)
+    # the step shows in cycle 17 and marks that cycle's count, the refused one leaves it
+    assert tod.elapsed(17) == Elapsed(42, True, 42)
+    assert tod.elapsed(56).count == 3 * 53
+    # the new addend is in use from cycle 52 and moves the count from cycle 56 to 57
+    assert tod.elapsed(57).count == 3 * 53 + 7
+    assert tod.elapsed(60) == Elapsed(3 * 53 + 4 * 7, True, 42)
+    assert tod.refusals == [(43, "step below zero")]
