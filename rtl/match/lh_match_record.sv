@@ -29,82 +29,89 @@ module lh_match_record
 
   localparam logic [3:0] SOURCE = 4'(FEED);
   localparam int SKEW_DELAY = TS_SUB_LAT;
-  localparam int MARK_W = ELAPSED_W - SLOT_LO;
+  localparam int MARK_LOW_W = 27;
+  localparam int MARK_HI_W = ELAPSED_W - SLOT_LO - MARK_LOW_W;
 
   // Stage three: views of the entry and the incoming message
-  logic      [  SEC_LO_W-1:0]      sec_back;
-  rec_msg_t                        entry_view;
-  rec_msg_t                        msg_view;
-  rec_msg_t                        first_view;
-  rec_msg_t                        second_view;
-  logic                            req_valid;
-  logic                            req_pair;
-  logic                            entry_is_a;
-  logic                            view_borrow;
-  logic      [   SUBNS_W-1:0]      view_subns;
+  logic      [  SEC_LO_W-1:0]             sec_back;
+  rec_msg_t                               entry_view;
+  rec_msg_t                               msg_view;
+  rec_msg_t                               first_view;
+  rec_msg_t                               second_view;
+  logic                                   req_valid;
+  logic                                   req_pair;
+  logic                                   entry_is_a;
+  logic                                   view_borrow;
+  logic      [   SUBNS_W-1:0]             view_subns;
 
   // Entry against the last step or set
-  logic      [    SLOT_W-1:0]      entry_age;
-  logic                            entry_first;
-  logic                            entry_second;
-  logic      [    SLOT_W-1:0]      entry_age_r;
-  logic      [    MARK_W-1:0]      mark_age_r;
-  logic                            mark_valid_r;
-  logic                            entry_first_r;
-  logic                            entry_second_r;
-  logic                            entry_before_mark;
-  logic      [  SKEW_DELAY:1]      first_old_r;
-  logic      [  SKEW_DELAY:1]      second_old_r;
-  logic                            first_exact;
-  logic                            second_exact;
+  logic      [    SLOT_W-1:0]             entry_age;
+  logic                                   entry_first;
+  logic                                   entry_second;
+  logic      [  MARK_LOW_W:0]             mark_low;
+  logic      [ MARK_HI_W-1:0]             mark_high;
+  logic      [           1:0][SLOT_W-1:0] entry_age_r;
+  logic      [           1:0]             entry_first_r;
+  logic      [           1:0]             entry_second_r;
+  logic      [           1:0]             mark_valid_r;
+  logic      [  MARK_LOW_W:0]             mark_low_r;
+  logic      [ MARK_HI_W-1:0]             count_high_r;
+  logic      [ MARK_HI_W-1:0]             mark_high_r;
+  logic                                   mark_near_r;
+  logic      [    SLOT_W-1:0]             mark_age_r;
+  logic                                   entry_before_mark;
+  logic      [  SKEW_DELAY:2]             first_old_r;
+  logic      [  SKEW_DELAY:2]             second_old_r;
+  logic                                   first_exact;
+  logic                                   second_exact;
 
   // Stage four onwards
-  logic      [  SKEW_DELAY:0]      valid_r;
-  rec_kind_e [  SKEW_DELAY:0]      kind_r;
-  logic      [  SKEW_DELAY:0][3:0] reason_r;
-  rec_msg_t  [  SKEW_DELAY:0]      first_r;
-  rec_msg_t  [  SKEW_DELAY:0]      second_r;
-  line_e     [  SKEW_DELAY:0]      closer_r;
-  logic      [SKEW_DELAY-1:0]      b_later_r;
-  logic                            b_later;
-  logic                            skew_borrow_r;
-  logic      [   SUBNS_W-1:0]      skew_subns_r      [SKEW_DELAY+1];
+  logic      [  SKEW_DELAY:0]             valid_r;
+  rec_kind_e [  SKEW_DELAY:0]             kind_r;
+  logic      [  SKEW_DELAY:0][       3:0] reason_r;
+  rec_msg_t  [  SKEW_DELAY:0]             first_r;
+  rec_msg_t  [  SKEW_DELAY:0]             second_r;
+  line_e     [  SKEW_DELAY:0]             closer_r;
+  logic      [SKEW_DELAY-1:0]             b_later_r;
+  logic                                   b_later;
+  logic                                   skew_borrow_r;
+  logic      [   SUBNS_W-1:0]             skew_subns_r      [SKEW_DELAY+1];
 
   // Skew
-  ts_t                             sub_second;
-  ts_t                             sub_first;
-  logic                            skew_valid_out;
+  ts_t                                    sub_second;
+  ts_t                                    sub_first;
+  logic                                   skew_valid_out;
   // The subns part of the subtract is replaced by the one formed a stage earlier
   /* verilator lint_off UNUSEDSIGNAL */
-  ival_t                           skew_sub_ival;
+  ival_t                                  skew_sub_ival;
   /* verilator lint_on UNUSEDSIGNAL */
-  ival_t                           skew_ival;
-  logic                            skew_err;
-  rival_t                          skew;
+  ival_t                                  skew_ival;
+  logic                                   skew_err;
+  rival_t                                 skew;
 
   // Record packing
-  rec_msg_t                        first;
+  rec_msg_t                               first;
   // The second message's stamp and sequence are used only by the skew stage, so the
   // delay flops behind them are left for synthesis to remove
   /* verilator lint_off UNUSEDSIGNAL */
-  rec_msg_t                        second;
+  rec_msg_t                               second;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            is_pair;
-  logic                            stamp_valid;
-  logic                            skew_ok;
-  logic      [          15:0]      flags;
-  rec_hdr_t                        hdr;
-  rec_pair_t                       pair_rec;
-  rec_solo_t                       solo_rec;
-  hist_smp_t                       smp;
+  logic                                   is_pair;
+  logic                                   stamp_valid;
+  logic                                   skew_ok;
+  logic      [          15:0]             flags;
+  rec_hdr_t                               hdr;
+  rec_pair_t                              pair_rec;
+  rec_solo_t                              solo_rec;
+  hist_smp_t                              smp;
 
   // Output registers
-  logic                            rec_valid_r;
-  rec_t                            rec_r;
-  logic                            smp_valid_r;
-  hist_smp_t                       smp_r;
-  logic                            stamp_invalid_r;
-  logic      [           1:0]      sent_r;
+  logic                                   rec_valid_r;
+  rec_t                                   rec_r;
+  logic                                   smp_valid_r;
+  hist_smp_t                              smp_r;
+  logic                                   stamp_invalid_r;
+  logic      [           1:0]             sent_r;
 
   // Rebuild the entry's seconds from the bus
   assign sec_back = i_sec[SEC_LO_W-1:0] - i_req.entry.sec_lo;
@@ -156,29 +163,43 @@ module lh_match_record
     end
   end
 
-  // Ages in slots against the last step or set. The full-width mark age gets a stage of its own, and
-  // the compare with the entry's age waits for it.
-  assign entry_age    = i_elapsed.count[SLOT_LO+:SLOT_W] - i_req.entry.installed;
-  assign entry_first  = i_req.kind == RK_SOLO_ENTRY || (req_pair && entry_is_a);
+  // Ages in slots against the last step or set. The full-width mark age takes two stages, low half
+  // first, and the compare with the entry's age a third, which the record reaches in its last stage.
+  assign entry_age = i_elapsed.count[SLOT_LO+:SLOT_W] - i_req.entry.installed;
+  assign entry_first = i_req.kind == RK_SOLO_ENTRY || (req_pair && entry_is_a);
   assign entry_second = req_pair && !entry_is_a;
+  assign mark_low = {1'b0, i_elapsed.count[SLOT_LO+:MARK_LOW_W]} -
+      {1'b0, i_elapsed.mark[SLOT_LO+:MARK_LOW_W]};
 
   always_ff @(posedge i_clk) begin
-    entry_age_r    <= entry_age;
-    mark_age_r     <= i_elapsed.count[ELAPSED_W-1:SLOT_LO] - i_elapsed.mark[ELAPSED_W-1:SLOT_LO];
-    mark_valid_r   <= i_elapsed.mark_valid;
-    entry_first_r  <= entry_first;
-    entry_second_r <= entry_second;
+    entry_age_r[0]    <= entry_age;
+    entry_first_r[0]  <= entry_first;
+    entry_second_r[0] <= entry_second;
+    mark_valid_r[0]   <= i_elapsed.mark_valid;
+    mark_low_r        <= mark_low;
+    count_high_r      <= i_elapsed.count[ELAPSED_W-1-:MARK_HI_W];
+    mark_high_r       <= i_elapsed.mark[ELAPSED_W-1-:MARK_HI_W];
   end
 
-  assign entry_before_mark = mark_valid_r && (mark_age_r[MARK_W-1:SLOT_W] == '0) &&
-      (entry_age_r >= mark_age_r[SLOT_W-1:0]);
+  assign mark_high = count_high_r - mark_high_r - MARK_HI_W'(mark_low_r[MARK_LOW_W]);
 
   always_ff @(posedge i_clk) begin
-    first_old_r[1]  <= entry_before_mark && entry_first_r;
-    second_old_r[1] <= entry_before_mark && entry_second_r;
+    entry_age_r[1]    <= entry_age_r[0];
+    entry_first_r[1]  <= entry_first_r[0];
+    entry_second_r[1] <= entry_second_r[0];
+    mark_valid_r[1]   <= mark_valid_r[0];
+    mark_near_r       <= (mark_high == '0) && (mark_low_r[MARK_LOW_W-1:SLOT_W] == '0);
+    mark_age_r        <= mark_low_r[SLOT_W-1:0];
   end
 
-  for (genvar stage = 2; stage <= SKEW_DELAY; stage++) begin : g_old
+  assign entry_before_mark = mark_valid_r[1] && mark_near_r && (entry_age_r[1] >= mark_age_r);
+
+  always_ff @(posedge i_clk) begin
+    first_old_r[2]  <= entry_before_mark && entry_first_r[1];
+    second_old_r[2] <= entry_before_mark && entry_second_r[1];
+  end
+
+  for (genvar stage = 3; stage <= SKEW_DELAY; stage++) begin : g_old
     always_ff @(posedge i_clk) begin
       first_old_r[stage]  <= first_old_r[stage-1];
       second_old_r[stage] <= second_old_r[stage-1];

@@ -8,11 +8,14 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from match_model import (LINE_A, LINE_B, NS_PER_SEC, REASON_AGED, REASON_AGED_SEQ,
-                         REASON_DUPLICATE, REASON_LATE, RF_STAMP_VALID, Elapsed, MatchModel, Msg,
-                         Tod, pack_elapsed, pack_msg, pack_tod, unpack_status)
+                         REASON_DUPLICATE, REASON_LATE, RF_SKEW_VALID, RF_STAMP_VALID, SLOT_LO, SLOTS,
+                         Elapsed, MatchModel, Msg, Tod, age_threshold, pack_elapsed, pack_msg,
+                         pack_tod, unpack_status)
 
 FEED = 1
 CYCLE_NS = 3
+REC_LATENCY = 7
+WINDOW = 4096
 SEQ_MASK = (1 << 32) - 1
 
 
@@ -65,10 +68,12 @@ class Bench:
         self.count_frac = 0
         spread = (CYCLE_NS << 32) * 60 // 10**6
         self.addend = (CYCLE_NS << 32) + count_rng.randint(-spread, spread)
+        self.count_extra = 0
         self.mark_valid = 0
         self.mark = 0
         self.mark_due = False
         self.count_hist = {}
+        self.sent_at = {}
 
     # Bus time
 
@@ -97,7 +102,7 @@ class Bench:
 
     def advance_count(self):
         total = self.count_frac + self.addend
-        self.count = (self.count + (total >> 32)) & ((1 << 64) - 1)
+        self.count = (self.count + (total >> 32) + self.count_extra) & ((1 << 64) - 1)
         self.count_frac = total & 0xFFFF_FFFF
 
     def jump_count(self, count):
@@ -151,6 +156,7 @@ class Bench:
             self.offered += 1
         if accepted:
             self.sent[(msg.seq, msg.line)] += 1
+            self.sent_at[(msg.seq, msg.line)] = self.cycle
             self.stamps.append((msg.seq, (((msg.sec >> 32) & 0xFFFF) << 80) | (msg.subns << 64) |
                                 ((msg.sec & 0xFFFFFFFF) << 32) | msg.ns))
         self.advance_time(CYCLE_NS)
@@ -250,6 +256,23 @@ def rec_stamp_ns(rec):
     return sec * NS_PER_SEC + ns
 
 
+def check_age_out_wait(bench, cycle, rec):
+    """An aged record's entry waited more than the threshold in whole slots, and was retired within a
+    slot and a scrubber round of the age-out, both on the elapsed count."""
+    seq = (rec >> 32) & SEQ_MASK
+    line = (rec >> (16 + 6)) & 1
+    install = bench.count_hist[bench.sent_at[(seq, line)] + 1]
+    wait = bench.count_hist[cycle - REC_LATENCY] - install
+    floor = age_threshold(bench.age_out) << SLOT_LO
+    assert wait > floor, f"cycle {cycle}: {seq:#x} retired after {wait} ns"
+    assert wait < floor + (1 << SLOT_LO) + 4200 * CYCLE_NS, f"cycle {cycle}: {seq:#x} late after {wait} ns"
+
+
+def aged_seqs(bench, since):
+    return [(rec >> 32) & SEQ_MASK for cycle, kind, rec in bench.records
+            if kind == ("solo", REASON_AGED) and cycle > since]
+
+
 def kinds(bench, since=0):
     return Counter(kind for cycle, kind, _ in bench.records if cycle >= since)
 
@@ -286,7 +309,10 @@ async def test_gap_sweep(dut):
     seq = 0x4000_0000
     for gap in range(9):
         for round_no in range(24):
+            # Every third round the elapsed count runs a slot per cycle on an age-out under a slot, so
+            # visits in the gap retire the entry
             bench.age_out = 400 if round_no % 3 else 5
+            bench.count_extra = 0 if round_no % 3 else 1 << SLOT_LO
             # Put the slot just ahead of the scrubber so its visits land in the gap
             ptr = bench.model.scrub_ptr
             seq = (seq & ~0xFFF) + 0x1000 + ((ptr + bench.rng.randint(0, 2)) & 0xFFF)
@@ -305,6 +331,7 @@ async def test_gap_sweep(dut):
                                           seq + bench.rng.randint(1, 3)))
             await bench.send(Spec(1 - first, seq))
         await bench.idle(bench.rng.randint(0, 20))
+    bench.count_extra = 0
     await bench.finish()
     sts = bench.status()
     assert sts.cnt_pairs > 0 and sts.cnt_aged > 0 and sts.cnt_aged_seq > 0 and sts.cnt_dup > 0, sts
@@ -422,7 +449,7 @@ async def test_aged_by_sequence_and_window(dut):
 
 @cocotb.test()
 async def test_age_out_across_wrap(dut):
-    """Line A across the sequence wrap ages out by time, and line B arriving later gets no pair."""
+    """Line A across the sequence wrap ages out on the elapsed count, and line B arriving later gets no pair."""
     bench = Bench(dut, "ageout", 40_000)
     bench.age_out = 3_000
     await bench.reset()
@@ -433,9 +460,7 @@ async def test_age_out_across_wrap(dut):
     aged = [(cycle, rec) for cycle, kind, rec in bench.records if kind == ("solo", REASON_AGED)]
     assert len(aged) == 128, len(aged)
     for cycle, rec in aged:
-        stamp = rec_stamp_ns(rec)
-        assert bench.bus_hist[cycle] - stamp > bench.age_out, f"cycle {cycle}: retired too early"
-        assert bench.bus_hist[cycle] - stamp < bench.age_out + 4200 * CYCLE_NS, f"cycle {cycle}: late"
+        check_age_out_wait(bench, cycle, rec)
     for seq in seqs:
         await bench.send(Spec(LINE_B, seq))
     await bench.idle(1000 + 4096)
@@ -470,7 +495,7 @@ async def test_flush_and_resync_in_traffic(dut):
 @cocotb.test()
 async def test_step_while_pending(dut):
     """A step with entries pending marks their rebuilt stamps and the skews invalid."""
-    bench = Bench(dut, "step", 30_000)
+    bench = Bench(dut, "step", 50_000)
     bench.age_out = 50_000
     await bench.reset()
     base = 0x0100_0000
@@ -495,12 +520,17 @@ async def test_step_while_pending(dut):
     skew_invalid = [rec for rec in pairs if not (rec >> 17) & 1]
     assert len(skew_invalid) == 40
     assert bench.status().cnt_stamp_invalid == 20
-    # Entries pending across a forward step retire with invalid stamps
+    # Entries pending across a forward step larger than the age-out stay until they have waited the
+    # age-out on the elapsed count, and then retire with stamps not exact
     for offset in range(100, 120):
         await bench.send(Spec(LINE_A, base + offset, winner=1))
     bench.step_time(70_000)
     await bench.idle(4200)
-    assert bench.status().cnt_stamp_invalid == 40
+    sts = bench.status()
+    assert sts.cnt_aged == 0 and sts.pending == 20 and sts.cnt_stamp_invalid == 20, sts
+    await bench.idle(bench.age_out // CYCLE_NS + 4400)
+    sts = bench.status()
+    assert sts.cnt_aged == 20 and sts.pending == 0 and sts.cnt_stamp_invalid == 40, sts
     await bench.finish()
 
 
@@ -562,50 +592,86 @@ async def test_reset_in_traffic(dut):
     await bench.finish()
 
 
+async def visit_at_ages(bench, plan, install_count, changes=None):
+    """Run the scrubber over the slots of plan, a list of (idx, age in slots, last) in visit order with
+    ages that do not fall, moving the elapsed count before each visit so that the entry installed
+    at install_count is found that many slots old, in the last ns of that slot or as early in it as
+    the count allows. changes maps a slot to a call made just before its visit, for example a step.
+    Returns the cycles of the visits."""
+    targets = {idx: (last, age) for idx, age, last in plan}
+    visits = {}
+    bench.scrub_en = 1
+    for _ in range(WINDOW + 100):
+        if len(visits) == len(plan):
+            break
+        idx = bench.model.scrub_ptr
+        if idx in targets:
+            last, age = targets[idx]
+            slot = (install_count >> SLOT_LO) + age
+            want = (slot << SLOT_LO) + ((1 << SLOT_LO) - 1 if last else 0)
+            bench.jump_count(max(want, bench.count))
+            assert bench.count >> SLOT_LO == slot, "visit ages out of order"
+            if changes and idx in changes:
+                changes[idx]()
+        await bench.step()
+        if idx in targets:
+            assert bench.model.scrub_ptr != idx, f"cycle {bench.cycle}: the visit of slot {idx} paused"
+            visits[idx] = bench.cycle
+    assert len(visits) == len(plan), "visits never came"
+    bench.scrub_en = 0
+    await bench.idle(12)
+    return visits
+
+
+async def install_in_one_slot(bench, specs, slot_count=None, at_end=True):
+    """Send specs in consecutive cycles near the end (or the start) of one slot, so that every entry
+    takes the same install slot. Returns the elapsed count of the installs' slot start."""
+    if slot_count is None:
+        slot_count = ((bench.count >> SLOT_LO) + 1) << SLOT_LO
+    bench.jump_count(slot_count + ((1 << SLOT_LO) - CYCLE_NS * (len(specs) + 3) if at_end else 0))
+    for spec in specs:
+        assert await bench.step(spec), "message not taken"
+    await bench.step()
+    installs = {bench.count_hist[bench.sent_at[(spec.seq, spec.line)] + 1] >> SLOT_LO for spec in specs}
+    assert installs == {slot_count >> SLOT_LO}, installs
+    return slot_count
+
+
 @cocotb.test()
 async def test_age_out_boundary(dut):
-    """Scrub visits whose cutoff lands one ns before, exactly on and one ns after the entry's stamp."""
+    """Scrub visits that find an entry one slot younger than, at and one slot past the age-out threshold.
+
+    The installs sit in the last ns of a slot, and the visits in the first or the last ns of theirs, so
+    the true wait at a retirement can be as short as the threshold in whole slots plus a few ns.
+    """
     bench = Bench(dut, "boundary", 40_000)
-    bench.age_out = 1_000
     bench.scrub_en = 0
     await bench.reset()
     await bench.idle(3)
-    cases = []
-    for round_no in range(4):
-        # Entries for slots ahead of the scrubber; the visit of slot ptr + ahead comes ahead + 1 cycles
-        # after the last send, and its cutoff is the bus two cycles before the visit less age_out_ns
+    for round_no, age_out in enumerate((1_000, 5_000, 100_000, 1_500_000)):
+        bench.age_out = age_out
+        threshold = age_threshold(age_out)
         ptr = bench.model.scrub_ptr
         base = 0x3000_0000 + round_no * 0x1_0000
+        ages = ((max(threshold - 1, 0), False), (threshold, False), (threshold, True), (threshold + 1, False))
         plan = []
-        for place, offset in enumerate((-1, 0, 1, 0)):
-            ahead = 20 + 7 * place + bench.rng.randint(0, 3)
-            idx = (ptr + ahead) % 4096
-            plan.append((idx, ahead, offset, (base & ~0xFFF) | idx))
-        for place, (idx, ahead, offset, seq) in enumerate(plan):
-            send_cycle = bench.cycle + 1
-            visit_cycle = send_cycle + (len(plan) - place) + ahead
-            delay = bench.age_out - CYCLE_NS * (visit_cycle - 2 - send_cycle) - offset
-            assert await bench.step(Spec(LINE_A, seq, delay_ns=delay)), "message not taken"
-            cases.append((visit_cycle, bench.stamps[-1], offset, seq))
-        bench.scrub_en = 1
+        for place, (age, last) in enumerate(ages):
+            idx = (ptr + 20 + 7 * place + bench.rng.randint(0, 3)) % 4096
+            plan.append((idx, age, last))
+        specs = [Spec(LINE_A, (base & ~0xFFF) | idx) for idx, _, _ in reversed(plan)]
+        # A visit at age 0 comes tens of cycles after the installs, so they then open their slot
+        install = await install_in_one_slot(bench, specs, at_end=threshold > 0)
         before = bench.status().cnt_aged
-        await bench.idle(60)
-        bench.scrub_en = 0
-        await bench.idle(12)
-        retired = bench.status().cnt_aged - before
-        # Only the entry one ns older than the cutoff is retired on this visit
-        assert retired == 1, f"round {round_no}: {retired} entries retired at the boundary"
+        since = bench.cycle
+        await visit_at_ages(bench, plan, install)
+        retired = aged_seqs(bench, since)
+        # Only the entry one slot past the threshold is retired on its visit
+        assert bench.status().cnt_aged - before == 1, f"round {round_no}: {retired}"
+        assert retired == [(base & ~0xFFF) | plan[-1][0]], f"round {round_no}: {retired}"
         # Pair the rest so the table is clean for the next round
-        for idx, ahead, offset, seq in plan:
-            if offset != -1:
-                await bench.send(Spec(LINE_B, seq))
+        for idx, _, _ in plan[:-1]:
+            await bench.send(Spec(LINE_B, (base & ~0xFFF) | idx))
         await bench.drain()
-    # The test's own timing: each visit's cutoff sits where the case wanted it
-    for visit_cycle, (_, stamp), offset, seq in cases:
-        sec = (((stamp >> 80) & 0xFFFF) << 32) | ((stamp >> 32) & 0xFFFF_FFFF)
-        stamp_ns = sec * NS_PER_SEC + (stamp & 0xFFFF_FFFF)
-        cutoff = bench.bus_hist[visit_cycle - 2] - bench.age_out
-        assert stamp_ns - cutoff == offset, f"{seq:#x}: stamp {stamp_ns} against cutoff {cutoff}"
     await bench.finish()
     sts = bench.status()
     assert sts.cnt_aged == 4 and sts.cnt_pairs == 12, sts
@@ -674,16 +740,18 @@ async def test_short_reset_bus_copy(dut):
     await bench.reset()
     base = 0x4444_0000
     for round_no, bus_reset in enumerate((True, False, True, False)):
-        bench.sec = 0x0000_00AB_CD00 + 0x100 * round_no + bench.rng.randrange(0x80)
-        bench.ns = bench.rng.randrange(NS_PER_SEC)
-        bench.epoch = 5 + round_no
+        bench.set_time(0x0000_00AB_CD00 + 0x100 * round_no + bench.rng.randrange(0x80),
+                       bench.rng.randrange(NS_PER_SEC), 5 + round_no)
+        # An entry installed in the slot of a set is reported not exact, so the pair after the reset
+        # keeps a slot clear of it
+        await bench.idle(400)
         for spec in pair_specs(bench.rng, base, 100, skew_max=10, loss=0.3):
             await bench.send(spec)
         assert bench.status().pending > 0, "no entry pending before the reset"
         await bench.reset(1)
         reset_at = bench.cycle
         if bus_reset:
-            bench.sec, bench.ns, bench.epoch = 0, 0, 0
+            bench.reset_clock()
         after_ns = bench.sec * NS_PER_SEC + bench.ns
         seq = base + 0x8000
         # The first cycle out of reset refuses the offer, the next takes it
@@ -700,3 +768,4 @@ async def test_short_reset_bus_copy(dut):
             assert (rec >> (16 + RF_STAMP_VALID)) & 1 == 1, f"round {round_no}: stamp not exact"
         base += 0x10000
     await bench.finish()
+
