@@ -769,3 +769,337 @@ async def test_short_reset_bus_copy(dut):
         base += 0x10000
     await bench.finish()
 
+
+
+def rec_flag(rec, bit):
+    return (rec >> (16 + bit)) & 1
+
+
+def records_since(bench, since, kind=None):
+    return [(cycle, rec) for cycle, rec_kind, rec in bench.records
+            if cycle > since and (kind is None or rec_kind == kind)]
+
+
+def record_of(bench, seq, since=0):
+    found = [rec for cycle, _, rec in bench.records if cycle > since and (rec >> 32) & SEQ_MASK == seq]
+    assert len(found) == 1, f"{seq:#x}: {len(found)} records"
+    return found[0]
+
+
+async def clear_of_mark(bench, slots=2):
+    """Let the elapsed count move on by whole slots, as if that much time had passed."""
+    bench.jump_count(bench.count + (slots << SLOT_LO))
+    await bench.idle(2)
+
+
+@cocotb.test()
+async def test_step_meets_operations(dut):
+    """A step or set in the cycle of a lookup, an install and a scrub visit, and the cycles around it.
+
+    A pair's table stamp is judged on the bus and the elapsed count of cycle c + 2 for the lookup of cycle c, an
+    install takes the count of cycle c + 1, and a visit ages on the count of its own cycle, so the step shows only
+    through the epoch and the mark.
+    """
+    bench = Bench(dut, "step_meets", 40_000)
+    bench.scrub_en = 0
+    await bench.reset()
+    await bench.idle(3)
+
+    # Lookups that pair with an entry installed before the step, from 4 cycles before it to 1 after
+    base = 0x0600_0000
+    for place, offset in enumerate(range(-4, 2)):
+        seq = base + place
+        await clear_of_mark(bench)
+        await bench.send(Spec(LINE_A, seq, winner=1))
+        await bench.idle(5)
+        if offset < 0:
+            assert await bench.step(Spec(LINE_B, seq))
+            await bench.idle(-offset - 1)
+        if place % 2 == 0:
+            bench.step_time(bench.rng.choice((1, -1)) * bench.rng.randint(1_000, 3 * NS_PER_SEC))
+        else:
+            bench.set_time(bench.sec + bench.rng.randint(-100, 100), bench.rng.randrange(NS_PER_SEC))
+        if offset >= 0:
+            await bench.idle(offset)
+            assert await bench.step(Spec(LINE_B, seq))
+        await bench.drain()
+        rec = record_of(bench, seq)
+        exact = offset <= -3
+        assert rec_flag(rec, RF_STAMP_VALID) == exact and rec_flag(rec, RF_SKEW_VALID) == exact, \
+            f"lookup {offset} cycles from the step: flags {rec >> 16 & 0xFFFF:#x}"
+
+    # Installs from 3 cycles before a step to 2 after it share the step's slot and count as older. An
+    # install in the next slot is exact.
+    await clear_of_mark(bench, 3)
+    bench.jump_count((((bench.count >> SLOT_LO) + 1) << SLOT_LO) + 500)
+    seqs = [base + 0x100 + offset for offset in range(7)]
+    for seq in seqs[:3]:
+        assert await bench.step(Spec(LINE_A, seq))
+    bench.step_time(-bench.rng.randint(1_000, 500_000))
+    mark = bench.count
+    for seq in seqs[3:6]:
+        assert await bench.step(Spec(LINE_A, seq))
+    assert bench.mark == mark
+    # The last of them takes the count of the cycle after it
+    await bench.step()
+    bench.jump_count(((mark >> SLOT_LO) + 1) << SLOT_LO)
+    await bench.send(Spec(LINE_A, seqs[6]))
+    await clear_of_mark(bench, 3)
+    since = bench.cycle
+    for seq in seqs:
+        await bench.send(Spec(LINE_B, seq))
+    await bench.drain()
+    flags = [rec_flag(record_of(bench, seq, since), RF_STAMP_VALID) for seq in seqs]
+    assert flags == [0, 0, 0, 0, 0, 0, 1], flags
+
+    # Visits in the cycle of a step or set age exactly as without it: at the threshold kept, one slot past
+    # it retired, with the retired stamp judged after the step
+    bench.age_out = 100_000
+    threshold = age_threshold(bench.age_out)
+    ptr = bench.model.scrub_ptr
+    plan = []
+    for place, age in enumerate((threshold, threshold, threshold + 1, threshold + 1)):
+        plan.append(((ptr + 20 + 6 * place) % 4096, age, place == 1))
+    seq_of = {idx: ((base + 0x10_000) & ~0xFFF) | idx for idx, _, _ in plan}
+    changes = {plan[0][0]: lambda: bench.step_time(10 * NS_PER_SEC),
+               plan[1][0]: lambda: bench.set_time(bench.sec - 3600, bench.ns),
+               plan[2][0]: lambda: bench.step_time(-10 * NS_PER_SEC),
+               plan[3][0]: lambda: bench.set_time(bench.sec + 7200, 0)}
+    install = await install_in_one_slot(bench, [Spec(LINE_A, seq_of[idx]) for idx, _, _ in plan])
+    since = bench.cycle
+    await visit_at_ages(bench, plan, install, changes)
+    retired = aged_seqs(bench, since)
+    assert retired == [seq_of[plan[2][0]], seq_of[plan[3][0]]], retired
+    for seq in retired:
+        assert rec_flag(record_of(bench, seq, since), RF_STAMP_VALID) == 0
+    for idx, _, _ in plan[:2]:
+        await bench.send(Spec(LINE_B, seq_of[idx]))
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_clear_meets_pending(dut):
+    """Flush, resync and reset with entries pending: the entries go without a record, the copies that come
+    after install as new entries, and those age out on their own install times."""
+    bench = Bench(dut, "clear_meets", 60_000)
+    bench.age_out = 3_000
+    await bench.reset()
+    base = 0x0700_0000
+    for round_no, command in enumerate(("flush", "resync", "reset")):
+        # After a resync the first lookup loads H whatever its sequence, so the one in the resync's cycle is
+        # from far behind, and would be late against the old H
+        seqs = [base + offset for offset in range(40)]
+        if command == "resync":
+            seqs[-1] = base - 0x10_0000
+        before = bench.status()
+        for seq in seqs[:-2]:
+            await bench.send(Spec(LINE_A, seq, winner=1))
+        # The last two installs meet the command: one a cycle before it, still counted, one in its cycle,
+        # which installs into the emptied table
+        assert await bench.step(Spec(LINE_A, seqs[-2]))
+        if command == "reset":
+            await bench.reset(2)
+            await bench.idle(1)
+            assert await bench.step(Spec(LINE_A, seqs[-1]))
+        else:
+            assert await bench.step(Spec(LINE_A, seqs[-1]), **{command: 1})
+        await bench.idle(6)
+        sts = bench.status()
+        assert sts.pending == 1 and sts.high_seq == seqs[-1] and sts.cnt_late == before.cnt_late, sts
+        if command == "reset":
+            assert sts.cnt_installs == 1 and sts.cnt_flushed == 0, sts
+        else:
+            assert sts.cnt_flushed - before.cnt_flushed == len(seqs) - 1, sts
+        if command == "resync":
+            seqs = seqs[-1:] + seqs[:-1]
+        since = bench.cycle
+        for seq in seqs:
+            await bench.send(Spec(LINE_B, seq))
+        await bench.drain()
+        after = bench.status()
+        assert after.cnt_pairs - sts.cnt_pairs == 1, after
+        assert after.pending == len(seqs) - 1, after
+        assert not records_since(bench, since, ("solo", REASON_AGED)), "an entry from before the command aged"
+        # The line B entries age out as one-sided records on their own install times
+        await bench.idle(4096 + 3 * 1024 // CYCLE_NS + 200)
+        aged = records_since(bench, since, ("solo", REASON_AGED))
+        assert len(aged) == len(seqs) - 1, len(aged)
+        for cycle, rec in aged:
+            assert rec_flag(rec, 6) == LINE_B, f"cycle {cycle}: line A aged"
+            check_age_out_wait(bench, cycle, rec)
+        base += 0x1000
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_forward_step_keeps_pairs(dut):
+    """A forward step far larger than the age-out with entries pending: no entry ages early and every B
+    copy pairs. A backward step with entries pending does not hold their age-out back."""
+    bench = Bench(dut, "big_step", 60_000)
+    bench.age_out = 30_000
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0800_0000
+    count = 2000
+    lag = 3000
+    schedule = {}
+    for offset in range(count):
+        schedule[4 * offset] = Spec(LINE_A, base + offset, winner=1)
+        schedule[4 * offset + lag + 2] = Spec(LINE_B, base + offset)
+    since = bench.cycle
+    step_at = 4000
+    for cycle in range(4 * count + lag + 3):
+        if cycle == step_at:
+            bench.step_time(400_000)
+            pending = bench.status().pending
+        assert await bench.step(schedule.get(cycle)) or cycle not in schedule
+    await bench.drain()
+    assert pending > 600, pending
+    sts = bench.status()
+    assert sts.cnt_pairs == count and sts.cnt_aged == 0 and sts.cnt_aged_seq == 0, sts
+    assert kinds(bench, since) == Counter({("pair",): count}), kinds(bench, since)
+    straddle = [rec for _, rec in records_since(bench, since) if not rec_flag(rec, RF_STAMP_VALID)]
+    assert len(straddle) >= pending, (len(straddle), pending)
+
+    # Line A alone, with a backward step of the same size half-way
+    since = bench.cycle
+    base += 0x10_000
+    for offset in range(300):
+        if offset == 150:
+            bench.step_time(-400_000)
+        await bench.send(Spec(LINE_A, base + offset, winner=1))
+        await bench.idle(3)
+    await bench.idle(bench.age_out // CYCLE_NS + 4096 + 800)
+    aged = records_since(bench, since, ("solo", REASON_AGED))
+    assert len(aged) == 300, len(aged)
+    for cycle, rec in aged:
+        check_age_out_wait(bench, cycle, rec)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_age_out_clamp_and_wrap(dut):
+    """The largest age-out, with AGE_OUT_NS at and above the clamp, and ages across the wrap of the slot count.
+
+    Each round installs entries in one slot and visits them at chosen ages: one slot inside the threshold
+    kept, one past it retired, 4,095 slots (the largest exact age) retired, and 4,096 and 6,144 slots, which
+    read as 0 and 2,048 again, as the limit of the slot count.
+    """
+    bench = Bench(dut, "clamp", 60_000)
+    bench.scrub_en = 0
+    await bench.reset()
+    await bench.idle(3)
+    # Install slots: the last before the count's 2^22 ns boundary, others, and any
+    rounds = ((2_097_151, 4095), (2_097_152, 3000), (5_000_000, None), (0xFFFF_FFFF, 4095),
+              (2_096_127, 2500), (2_096_128, None))
+    expected_retired = 0
+    for round_no, (age_out, install_at) in enumerate(rounds):
+        bench.age_out = age_out
+        threshold = age_threshold(age_out)
+        assert threshold == (2047 if age_out >= 2_096_128 else 2046)
+        ages = ((threshold, True), (threshold + 1, False), (SLOTS - 1, False), (SLOTS, False),
+                (SLOTS + threshold + 1, False))
+        retire = [False, True, True, False, True]
+        ptr = bench.model.scrub_ptr
+        base = 0x0900_0000 + round_no * 0x1_0000
+        plan = [((ptr + 20 + 6 * place) % 4096, age, last) for place, (age, last) in enumerate(ages)]
+        seq_of = {idx: (base & ~0xFFF) | idx for idx, _, _ in plan}
+        slot_count = None
+        if install_at is not None:
+            start = ((bench.count >> SLOT_LO) + 1) << SLOT_LO
+            slot_count = start + ((install_at - (start >> SLOT_LO)) % SLOTS << SLOT_LO)
+        install = await install_in_one_slot(bench, [Spec(LINE_A, seq_of[idx]) for idx, _, _ in plan],
+                                            slot_count)
+        since = bench.cycle
+        await visit_at_ages(bench, plan, install)
+        retired = aged_seqs(bench, since)
+        want = [seq_of[idx] for (idx, _, _), gone in zip(plan, retire) if gone]
+        assert retired == want, f"round {round_no}: slot {install >> SLOT_LO & 0xFFF}, retired {retired}"
+        expected_retired += len(want)
+        for (idx, _, _), gone in zip(plan, retire):
+            if not gone:
+                await bench.send(Spec(LINE_B, seq_of[idx]))
+        await bench.drain()
+    await bench.finish()
+    assert bench.status().cnt_aged == expected_retired
+
+
+@cocotb.test()
+async def test_sixteen_sets(dut):
+    """Sixteen sets and steps while entries are pending bring the epoch round again, and the entries' stamps are
+    still marked not exact. An entry installed a slot after the last one is exact."""
+    bench = Bench(dut, "sixteen", 40_000)
+    bench.age_out = 2_000_000
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0A00_0000
+    await clear_of_mark(bench)
+    await bench.send(Spec(LINE_A, base, winner=1))
+    await bench.send(Spec(LINE_B, base + 1, winner=1))
+    await bench.send(Spec(LINE_A, base + 2, winner=1))
+    epoch = bench.epoch
+    for index in range(16):
+        await bench.idle(3)
+        if index % 2:
+            bench.step_time(bench.rng.randint(-NS_PER_SEC, NS_PER_SEC))
+        else:
+            bench.set_time(bench.rng.getrandbits(40), bench.rng.randrange(NS_PER_SEC))
+    assert bench.epoch == epoch
+    await bench.idle(3)
+    await clear_of_mark(bench)
+    await bench.send(Spec(LINE_A, base + 3, winner=1))
+    await clear_of_mark(bench)
+    since = bench.cycle
+    await bench.send(Spec(LINE_B, base))
+    await bench.send(Spec(LINE_A, base + 1))
+    await bench.send(Spec(LINE_B, base + 3))
+    await bench.drain()
+    a_first = record_of(bench, base, since)
+    b_first = record_of(bench, base + 1, since)
+    control = record_of(bench, base + 3, since)
+    assert not rec_flag(a_first, RF_STAMP_VALID) and not rec_flag(a_first, RF_SKEW_VALID), hex(a_first)
+    assert rec_flag(b_first, RF_STAMP_VALID) and not rec_flag(b_first, RF_SKEW_VALID), hex(b_first)
+    assert rec_flag(control, RF_STAMP_VALID) and rec_flag(control, RF_SKEW_VALID), hex(control)
+    # The third entry ages out with its stamp not exact
+    bench.jump_count(bench.count + ((age_threshold(bench.age_out) + 2) << SLOT_LO))
+    await bench.idle(4200)
+    aged = records_since(bench, since, ("solo", REASON_AGED))
+    assert [(rec >> 32) & SEQ_MASK for _, rec in aged] == [base + 2], aged
+    assert not rec_flag(aged[0][1], RF_STAMP_VALID)
+    await bench.finish()
+    assert bench.status().cnt_stamp_invalid == 2
+
+
+@cocotb.test()
+async def test_pairs_across_step(dut):
+    """A B-first pair across a step keeps A's own exact stamp with only the skew invalid, and an A-first pair
+    across a step reports A's stamp not exact."""
+    bench = Bench(dut, "across", 30_000)
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0B00_0000
+    await clear_of_mark(bench)
+    for offset in range(20):
+        await bench.send(Spec(LINE_B, base + offset, winner=1))
+        await bench.send(Spec(LINE_A, base + 0x100 + offset, winner=1))
+    await bench.idle(4)
+    bench.step_time(bench.rng.choice((1, -1)) * bench.rng.randint(10_000, 2 * NS_PER_SEC))
+    await bench.idle(4)
+    since = bench.cycle
+    stamps_before = len(bench.stamps)
+    for offset in range(20):
+        # Half of the line A copies were stamped before the step and arrive after it
+        await bench.send(Spec(LINE_A, base + offset, epoch_back=offset % 2))
+        await bench.send(Spec(LINE_B, base + 0x100 + offset))
+    await bench.drain()
+    own = dict(bench.stamps[stamps_before:])
+    for offset in range(20):
+        b_first = record_of(bench, base + offset, since)
+        assert rec_flag(b_first, RF_STAMP_VALID) and not rec_flag(b_first, RF_SKEW_VALID), hex(b_first)
+        assert (b_first >> 64) & ((1 << 96) - 1) == own[base + offset], "A's stamp not its own"
+        assert (b_first >> 8) & 0xF == (bench.epoch - offset % 2) % 16, "header epoch not A's"
+        a_first = record_of(bench, base + 0x100 + offset, since)
+        assert not rec_flag(a_first, RF_STAMP_VALID) and not rec_flag(a_first, RF_SKEW_VALID), hex(a_first)
+    assert kinds(bench, since) == Counter({("pair",): 40})
+    await bench.finish()
+    assert bench.status().cnt_stamp_invalid == 20
