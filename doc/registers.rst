@@ -428,7 +428,9 @@ The A/B matcher section defines each outcome and counter.
      - ``AGE_OUT_NS``
      - RW
      - 100,000
-     - Age in ns past which the scrubber retires a pending entry
+     - Age in ns past which the scrubber retires a pending entry, measured on the elapsed count in slots of
+       1,024 ns. All 32 bits are kept as written, and a value of 2,097,151 or more acts as 2,097,151 (about
+       2.1 ms)
    * - +0x08
      - ``STATUS``
      - RO

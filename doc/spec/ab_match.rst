@@ -32,6 +32,10 @@ Ports
    * - ``i_tod``
      - in
      - time bus (``tod_bus_t``)
+   * - ``i_elapsed``
+     - in
+     - elapsed count from the counter (``elapsed_t``), used only for age-out and for the exactness of
+       table stamps
    * - ``i_cfg``
      - in
      - configuration (``match_cfg_t``). ``flush`` and ``resync`` are one-cycle pulses.
@@ -136,7 +140,7 @@ The scrubber retires pending entries whose partner will not come. A visit to a s
 entry t, retires it when either holds:
 
 * t is out of the window: H is valid and (H - t) mod 2^32 is 4,096 or more.
-* t has aged out: its stamp is older than the cutoff described below.
+* t has aged out on the elapsed count, as described below.
 
 A retired slot becomes empty and gives one one-sided record for t, reason aged. A visit to an empty or paired slot,
 or to a pending entry that is in the window and not aged, changes nothing.
@@ -154,35 +158,62 @@ closed is a paused cycle. It adds one to ``cnt_scrub_pause`` and leaves the poin
 line of a feed is lost. The scrubber then retires an entry for every message of the other line, and without the gate
 those records would overflow the FIFO while the other feed's pairs also need the record writer.
 
-The gate must also yield to the memory side. After a step has aged most of the table, both scrubbers could retire an
-entry in every cycle without a lookup, and together with line-rate lookups that is more than the writer can put into
+The gate must also yield to the memory side. When much of the table ages out together, for example after a burst on
+one line alone, both scrubbers could retire an entry in every cycle without a lookup, and together with line-rate lookups that is more than the writer can put into
 memory. The record writer therefore reports ``i_rec_level`` as 16 while its own main FIFO is backed up (see the record
 writer's section), which keeps the gate closed until the lookups' records have drained. Note that the main FIFO also
 fills while the ring has no free buffer, so the scrubbers pause until software posts one.
 
-**Age-out.** A visit of cycle c uses the cutoff
+**Age-out.** Entries age on the elapsed count of ``i_elapsed``, never on the bus time. The count is in whole
+nanoseconds since reset and is moved by no phase step, absolute set, slew or UTC change, so a step or set of any
+size or sign neither ages an entry nor holds one back, and pending entries outlive steps. The matcher works on
+the count in slots of 1,024 ns, and bits [21:10] of the count are called its slot number below.
 
-    cutoff = T - A, where T is the time on ``i_tod`` in cycle c - 2 (0 if ``i_rst_n`` was low in that cycle) and A
-    is ``i_cfg.age_out_ns`` in cycle c - 3,
+* An install by the lookup of cycle c keeps the slot number of ``i_elapsed.count`` in cycle c + 1 in its entry, as
+  the entry's install slot I. This holds for an install that evicts an entry too.
+* A visit of cycle c takes the slot number N of ``i_elapsed.count`` in cycle c, and the threshold
 
-computed in whole nanoseconds (subns fields are ignored). The entry has aged out when its stamp, also in whole
-nanoseconds, is below the cutoff. In other words, it has aged out when the bus time minus the stamp is more than
-``age_out_ns``. Only the low 8 bits of the stamp's seconds are kept in the table, so the comparison takes the
-seconds serially in 8 bits. This is exact for every entry younger than 128 s.
+      T = bits [20:10] of min(``i_cfg.age_out_ns``, 2,097,151), with ``age_out_ns`` of cycle c.
 
-For example, with the default ``age_out_ns`` of 100,000, an entry stamped at 5.000 000 000 s ages out once the bus
-time two cycles before the visit is past 5.000 100 000 s. The scrubber visits each slot at least once in every 4,096
-visits, so at low traffic an entry is retired within about 12 us after that.
+  The entry has aged out when (N - I) mod 4,096 is greater than T. The difference is read unsigned, because an
+  age is never negative.
+
+The threshold is in whole slots, so the programmed time holds to within one slot. An entry that has waited W ns
+on the count is never aged while W is at most 1,024 T, and always aged once W reaches 1,024 (T + 1). For
+example, the default ``age_out_ns`` of 100,000 gives T = 97, and an entry becomes aged after a wait between
+99,329 and 100,352 ns. The scrubber visits each slot at least once in every 4,096 visits, so at low traffic it is
+retired within about 12 us after that.
+
+``age_out_ns`` keeps all 32 bits as written, but a value of 2,097,151 (2^21 - 1) or more acts as 2,097,151, so
+T is at most 2,047 and the longest age-out is about 2.1 ms. Every wait below 4,096 slots (4.19 ms) is compared
+exactly, which covers the longest age-out plus more than 2 ms of scrubber round and pauses. Past that the slot
+difference wraps: an entry whose wait passes 4.19 ms, for example behind a long scrubber pause, reads young again
+and is retired up to 4.19 ms late.
 
 Records
 -------
 
-A table entry keeps only the low 8 bits of its stamp's seconds. When an entry goes into a record, the full seconds
-are rebuilt from the time on ``i_tod`` in cycle c + 2, for the operation of cycle c: the rebuilt seconds are the
-latest value at or before the bus seconds whose low 8 bits match. This is exact while the entry is younger than
-256 s and no step has happened since it was stamped. If the entry's epoch differs from the bus epoch in that cycle,
-its seconds cannot be rebuilt, and the record marks the entry's stamp as not exact (see the flags below). An
-incoming message always keeps its full stamp.
+A table entry keeps only the low 8 bits of its stamp's seconds and the low 30 bits of its ns (ns are below 10^9,
+so none are lost). When an entry goes into a record, the full seconds are rebuilt from the time on ``i_tod`` in
+cycle c + 2, for the operation of cycle c: the rebuilt seconds are the latest value at or before the bus seconds
+whose low 8 bits match. This is exact while the entry is younger than 256 s and no step or set has happened since
+it was installed. An incoming message always keeps its own full stamp.
+
+**Exactness.** An incoming message is always exact. A table entry's stamp (the pending entry of a pair, or the
+entry of an aged-by-sequence or aged record) is judged on ``i_tod`` and ``i_elapsed`` of cycle c + 2, the cycle
+whose bus rebuilds its seconds. It is exact when both of these hold:
+
+* its epoch equals the bus epoch, and
+* ``i_elapsed.mark_valid`` is low, or the entry was installed after the slot of the mark:
+  (N - I) mod 4,096 < M, where N is the slot number of the count, I the install slot and
+  M = min((count >> 10) - (mark >> 10), 4,096), taken at the full 64-bit width.
+
+The second rule catches the 4-bit epoch coming round again after 16 steps or sets, which entries now outlive.
+Because it works in slots, an entry installed in the 1,024 ns slot of the step or set counts as older than it,
+whichever side of it the entry was installed. So the rule can take exactness from a stamp that had it, but never
+gives exactness to one that lacks it. For example, a set at elapsed count 5,000,000,000 lies in the slot from
+4,999,999,488 to 5,000,000,511. An entry installed at count 5,000,000,400 is in that slot, and a pair it later
+makes reports its stamp not exact. An entry installed at 5,000,000,600 is in the next slot and stays exact.
 
 **Pair record** (``rec_pair_t``). Line A's message is called A and line B's is B, whichever was pending.
 
@@ -239,8 +270,7 @@ entry for aged by sequence and aged.
    * - ``reserved_w5``, ``reserved_w7``
      - zero
 
-**Flags** (``hdr.flags``). "Exact" is true for an incoming message, and for an entry when its epoch equals the bus
-epoch used to rebuild it. Bits 15 to 13 are zero.
+**Flags** (``hdr.flags``). "Exact" is as defined above. Bits 15 to 13 are zero.
 
 .. list-table::
    :header-rows: 1
@@ -250,10 +280,10 @@ epoch used to rebuild it. Bits 15 to 13 are zero.
      - pair record
      - one-sided record
    * - ``RF_STAMP_VALID`` (0)
-     - A is exact and A and B have the same epoch
+     - A is exact
      - x is exact
    * - ``RF_SKEW_VALID`` (1)
-     - stamp valid, B exact, and both messages have all three stamp flags clear
+     - A and B are exact, have the same epoch, and have all three stamp flags clear
      - 0
    * - ``RF_LAT_A_VALID`` (2), ``RF_LAT_B_VALID`` (3)
      - A's and B's ``lat_valid``
@@ -267,6 +297,11 @@ epoch used to rebuild it. Bits 15 to 13 are zero.
    * - ``RF_FLAGS_A`` (9:7), ``RF_FLAGS_B`` (12:10)
      - A's and B's ``stamp_flags_t`` (epoch_cross, stale, sof_bad from bit 9 or 12 down)
      - x's stamp flags in the field of x's line, 0 in the other
+
+A pair whose table stamp is not exact, or whose messages carry different epochs or any stamp flag, still makes its
+pair record, with the skew marked invalid, so the histogram skips it. A B-first pair across a step (B pending from
+before it, A arriving after it) therefore keeps A's own exact stamp, and only its skew is invalid. An A-first pair
+across a step reports A's stamp not exact.
 
 ``cnt_stamp_invalid`` counts the records that leave with ``RF_STAMP_VALID`` clear. Note that the matcher never
 clears ``RF_STAMP_VALID`` for the stamp flags of a message, which are passed on in ``RF_FLAGS_A`` and ``RF_FLAGS_B``.
@@ -282,6 +317,34 @@ sample is valid, and a half that is not valid is zero.
   set, and there is no latency sample when no message of the record is the winner.
 * Skew: for a pair record with ``RF_SKEW_VALID`` set, the record's skew. One-sided records have no skew sample.
 
+Steps and sets
+--------------
+
+A step or set "of cycle t" below is one that ``i_tod`` first shows in cycle t, by its new epoch. ``i_elapsed`` shows
+its mark in the same cycle (``mark`` equals ``count`` there). Neither stalls a lookup or changes the outcome of any
+operation, and H does not depend on the time. What changes is only which stamps are exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - the step or set of cycle t meets
+     - outcome
+   * - a lookup of cycle c that pairs with or evicts an entry
+     - The entry's stamp is judged on cycle c + 2. So a step of cycle c + 2 or earlier counts for it, and one
+       of cycle c + 3 or later does not. For an entry installed before the step, that makes the stamp not exact
+       for a lookup of cycle t - 2 or later, and exact (by the rules above) for one of cycle t - 3 or earlier.
+       The incoming message keeps its own stamp.
+   * - a lookup of cycle c that installs
+     - The install takes the count of cycle c + 1. If that count lies in the slot of the mark, before or after
+       the step, the entry counts as older than the step, and a record made from it later reports its stamp
+       not exact. An install whose count lies in a later slot than the mark's is exact, provided its epoch is
+       the bus epoch.
+   * - a scrub visit of cycle c
+     - The visit ages its entry on the count of cycle c alone, so an entry at the threshold is kept and one a
+       slot past it is retired, whatever the step. A retired entry's stamp is judged on cycle c + 2 like any
+       table stamp.
+
 Flush and resync
 ----------------
 
@@ -289,7 +352,8 @@ A pulse of ``i_cfg.flush`` or ``i_cfg.resync`` in cycle p empties every slot in 
 pending entries to ``cnt_flushed``. Resync also clears the valid bit of H. The command sits between the operations of
 cycles p - 1 and p. Every operation started in cycle p - 1 or earlier is handled against the table before the
 command, and any entry it installs is counted in ``cnt_flushed``. Every operation started in cycle p or later sees
-the emptied table. Records of the earlier operations still leave as usual. Neither command stalls a lookup. The
+the emptied table. Records of the earlier operations still leave as usual. The dropped entries make no record and
+never age out, and a later copy of one of their sequences installs as a new entry, which ages from its own install. Neither command stalls a lookup. The
 status shows ``pending`` of 0 and the new ``cnt_flushed`` from cycle p + 3, and a cleared H from cycle p + 2. A pulse of both at once acts as resync.
 
 Reset
@@ -298,9 +362,11 @@ Reset
 Reset empties every slot, clears H and its valid bit, the scrubber pointer and every counter, and drops every
 operation in the pipeline. A record whose cycle on ``o_rec`` is the first cycle with ``i_rst_n`` low is still shown
 in that cycle. No record of an operation started before the reset appears after that cycle. The payload SRAM is not
-cleared, and nothing reads it for an empty slot. Reset also clears the matcher's copy of the time bus, so a cycle
-with ``i_rst_n`` low counts as time 0 in epoch 0 wherever the time is taken from ``i_tod`` above. After a
-one-cycle reset the copy therefore never shows the time from before the reset. ``i_cfg.age_out_ns`` is followed
+cleared, and nothing reads it for an empty slot. Reset also clears the matcher's copies of the time bus and of ``i_elapsed``, so a
+cycle with ``i_rst_n`` low counts as time 0 in epoch 0, with a count of 0 and no mark, wherever ``i_tod`` or
+``i_elapsed`` is taken above. After a one-cycle reset the copies therefore never show the time from before the
+reset. Pending entries are dropped without a record or a count, and entries installed after the reset age from
+the count that ``i_elapsed`` then shows (the counter restarts it at 0 with the same reset at the top). ``i_cfg.age_out_ns`` is followed
 through reset, so the first visits after reset already use it.
 
 Status
@@ -344,12 +410,14 @@ Counters are 32 bits and wrap. Two identities hold at all times once the pipelin
 Limits
 ------
 
-* The epoch is 4 bits wide, so an entry that stays pending across exactly 16 steps is taken as being of the current
-  epoch.
-* The age-out test is exact for entries younger than 128 s, and the rebuilt seconds for entries younger than 256 s.
-  With the scrubber enabled and ``age_out_ns`` at its 32-bit maximum of about 4.3 s, every entry is retired long
-  before either limit, unless the gate holds the scrubber paused for that long.
-* A change of ``age_out_ns`` applies to visits started from the third cycle after it.
+* Age-out has a resolution of 1,024 ns, and ``age_out_ns`` is clamped to 2,097,151 ns.
+* Ages are compared exactly below 4,096 slots (4.19 ms). An entry that waits longer, with the scrubber paused by
+  its gate or disabled, reads young again and is retired up to 4.19 ms late.
+* The mark rule holds only while the last step or set is less than 4,096 slots behind. An entry that has waited
+  4.19 ms or more across exactly 16 steps or sets, the last of them 4.19 ms or more ago, is taken as exact. With the
+  scrubber running, every entry ages out before that.
+* The rebuilt seconds are exact for entries younger than 256 s.
+* A change of ``age_out_ns`` applies to visits started from the cycle it shows on ``i_cfg``.
 
 Implementation
 --------------
@@ -362,11 +430,19 @@ same slot. The slot write is registered and lands one cycle after the resolve st
 entry's seconds and forms the subns part of the skew with its borrow, takes the rest of the skew through the shared
 timestamp subtractor (two cycles), and packs the record. The subtractor is given the registered borrow in place of
 the subns values, so that no subns borrow chains into its ns difference. The counters are updated from registered
-outcome flags one cycle after the resolve stage, which keeps their adders off the resolve path. The age-out cutoff
-is computed from the bus in its own three-stage pipeline, which splits ``age_out_ns`` into whole seconds and a
-remainder by comparing it with 1, 2, 3 and 4 seconds.
+outcome flags one cycle after the resolve stage, which keeps their adders off the resolve path.
+
+``i_elapsed`` is registered once, next to the bus copy, and ``age_out_ns`` is clamped into a registered
+threshold. The age-out compare (a 12-bit subtract of the install slot and a compare with the threshold) sits in
+the read stage after the SRAM read and the forwarding. An
+entry that the operation just ahead installs takes the slot number that this compare uses, so its age is 0 and it
+is taken as not aged without a compare. The record stage forms the entry's slot age in its first stage and the
+full-width age of the mark in two stages (the low 27 bits first), compares the two in a third and applies the
+result to the flags in the last.
 
 The design's assertions check that the resolve stage always sees a table shadow plus the write in flight, at every
 distance between operations, that a lookup either installs its message or reports it, that a pending entry leaves
 the table exactly when a record reports it, the slot state encoding, that a flush leaves every slot empty, and that
-the scrubber never starts a visit with the gate closed.
+the scrubber never starts a visit with the gate closed. They also check the age rule against ``i_elapsed`` and
+``age_out_ns`` of the visit's cycle, the install slot against ``i_elapsed`` of the cycle after the lookup, and the
+exactness flags of every record against the rules above, computed at full width without the pipeline.
