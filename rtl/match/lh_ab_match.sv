@@ -1,8 +1,8 @@
 // A/B line matcher of one feed. Each stamped message is looked up in a 4,096-slot pairing table indexed by
-// sequence[11:0] and is installed, paired with the other line's copy, or reported in a one-sided record, and a
-// scrubber uses the idle cycles to retire entries that left the window or aged out. Lookups and scrub visits share
-// one pipeline whose in-flight writes are forwarded to every later read of the same slot, so the outcome is that
-// of handling the operations one at a time.
+// sequence[11:0] and is installed, paired with the other line's copy, or reported in a one-sided record. A scrubber
+// uses idle cycles to retire entries that left the window or aged out on the counter's step-free elapsed count, so
+// steps never age an entry. Lookups and visits share one pipeline whose in-flight writes are forwarded to every
+// later read of the same slot, so the outcome is that of handling the operations one at a time.
 module lh_ab_match
   import lh_pkg::*;
   import lh_match_pkg::*;
@@ -598,71 +598,78 @@ module lh_ab_match
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_go |-> int'(i_rec_level) + int'(rec_inflight) + int'(s1_valid_r) + int'(s2_valid_r) < SCRUB_GATE);
 
-  // Age rule: a visit of cycle c ages its entry on i_elapsed and the clamped AGE_OUT_NS of cycle c,
-  // at every forwarding distance
+  // Age rule: a visit of cycle c ages its entry on i_elapsed and the clamped AGE_OUT_NS of cycle c, at
+  // every forwarding distance, and an install of cycle c keeps the slot of i_elapsed of cycle c + 1
+  logic [       1:0][SLOT_W-1:0] check_slot_r;
+  logic [       1:0][      31:0] check_age_ns_r;
+  logic [SLOT_W-1:0]             check_visit_age;
+  logic [      31:0]             check_age_ns;
+
+  always_ff @(posedge i_clk) begin
+    check_slot_r   <= {check_slot_r[0], i_elapsed.count[SLOT_LO+:SLOT_W]};
+    check_age_ns_r <= {check_age_ns_r[0], i_cfg.age_out_ns};
+  end
+
+  assign check_visit_age = check_slot_r[1] - cur_entry.installed;
+  assign check_age_ns = check_age_ns_r[1] > 32'd2_097_151 ? 32'd2_097_151 : check_age_ns_r[1];
+
   a_age_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      is_scrub && cur_state == SLOT_PENDING |->
-      cur_aged == (SLOT_W'($past(
-      i_elapsed.count[SLOT_LO+:SLOT_W], 2
-  ) - cur_entry.installed) > SLOT_W'(age_threshold(
-      $past(i_cfg.age_out_ns, 2)
-  ))));
+      is_scrub && cur_state == SLOT_PENDING |-> cur_aged == (32'(check_visit_age) > check_age_ns >> SLOT_LO));
 
   a_retire_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       is_scrub && cur_state == SLOT_PENDING |-> do_retire == (cur_aged || !in_window));
 
-  // An install of cycle c keeps the slot of i_elapsed of cycle c + 1
   a_install_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      do_install || do_evict |-> wr_nxt.entry.installed == $past(
-      i_elapsed.count[SLOT_LO+:SLOT_W]
-  ));
+      do_install || do_evict |-> wr_nxt.entry.installed == check_slot_r[0]);
 
-  // Exactness rule of a table stamp, on the bus and elapsed copies of the write stage: same epoch,
-  // and not installed in or before the slot of the last step or set
-  logic [SLOT_W:0] check_mark_age;
-  logic [SLOT_W:0] check_entry_age;
-  logic            check_entry_exact;
-  logic            check_pair_stamp;
-  logic            check_pair_skew;
+  // Exactness rule of a table stamp, on the bus and elapsed copies of the write stage: the same epoch,
+  // and not installed in or before the slot of the last step or set. Each record leaves four cycles
+  // after its request.
+  logic [ELAPSED_W-SLOT_LO-1:0]      check_mark_diff;
+  logic [             SLOT_W:0]      check_mark_age;
+  logic [             SLOT_W:0]      check_entry_age;
+  logic                              check_entry_exact;
+  logic [                  3:0]      check_solo_stamp_r;
+  logic [                  3:0]      check_pair_stamp_r;
+  logic [                  3:0]      check_pair_skew_r;
+  logic [                  3:0][1:0] check_kind_r;
 
   always_comb begin
-    if ((elapsed_r.count[ELAPSED_W-1:SLOT_LO] - elapsed_r.mark[ELAPSED_W-1:SLOT_LO]) >= (ELAPSED_W - SLOT_LO)'(WINDOW)) begin
-      check_mark_age = (SLOT_W + 1)'(WINDOW);
-    end else begin
-      check_mark_age = (SLOT_W + 1)'(elapsed_r.count[ELAPSED_W-1:SLOT_LO] - elapsed_r.mark[ELAPSED_W-1:SLOT_LO]);
-    end
+    check_mark_diff = elapsed_r.count[ELAPSED_W-1:SLOT_LO] - elapsed_r.mark[ELAPSED_W-1:SLOT_LO];
+    check_mark_age = check_mark_diff >= (ELAPSED_W - SLOT_LO)'(WINDOW) ? (SLOT_W + 1)'(WINDOW) :
+        (SLOT_W + 1)'(check_mark_diff);
     check_entry_age = (SLOT_W + 1)'(SLOT_W'(elapsed_r.count[SLOT_LO+:SLOT_W] - req_r.entry.installed));
     check_entry_exact = req_r.entry.epoch == tod_r.epoch &&
         !(elapsed_r.mark_valid && check_entry_age >= check_mark_age);
-    check_pair_stamp = req_r.entry.line == LINE_B || check_entry_exact;
-    check_pair_skew = check_entry_exact && req_r.entry.epoch == req_r.msg.epoch &&
-        req_r.entry.flags == '0 && req_r.msg.flags == '0;
   end
 
-  a_exact_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && $past(
-      req_r.kind, 4
-  ) == RK_SOLO_ENTRY |-> o_rec[16+RF_STAMP_VALID] == $past(
-      check_entry_exact, 4
-  ));
+  always_ff @(posedge i_clk) begin
+    check_kind_r <= {check_kind_r[2:0], req_r.kind};
+    check_solo_stamp_r <= {check_solo_stamp_r[2:0], req_r.kind == RK_SOLO_MSG || check_entry_exact};
+    check_pair_stamp_r <= {
+      check_pair_stamp_r[2:0], req_r.entry.line == LINE_B || check_entry_exact
+    };
+    check_pair_skew_r <= {
+      check_pair_skew_r[2:0],
+      check_entry_exact &&
+        req_r.entry.epoch == req_r.msg.epoch && req_r.entry.flags == '0 && req_r.msg.flags == '0
+    };
+  end
 
+  // A one-sided record of an incoming message is always exact, one of an entry by the rule
+  a_exact_solo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid && check_kind_r[3] != RK_PAIR |-> o_rec[16+RF_STAMP_VALID] == check_solo_stamp_r[3]);
+
+  // A pair keeps A's own stamp valid, and its skew needs both stamps exact in one epoch
   a_exact_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && $past(
-      req_r.kind, 4
-  ) == RK_PAIR |-> o_rec[16+RF_STAMP_VALID] == $past(
-      check_pair_stamp, 4
-  ) && o_rec[16+RF_SKEW_VALID] == $past(
-      check_pair_skew, 4
-  ));
-
-  // An incoming message keeps its own stamp
-  a_exact_msg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && $past(
-      req_r.kind, 4
-  ) == RK_SOLO_MSG |-> o_rec[16+RF_STAMP_VALID]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid && check_kind_r[3] == RK_PAIR |->
+      o_rec[16+RF_STAMP_VALID] == check_pair_stamp_r[3] &&
+      o_rec[16+RF_SKEW_VALID] == check_pair_skew_r[3]);
 `endif
 
 endmodule
