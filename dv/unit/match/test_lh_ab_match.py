@@ -8,11 +8,14 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from match_model import (LINE_A, LINE_B, NS_PER_SEC, REASON_AGED, REASON_AGED_SEQ,
-                         REASON_DUPLICATE, REASON_LATE, RF_STAMP_VALID, MatchModel, Msg, Tod,
-                         pack_msg, pack_tod, unpack_status)
+                         REASON_DUPLICATE, REASON_LATE, RF_SKEW_VALID, RF_STAMP_VALID, SLOT_LO, SLOTS,
+                         Elapsed, MatchModel, Msg, Tod, age_threshold, pack_elapsed, pack_msg,
+                         pack_tod, unpack_status)
 
 FEED = 1
 CYCLE_NS = 3
+REC_LATENCY = 7
+WINDOW = 4096
 SEQ_MASK = (1 << 32) - 1
 
 
@@ -57,6 +60,20 @@ class Bench:
         self.drain_rate = 1.0
         self.check_status = True
         self.bus_hist = {}
+        # Elapsed count as the counter gives it: integer ns advanced by a rate addend in 2^-32 ns
+        # (3 ns within 60 ppm), a step or set marking the count of the first cycle that shows it. It
+        # draws from its own stream, so the traffic of each test stays as it was.
+        count_rng = random.Random(f"{name}-elapsed-{cocotb.RANDOM_SEED}")
+        self.count = count_rng.getrandbits(40)
+        self.count_frac = 0
+        spread = (CYCLE_NS << 32) * 60 // 10**6
+        self.addend = (CYCLE_NS << 32) + count_rng.randint(-spread, spread)
+        self.count_extra = 0
+        self.mark_valid = 0
+        self.mark = 0
+        self.mark_due = False
+        self.count_hist = {}
+        self.sent_at = {}
 
     # Bus time
 
@@ -69,6 +86,29 @@ class Bench:
         """A commanded step: time jumps and the epoch moves on."""
         self.advance_time(ns)
         self.epoch = (self.epoch + 1) % 16
+        self.mark_due = True
+
+    def set_time(self, sec, ns, epoch=None):
+        """An absolute set, which moves the epoch on like a step."""
+        self.sec, self.ns = sec, ns
+        self.epoch = (self.epoch + 1) % 16 if epoch is None else epoch
+        self.mark_due = True
+
+    def reset_clock(self):
+        """The counter's own reset: time 0 in epoch 0, elapsed count 0 and no step."""
+        self.sec, self.ns, self.epoch = 0, 0, 0
+        self.count, self.count_frac = 0, 0
+        self.mark_valid, self.mark, self.mark_due = 0, 0, False
+
+    def advance_count(self):
+        total = self.count_frac + self.addend
+        self.count = (self.count + (total >> 32) + self.count_extra) & ((1 << 64) - 1)
+        self.count_frac = total & 0xFFFF_FFFF
+
+    def jump_count(self, count):
+        """Move the elapsed count, which the unit sees only at its port, as if time had passed."""
+        assert count >= self.count, "the elapsed count never goes back"
+        self.count = count
 
     def make_msg(self, spec: Spec) -> Msg:
         total = self.sec * NS_PER_SEC + self.ns - spec.delay_ns
@@ -95,9 +135,14 @@ class Bench:
             self.rec_level = min(self.fifo, 31)
         tod = Tod(self.sec, self.ns, 0, self.epoch)
         self.bus_hist[self.cycle] = self.sec * NS_PER_SEC + self.ns
+        if self.mark_due:
+            self.mark_valid, self.mark, self.mark_due = 1, self.count, False
+        elapsed = Elapsed(self.count, self.mark_valid, self.mark)
+        self.count_hist[self.cycle] = self.count
         dut = self.dut
         dut.i_rst_n.value = self.rst_n
         dut.tod.value = pack_tod(tod)
+        dut.elapsed.value = pack_elapsed(elapsed)
         dut.flush.value = flush
         dut.resync.value = resync
         dut.scrub_en.value = self.scrub_en
@@ -106,14 +151,16 @@ class Bench:
         dut.msg_valid.value = int(msg is not None)
         dut.msg.value = pack_msg(msg) if msg is not None else self.rng.getrandbits(171)
         accepted, _ = self.model.cycle(self.rst_n, msg, self.rec_level, flush, resync,
-                                       self.scrub_en, self.age_out, tod)
+                                       self.scrub_en, self.age_out, tod, elapsed)
         if msg is not None:
             self.offered += 1
         if accepted:
             self.sent[(msg.seq, msg.line)] += 1
+            self.sent_at[(msg.seq, msg.line)] = self.cycle
             self.stamps.append((msg.seq, (((msg.sec >> 32) & 0xFFFF) << 80) | (msg.subns << 64) |
                                 ((msg.sec & 0xFFFFFFFF) << 32) | msg.ns))
         self.advance_time(CYCLE_NS)
+        self.advance_count()
         return accepted
 
     def check_outputs(self):
@@ -209,6 +256,23 @@ def rec_stamp_ns(rec):
     return sec * NS_PER_SEC + ns
 
 
+def check_age_out_wait(bench, cycle, rec):
+    """An aged record's entry waited more than the threshold in whole slots, and was retired within a
+    slot and a scrubber round of the age-out, both on the elapsed count."""
+    seq = (rec >> 32) & SEQ_MASK
+    line = (rec >> (16 + 6)) & 1
+    install = bench.count_hist[bench.sent_at[(seq, line)] + 1]
+    wait = bench.count_hist[cycle - REC_LATENCY] - install
+    floor = age_threshold(bench.age_out) << SLOT_LO
+    assert wait > floor, f"cycle {cycle}: {seq:#x} retired after {wait} ns"
+    assert wait < floor + (1 << SLOT_LO) + 4200 * CYCLE_NS, f"cycle {cycle}: {seq:#x} late after {wait} ns"
+
+
+def aged_seqs(bench, since):
+    return [(rec >> 32) & SEQ_MASK for cycle, kind, rec in bench.records
+            if kind == ("solo", REASON_AGED) and cycle > since]
+
+
 def kinds(bench, since=0):
     return Counter(kind for cycle, kind, _ in bench.records if cycle >= since)
 
@@ -245,7 +309,10 @@ async def test_gap_sweep(dut):
     seq = 0x4000_0000
     for gap in range(9):
         for round_no in range(24):
+            # Every third round the elapsed count runs a slot per cycle on an age-out under a slot, so
+            # visits in the gap retire the entry
             bench.age_out = 400 if round_no % 3 else 5
+            bench.count_extra = 0 if round_no % 3 else 1 << SLOT_LO
             # Put the slot just ahead of the scrubber so its visits land in the gap
             ptr = bench.model.scrub_ptr
             seq = (seq & ~0xFFF) + 0x1000 + ((ptr + bench.rng.randint(0, 2)) & 0xFFF)
@@ -264,6 +331,7 @@ async def test_gap_sweep(dut):
                                           seq + bench.rng.randint(1, 3)))
             await bench.send(Spec(1 - first, seq))
         await bench.idle(bench.rng.randint(0, 20))
+    bench.count_extra = 0
     await bench.finish()
     sts = bench.status()
     assert sts.cnt_pairs > 0 and sts.cnt_aged > 0 and sts.cnt_aged_seq > 0 and sts.cnt_dup > 0, sts
@@ -381,7 +449,7 @@ async def test_aged_by_sequence_and_window(dut):
 
 @cocotb.test()
 async def test_age_out_across_wrap(dut):
-    """Line A across the sequence wrap ages out by time, and line B arriving later gets no pair."""
+    """Line A across the sequence wrap ages out on the elapsed count, and line B arriving later gets no pair."""
     bench = Bench(dut, "ageout", 40_000)
     bench.age_out = 3_000
     await bench.reset()
@@ -392,9 +460,7 @@ async def test_age_out_across_wrap(dut):
     aged = [(cycle, rec) for cycle, kind, rec in bench.records if kind == ("solo", REASON_AGED)]
     assert len(aged) == 128, len(aged)
     for cycle, rec in aged:
-        stamp = rec_stamp_ns(rec)
-        assert bench.bus_hist[cycle] - stamp > bench.age_out, f"cycle {cycle}: retired too early"
-        assert bench.bus_hist[cycle] - stamp < bench.age_out + 4200 * CYCLE_NS, f"cycle {cycle}: late"
+        check_age_out_wait(bench, cycle, rec)
     for seq in seqs:
         await bench.send(Spec(LINE_B, seq))
     await bench.idle(1000 + 4096)
@@ -429,7 +495,7 @@ async def test_flush_and_resync_in_traffic(dut):
 @cocotb.test()
 async def test_step_while_pending(dut):
     """A step with entries pending marks their rebuilt stamps and the skews invalid."""
-    bench = Bench(dut, "step", 30_000)
+    bench = Bench(dut, "step", 50_000)
     bench.age_out = 50_000
     await bench.reset()
     base = 0x0100_0000
@@ -454,12 +520,17 @@ async def test_step_while_pending(dut):
     skew_invalid = [rec for rec in pairs if not (rec >> 17) & 1]
     assert len(skew_invalid) == 40
     assert bench.status().cnt_stamp_invalid == 20
-    # Entries pending across a forward step retire with invalid stamps
+    # Entries pending across a forward step larger than the age-out stay until they have waited the
+    # age-out on the elapsed count, and then retire with stamps not exact
     for offset in range(100, 120):
         await bench.send(Spec(LINE_A, base + offset, winner=1))
     bench.step_time(70_000)
     await bench.idle(4200)
-    assert bench.status().cnt_stamp_invalid == 40
+    sts = bench.status()
+    assert sts.cnt_aged == 0 and sts.pending == 20 and sts.cnt_stamp_invalid == 20, sts
+    await bench.idle(bench.age_out // CYCLE_NS + 4400)
+    sts = bench.status()
+    assert sts.cnt_aged == 20 and sts.pending == 0 and sts.cnt_stamp_invalid == 40, sts
     await bench.finish()
 
 
@@ -521,50 +592,86 @@ async def test_reset_in_traffic(dut):
     await bench.finish()
 
 
+async def visit_at_ages(bench, plan, install_count, changes=None):
+    """Run the scrubber over the slots of plan, a list of (idx, age in slots, last) in visit order with
+    ages that do not fall, moving the elapsed count before each visit so that the entry installed
+    at install_count is found that many slots old, in the last ns of that slot or as early in it as
+    the count allows. changes maps a slot to a call made just before its visit, for example a step.
+    Returns the cycles of the visits."""
+    targets = {idx: (last, age) for idx, age, last in plan}
+    visits = {}
+    bench.scrub_en = 1
+    for _ in range(WINDOW + 100):
+        if len(visits) == len(plan):
+            break
+        idx = bench.model.scrub_ptr
+        if idx in targets:
+            last, age = targets[idx]
+            slot = (install_count >> SLOT_LO) + age
+            want = (slot << SLOT_LO) + ((1 << SLOT_LO) - 1 if last else 0)
+            bench.jump_count(max(want, bench.count))
+            assert bench.count >> SLOT_LO == slot, "visit ages out of order"
+            if changes and idx in changes:
+                changes[idx]()
+        await bench.step()
+        if idx in targets:
+            assert bench.model.scrub_ptr != idx, f"cycle {bench.cycle}: the visit of slot {idx} paused"
+            visits[idx] = bench.cycle
+    assert len(visits) == len(plan), "visits never came"
+    bench.scrub_en = 0
+    await bench.idle(12)
+    return visits
+
+
+async def install_in_one_slot(bench, specs, slot_count=None, at_end=True):
+    """Send specs in consecutive cycles near the end (or the start) of one slot, so that every entry
+    takes the same install slot. Returns the elapsed count of the installs' slot start."""
+    if slot_count is None:
+        slot_count = ((bench.count >> SLOT_LO) + 1) << SLOT_LO
+    bench.jump_count(slot_count + ((1 << SLOT_LO) - CYCLE_NS * (len(specs) + 3) if at_end else 0))
+    for spec in specs:
+        assert await bench.step(spec), "message not taken"
+    await bench.step()
+    installs = {bench.count_hist[bench.sent_at[(spec.seq, spec.line)] + 1] >> SLOT_LO for spec in specs}
+    assert installs == {slot_count >> SLOT_LO}, installs
+    return slot_count
+
+
 @cocotb.test()
 async def test_age_out_boundary(dut):
-    """Scrub visits whose cutoff lands one ns before, exactly on and one ns after the entry's stamp."""
+    """Scrub visits that find an entry one slot younger than, at and one slot past the age-out threshold.
+
+    The installs sit in the last ns of a slot, and the visits in the first or the last ns of theirs, so
+    the true wait at a retirement can be as short as the threshold in whole slots plus a few ns.
+    """
     bench = Bench(dut, "boundary", 40_000)
-    bench.age_out = 1_000
     bench.scrub_en = 0
     await bench.reset()
     await bench.idle(3)
-    cases = []
-    for round_no in range(4):
-        # Entries for slots ahead of the scrubber; the visit of slot ptr + ahead comes ahead + 1 cycles
-        # after the last send, and its cutoff is the bus two cycles before the visit less age_out_ns
+    for round_no, age_out in enumerate((1_000, 5_000, 100_000, 1_500_000)):
+        bench.age_out = age_out
+        threshold = age_threshold(age_out)
         ptr = bench.model.scrub_ptr
         base = 0x3000_0000 + round_no * 0x1_0000
+        ages = ((max(threshold - 1, 0), False), (threshold, False), (threshold, True), (threshold + 1, False))
         plan = []
-        for place, offset in enumerate((-1, 0, 1, 0)):
-            ahead = 20 + 7 * place + bench.rng.randint(0, 3)
-            idx = (ptr + ahead) % 4096
-            plan.append((idx, ahead, offset, (base & ~0xFFF) | idx))
-        for place, (idx, ahead, offset, seq) in enumerate(plan):
-            send_cycle = bench.cycle + 1
-            visit_cycle = send_cycle + (len(plan) - place) + ahead
-            delay = bench.age_out - CYCLE_NS * (visit_cycle - 2 - send_cycle) - offset
-            assert await bench.step(Spec(LINE_A, seq, delay_ns=delay)), "message not taken"
-            cases.append((visit_cycle, bench.stamps[-1], offset, seq))
-        bench.scrub_en = 1
+        for place, (age, last) in enumerate(ages):
+            idx = (ptr + 20 + 7 * place + bench.rng.randint(0, 3)) % 4096
+            plan.append((idx, age, last))
+        specs = [Spec(LINE_A, (base & ~0xFFF) | idx) for idx, _, _ in reversed(plan)]
+        # A visit at age 0 comes tens of cycles after the installs, so they then open their slot
+        install = await install_in_one_slot(bench, specs, at_end=threshold > 0)
         before = bench.status().cnt_aged
-        await bench.idle(60)
-        bench.scrub_en = 0
-        await bench.idle(12)
-        retired = bench.status().cnt_aged - before
-        # Only the entry one ns older than the cutoff is retired on this visit
-        assert retired == 1, f"round {round_no}: {retired} entries retired at the boundary"
+        since = bench.cycle
+        await visit_at_ages(bench, plan, install)
+        retired = aged_seqs(bench, since)
+        # Only the entry one slot past the threshold is retired on its visit
+        assert bench.status().cnt_aged - before == 1, f"round {round_no}: {retired}"
+        assert retired == [(base & ~0xFFF) | plan[-1][0]], f"round {round_no}: {retired}"
         # Pair the rest so the table is clean for the next round
-        for idx, ahead, offset, seq in plan:
-            if offset != -1:
-                await bench.send(Spec(LINE_B, seq))
+        for idx, _, _ in plan[:-1]:
+            await bench.send(Spec(LINE_B, (base & ~0xFFF) | idx))
         await bench.drain()
-    # The test's own timing: each visit's cutoff sits where the case wanted it
-    for visit_cycle, (_, stamp), offset, seq in cases:
-        sec = (((stamp >> 80) & 0xFFFF) << 32) | ((stamp >> 32) & 0xFFFF_FFFF)
-        stamp_ns = sec * NS_PER_SEC + (stamp & 0xFFFF_FFFF)
-        cutoff = bench.bus_hist[visit_cycle - 2] - bench.age_out
-        assert stamp_ns - cutoff == offset, f"{seq:#x}: stamp {stamp_ns} against cutoff {cutoff}"
     await bench.finish()
     sts = bench.status()
     assert sts.cnt_aged == 4 and sts.cnt_pairs == 12, sts
@@ -633,16 +740,18 @@ async def test_short_reset_bus_copy(dut):
     await bench.reset()
     base = 0x4444_0000
     for round_no, bus_reset in enumerate((True, False, True, False)):
-        bench.sec = 0x0000_00AB_CD00 + 0x100 * round_no + bench.rng.randrange(0x80)
-        bench.ns = bench.rng.randrange(NS_PER_SEC)
-        bench.epoch = 5 + round_no
+        bench.set_time(0x0000_00AB_CD00 + 0x100 * round_no + bench.rng.randrange(0x80),
+                       bench.rng.randrange(NS_PER_SEC), 5 + round_no)
+        # An entry installed in the slot of a set is reported not exact, so the pair after the reset
+        # keeps a slot clear of it
+        await bench.idle(400)
         for spec in pair_specs(bench.rng, base, 100, skew_max=10, loss=0.3):
             await bench.send(spec)
         assert bench.status().pending > 0, "no entry pending before the reset"
         await bench.reset(1)
         reset_at = bench.cycle
         if bus_reset:
-            bench.sec, bench.ns, bench.epoch = 0, 0, 0
+            bench.reset_clock()
         after_ns = bench.sec * NS_PER_SEC + bench.ns
         seq = base + 0x8000
         # The first cycle out of reset refuses the offer, the next takes it
@@ -659,3 +768,338 @@ async def test_short_reset_bus_copy(dut):
             assert (rec >> (16 + RF_STAMP_VALID)) & 1 == 1, f"round {round_no}: stamp not exact"
         base += 0x10000
     await bench.finish()
+
+
+
+def rec_flag(rec, bit):
+    return (rec >> (16 + bit)) & 1
+
+
+def records_since(bench, since, kind=None):
+    return [(cycle, rec) for cycle, rec_kind, rec in bench.records
+            if cycle > since and (kind is None or rec_kind == kind)]
+
+
+def record_of(bench, seq, since=0):
+    found = [rec for cycle, _, rec in bench.records if cycle > since and (rec >> 32) & SEQ_MASK == seq]
+    assert len(found) == 1, f"{seq:#x}: {len(found)} records"
+    return found[0]
+
+
+async def clear_of_mark(bench, slots=2):
+    """Let the elapsed count move on by whole slots, as if that much time had passed."""
+    bench.jump_count(bench.count + (slots << SLOT_LO))
+    await bench.idle(2)
+
+
+@cocotb.test()
+async def test_step_meets_operations(dut):
+    """A step or set in the cycle of a lookup, an install and a scrub visit, and the cycles around it.
+
+    A pair's table stamp is judged on the bus and the elapsed count of cycle c + 2 for the lookup of cycle c, an
+    install takes the count of cycle c + 1, and a visit ages on the count of its own cycle, so the step shows only
+    through the epoch and the mark.
+    """
+    bench = Bench(dut, "step_meets", 40_000)
+    bench.scrub_en = 0
+    await bench.reset()
+    await bench.idle(3)
+
+    # Lookups that pair with an entry installed before the step, from 4 cycles before it to 1 after
+    base = 0x0600_0000
+    for place, offset in enumerate(range(-4, 2)):
+        seq = base + place
+        await clear_of_mark(bench)
+        await bench.send(Spec(LINE_A, seq, winner=1))
+        await bench.idle(5)
+        if offset < 0:
+            assert await bench.step(Spec(LINE_B, seq))
+            await bench.idle(-offset - 1)
+        if place % 2 == 0:
+            bench.step_time(bench.rng.choice((1, -1)) * bench.rng.randint(1_000, 3 * NS_PER_SEC))
+        else:
+            bench.set_time(bench.sec + bench.rng.randint(-100, 100), bench.rng.randrange(NS_PER_SEC))
+        if offset >= 0:
+            await bench.idle(offset)
+            assert await bench.step(Spec(LINE_B, seq))
+        await bench.drain()
+        rec = record_of(bench, seq)
+        exact = offset <= -3
+        assert rec_flag(rec, RF_STAMP_VALID) == exact and rec_flag(rec, RF_SKEW_VALID) == exact, \
+            f"lookup {offset} cycles from the step: flags {rec >> 16 & 0xFFFF:#x}"
+
+    # Installs from 3 cycles before a step to 2 after it share the step's slot and count as older. An
+    # install in the next slot is exact.
+    await clear_of_mark(bench, 3)
+    bench.jump_count((((bench.count >> SLOT_LO) + 1) << SLOT_LO) + 500)
+    seqs = [base + 0x100 + offset for offset in range(7)]
+    for seq in seqs[:3]:
+        assert await bench.step(Spec(LINE_A, seq))
+    bench.step_time(-bench.rng.randint(1_000, 500_000))
+    mark = bench.count
+    for seq in seqs[3:6]:
+        assert await bench.step(Spec(LINE_A, seq))
+    assert bench.mark == mark
+    # The last of them takes the count of the cycle after it
+    await bench.step()
+    bench.jump_count(((mark >> SLOT_LO) + 1) << SLOT_LO)
+    await bench.send(Spec(LINE_A, seqs[6]))
+    await clear_of_mark(bench, 3)
+    since = bench.cycle
+    for seq in seqs:
+        await bench.send(Spec(LINE_B, seq))
+    await bench.drain()
+    flags = [rec_flag(record_of(bench, seq, since), RF_STAMP_VALID) for seq in seqs]
+    assert flags == [0, 0, 0, 0, 0, 0, 1], flags
+
+    # Visits in the cycle of a step or set age exactly as without it: at the threshold kept, one slot past
+    # it retired, with the retired stamp judged after the step
+    bench.age_out = 100_000
+    threshold = age_threshold(bench.age_out)
+    ptr = bench.model.scrub_ptr
+    plan = []
+    for place, age in enumerate((threshold, threshold, threshold + 1, threshold + 1)):
+        plan.append(((ptr + 20 + 6 * place) % 4096, age, place == 1))
+    seq_of = {idx: ((base + 0x10_000) & ~0xFFF) | idx for idx, _, _ in plan}
+    changes = {plan[0][0]: lambda: bench.step_time(10 * NS_PER_SEC),
+               plan[1][0]: lambda: bench.set_time(bench.sec - 3600, bench.ns),
+               plan[2][0]: lambda: bench.step_time(-10 * NS_PER_SEC),
+               plan[3][0]: lambda: bench.set_time(bench.sec + 7200, 0)}
+    install = await install_in_one_slot(bench, [Spec(LINE_A, seq_of[idx]) for idx, _, _ in plan])
+    since = bench.cycle
+    await visit_at_ages(bench, plan, install, changes)
+    retired = aged_seqs(bench, since)
+    assert retired == [seq_of[plan[2][0]], seq_of[plan[3][0]]], retired
+    for seq in retired:
+        assert rec_flag(record_of(bench, seq, since), RF_STAMP_VALID) == 0
+    for idx, _, _ in plan[:2]:
+        await bench.send(Spec(LINE_B, seq_of[idx]))
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_clear_meets_pending(dut):
+    """Flush, resync and reset with entries pending: the entries go without a record, the copies that come
+    after install as new entries, and those age out on their own install times."""
+    bench = Bench(dut, "clear_meets", 60_000)
+    bench.age_out = 3_000
+    await bench.reset()
+    base = 0x0700_0000
+    for round_no, command in enumerate(("flush", "resync", "reset")):
+        # After a resync the first lookup loads H whatever its sequence, so the one in the resync's cycle is
+        # from far behind, and would be late against the old H
+        seqs = [base + offset for offset in range(40)]
+        if command == "resync":
+            seqs[-1] = base - 0x10_0000
+        before = bench.status()
+        for seq in seqs[:-2]:
+            await bench.send(Spec(LINE_A, seq, winner=1))
+        # The last two installs meet the command: one a cycle before it, still counted, one in its cycle,
+        # which installs into the emptied table
+        assert await bench.step(Spec(LINE_A, seqs[-2]))
+        if command == "reset":
+            await bench.reset(2)
+            await bench.idle(1)
+            assert await bench.step(Spec(LINE_A, seqs[-1]))
+        else:
+            assert await bench.step(Spec(LINE_A, seqs[-1]), **{command: 1})
+        await bench.idle(6)
+        sts = bench.status()
+        assert sts.pending == 1 and sts.high_seq == seqs[-1] and sts.cnt_late == before.cnt_late, sts
+        if command == "reset":
+            assert sts.cnt_installs == 1 and sts.cnt_flushed == 0, sts
+        else:
+            assert sts.cnt_flushed - before.cnt_flushed == len(seqs) - 1, sts
+        if command == "resync":
+            seqs = seqs[-1:] + seqs[:-1]
+        since = bench.cycle
+        for seq in seqs:
+            await bench.send(Spec(LINE_B, seq))
+        await bench.drain()
+        after = bench.status()
+        assert after.cnt_pairs - sts.cnt_pairs == 1, after
+        assert after.pending == len(seqs) - 1, after
+        assert not records_since(bench, since, ("solo", REASON_AGED)), "an entry from before the command aged"
+        # The line B entries age out as one-sided records on their own install times
+        await bench.idle(4096 + 3 * 1024 // CYCLE_NS + 200)
+        aged = records_since(bench, since, ("solo", REASON_AGED))
+        assert len(aged) == len(seqs) - 1, len(aged)
+        for cycle, rec in aged:
+            assert rec_flag(rec, 6) == LINE_B, f"cycle {cycle}: line A aged"
+            check_age_out_wait(bench, cycle, rec)
+        base += 0x1000
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_forward_step_keeps_pairs(dut):
+    """A forward step far larger than the age-out with entries pending: no entry ages early and every B
+    copy pairs. A backward step with entries pending does not hold their age-out back."""
+    bench = Bench(dut, "big_step", 60_000)
+    bench.age_out = 30_000
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0800_0000
+    count = 2000
+    lag = 3000
+    schedule = {}
+    for offset in range(count):
+        schedule[4 * offset] = Spec(LINE_A, base + offset, winner=1)
+        schedule[4 * offset + lag + 2] = Spec(LINE_B, base + offset)
+    since = bench.cycle
+    step_at = 4000
+    for cycle in range(4 * count + lag + 3):
+        if cycle == step_at:
+            bench.step_time(400_000)
+            pending = bench.status().pending
+        assert await bench.step(schedule.get(cycle)) or cycle not in schedule
+    await bench.drain()
+    assert pending > 600, pending
+    sts = bench.status()
+    assert sts.cnt_pairs == count and sts.cnt_aged == 0 and sts.cnt_aged_seq == 0, sts
+    assert kinds(bench, since) == Counter({("pair",): count}), kinds(bench, since)
+    straddle = [rec for _, rec in records_since(bench, since) if not rec_flag(rec, RF_STAMP_VALID)]
+    assert len(straddle) >= pending, (len(straddle), pending)
+
+    # Line A alone, with a backward step of the same size half-way
+    since = bench.cycle
+    base += 0x10_000
+    for offset in range(300):
+        if offset == 150:
+            bench.step_time(-400_000)
+        await bench.send(Spec(LINE_A, base + offset, winner=1))
+        await bench.idle(3)
+    await bench.idle(bench.age_out // CYCLE_NS + 4096 + 800)
+    aged = records_since(bench, since, ("solo", REASON_AGED))
+    assert len(aged) == 300, len(aged)
+    for cycle, rec in aged:
+        check_age_out_wait(bench, cycle, rec)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_age_out_clamp_and_wrap(dut):
+    """The largest age-out, with AGE_OUT_NS at and above the clamp, and ages across the wrap of the slot count.
+
+    Each round installs entries in one slot and visits them at chosen ages: one slot inside the threshold
+    kept, one past it retired, 4,095 slots (the largest exact age) retired, and 4,096 and 6,144 slots, which
+    read as 0 and 2,048 again, as the limit of the slot count.
+    """
+    bench = Bench(dut, "clamp", 60_000)
+    bench.scrub_en = 0
+    await bench.reset()
+    await bench.idle(3)
+    # Install slots: the last before the count's 2^22 ns boundary, others, and any
+    rounds = ((2_097_151, 4095), (2_097_152, 3000), (5_000_000, None), (0xFFFF_FFFF, 4095),
+              (2_096_127, 2500), (2_096_128, None))
+    expected_retired = 0
+    for round_no, (age_out, install_at) in enumerate(rounds):
+        bench.age_out = age_out
+        threshold = age_threshold(age_out)
+        assert threshold == (2047 if age_out >= 2_096_128 else 2046)
+        ages = ((threshold, True), (threshold + 1, False), (SLOTS - 1, False), (SLOTS, False),
+                (SLOTS + threshold + 1, False))
+        retire = [False, True, True, False, True]
+        ptr = bench.model.scrub_ptr
+        base = 0x0900_0000 + round_no * 0x1_0000
+        plan = [((ptr + 20 + 6 * place) % 4096, age, last) for place, (age, last) in enumerate(ages)]
+        seq_of = {idx: (base & ~0xFFF) | idx for idx, _, _ in plan}
+        slot_count = None
+        if install_at is not None:
+            start = ((bench.count >> SLOT_LO) + 1) << SLOT_LO
+            slot_count = start + ((install_at - (start >> SLOT_LO)) % SLOTS << SLOT_LO)
+        install = await install_in_one_slot(bench, [Spec(LINE_A, seq_of[idx]) for idx, _, _ in plan],
+                                            slot_count)
+        since = bench.cycle
+        await visit_at_ages(bench, plan, install)
+        retired = aged_seqs(bench, since)
+        want = [seq_of[idx] for (idx, _, _), gone in zip(plan, retire) if gone]
+        assert retired == want, f"round {round_no}: slot {install >> SLOT_LO & 0xFFF}, retired {retired}"
+        expected_retired += len(want)
+        for (idx, _, _), gone in zip(plan, retire):
+            if not gone:
+                await bench.send(Spec(LINE_B, seq_of[idx]))
+        await bench.drain()
+    await bench.finish()
+    assert bench.status().cnt_aged == expected_retired
+
+
+@cocotb.test()
+async def test_sixteen_sets(dut):
+    """Sixteen sets and steps while entries are pending bring the epoch round again, and the entries' stamps are
+    still marked not exact. An entry installed a slot after the last one is exact."""
+    bench = Bench(dut, "sixteen", 40_000)
+    bench.age_out = 2_000_000
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0A00_0000
+    await clear_of_mark(bench)
+    await bench.send(Spec(LINE_A, base, winner=1))
+    await bench.send(Spec(LINE_B, base + 1, winner=1))
+    await bench.send(Spec(LINE_A, base + 2, winner=1))
+    epoch = bench.epoch
+    for index in range(16):
+        await bench.idle(3)
+        if index % 2:
+            bench.step_time(bench.rng.randint(-NS_PER_SEC, NS_PER_SEC))
+        else:
+            bench.set_time(bench.rng.getrandbits(40), bench.rng.randrange(NS_PER_SEC))
+    assert bench.epoch == epoch
+    await bench.idle(3)
+    await clear_of_mark(bench)
+    await bench.send(Spec(LINE_A, base + 3, winner=1))
+    await clear_of_mark(bench)
+    since = bench.cycle
+    await bench.send(Spec(LINE_B, base))
+    await bench.send(Spec(LINE_A, base + 1))
+    await bench.send(Spec(LINE_B, base + 3))
+    await bench.drain()
+    a_first = record_of(bench, base, since)
+    b_first = record_of(bench, base + 1, since)
+    control = record_of(bench, base + 3, since)
+    assert not rec_flag(a_first, RF_STAMP_VALID) and not rec_flag(a_first, RF_SKEW_VALID), hex(a_first)
+    assert rec_flag(b_first, RF_STAMP_VALID) and not rec_flag(b_first, RF_SKEW_VALID), hex(b_first)
+    assert rec_flag(control, RF_STAMP_VALID) and rec_flag(control, RF_SKEW_VALID), hex(control)
+    # The third entry ages out with its stamp not exact
+    bench.jump_count(bench.count + ((age_threshold(bench.age_out) + 2) << SLOT_LO))
+    await bench.idle(4200)
+    aged = records_since(bench, since, ("solo", REASON_AGED))
+    assert [(rec >> 32) & SEQ_MASK for _, rec in aged] == [base + 2], aged
+    assert not rec_flag(aged[0][1], RF_STAMP_VALID)
+    await bench.finish()
+    assert bench.status().cnt_stamp_invalid == 2
+
+
+@cocotb.test()
+async def test_pairs_across_step(dut):
+    """A B-first pair across a step keeps A's own exact stamp with only the skew invalid, and an A-first pair
+    across a step reports A's stamp not exact."""
+    bench = Bench(dut, "across", 30_000)
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0B00_0000
+    await clear_of_mark(bench)
+    for offset in range(20):
+        await bench.send(Spec(LINE_B, base + offset, winner=1))
+        await bench.send(Spec(LINE_A, base + 0x100 + offset, winner=1))
+    await bench.idle(4)
+    bench.step_time(bench.rng.choice((1, -1)) * bench.rng.randint(10_000, 2 * NS_PER_SEC))
+    await bench.idle(4)
+    since = bench.cycle
+    stamps_before = len(bench.stamps)
+    for offset in range(20):
+        # Half of the line A copies were stamped before the step and arrive after it
+        await bench.send(Spec(LINE_A, base + offset, epoch_back=offset % 2))
+        await bench.send(Spec(LINE_B, base + 0x100 + offset))
+    await bench.drain()
+    own = dict(bench.stamps[stamps_before:])
+    for offset in range(20):
+        b_first = record_of(bench, base + offset, since)
+        assert rec_flag(b_first, RF_STAMP_VALID) and not rec_flag(b_first, RF_SKEW_VALID), hex(b_first)
+        assert (b_first >> 64) & ((1 << 96) - 1) == own[base + offset], "A's stamp not its own"
+        assert (b_first >> 8) & 0xF == (bench.epoch - offset % 2) % 16, "header epoch not A's"
+        a_first = record_of(bench, base + 0x100 + offset, since)
+        assert not rec_flag(a_first, RF_STAMP_VALID) and not rec_flag(a_first, RF_SKEW_VALID), hex(a_first)
+    assert kinds(bench, since) == Counter({("pair",): 40})
+    await bench.finish()
+    assert bench.status().cnt_stamp_invalid == 20
