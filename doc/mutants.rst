@@ -52,8 +52,9 @@ suite at seed 1 (``run.sh --find``), measured by that test's time in the unchang
 confirms on every run that this test alone still kills it. A row whose column holds ``-`` runs its whole suite at
 every seed as before. The build page gives the commands.
 
-"Killed" below names the first test that failed in the run of ``make mutants-ci`` with whole suites. Rows M20, M22 and M28 are killed
-by tests added after the first run of the first draw, and M39 by a test added after the first run of the second.
+"Killed" below names the first test that failed in the run of ``make mutants-ci`` with whole suites. Rows M20 and M28 are killed
+by tests added after the first run of the first draw, as M22 was before its line went, and M39 by a test added after
+the first run of the second.
 
 .. list-table::
    :header-rows: 1
@@ -154,9 +155,9 @@ by tests added after the first run of the first draw, and M39 by a test added af
        only set in the cycle after ``chk_set_r`` is loaded.
    * - M22
      - ``lh_ab_match``: an entry stamped exactly at the age-out cutoff counted as aged
-     - killed
-     - ``test_lh_ab_match.test_age_out_boundary``, which times scrub visits so that the cutoff lies 1 ns after,
-       exactly on, and 1 ns before an entry's stamp
+     - left the table
+     - killed by ``test_lh_ab_match.test_age_out_boundary``; the line went when age-out moved from the bus time
+       to the elapsed count, which has no cutoff compare
    * - M23
      - ``lh_ts_sub``: second added the wrong way
      - killed
@@ -281,8 +282,9 @@ when units were pipelined for timing margin. ``mutate.py relocate`` moves a row 
 its folder when a module was split, that still holds its old text. Three rows follow a line whose operands were
 renamed by that work, with the same operator fault on the renamed text: M18 (``step_amount`` became
 ``step_amount_r``), M35 (``mul_done`` became the port ``i_mul_done`` when the servo's sequencer was split out) and
-M39 (``alu_cin`` became the port ``o_alu_cin`` of the operand module). M01 and M02 left the table because their
-lines are gone, so the table holds 42 rows, 28 from the first draw and 14 from the second.
+M39 (``alu_cin`` became the port ``o_alu_cin`` of the operand module). M29 moved when the matcher took its
+elapsed count. M01, M02 and M22 left the table because their lines are gone, so the table holds 41 rows, 27 from the
+first draw and 14 from the second.
 
 The equivalence proofs use SymbiYosys's PDR engine alone. The ``.eqy`` files first also had a ``sat`` strategy,
 which eqy runs as a temporal induction whose base cases, with the options it passes on this machine's Yosys, are
