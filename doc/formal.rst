@@ -39,7 +39,8 @@ Results
 
 The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with
 the proofs running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the
-same table after a run.
+same table after a run. The matcher's figures were measured by the script that ``make formal`` runs for each
+proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the age rule.
 
 .. list-table::
    :header-rows: 1
@@ -152,13 +153,13 @@ same table after a run.
      - as built (4,096-slot window), payload SRAM cut open
      - prove, 2
      - pass
-     - 181
+     - 439 (with the age rule)
    * - ``lh_ab_match``
      - ``cover``
      - as built
      - cover, 8
      - pass
-     - 27
+     - 87 (with the age rule)
    * - ``lh_ptp_engine_dreq``
      - ``prove``
      - as built
@@ -397,6 +398,17 @@ entry is pending. Every record request leaves the record stage exactly four cycl
 a pair record for a pair and a one-sided record otherwise. Together with forwarding, so that no operation
 sees an entry that was already replaced, each message ends up in at most one record.
 
+Age-out is proved for every slot, not only the followed one. A scrub visit that finds a pending entry
+takes it as aged exactly when its age in slots, the slot number of ``i_elapsed`` in the visit's own cycle
+less the entry's install slot (mod 4,096), is above the threshold of ``age_out_ns`` in that cycle, with
+every value from 2,097,151 up giving 2,047. This holds whichever write the entry came from, including the
+write of the operation just ahead, which the read stage takes as not aged without a compare. The visit
+retires the entry exactly when it is aged or out of the window, and every install (with or without an
+eviction) keeps the slot number of ``i_elapsed`` in the cycle after its lookup. The checker keeps the
+count's slot number and ``age_out_ns`` of the last two cycles for this. The prover drives ``i_elapsed``
+freely, so the proof holds for any count, including ones that jump or go back, and for steps and sets of
+any kind, since the bus time plays no part.
+
 The checker also proves the invariants that tie the state flops, the SRAM copy of the write and the
 record pipeline to its own copies.
 
@@ -607,7 +619,10 @@ cycles with two resets in mid-traffic. The histogram unit runs at its built size
 its checker moves to another bin and histogram at every reset, and half of the samples are aimed at the
 followed bin so that it sees updates back to back. The test keeps its own scoreboards of the FIFOs and the
 lane router, and at the end checks that each checker followed at least ten items through, so that no
-assertion passed only for want of traffic.
+assertion passed only for want of traffic. The matcher's age rule is the exception. Its traffic is flushed or
+resynced every few hundred cycles, so scrub visits find a pending entry only a few times a run (9 and 19 at
+seeds 1 and 2) and never one old enough to retire. The test logs those counts without a minimum, and the
+same rule is checked with both outcomes by the matcher's own assertions in its unit tests.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 The harness also holds a completion unit behind a second burst writer and record FIFO. Its log has the
@@ -635,7 +650,8 @@ per second) or the feed receive units. The stamper proof checks when a stamp lea
 time, its flags or the decision latency, which the stamper's unit tests check against the model. The histogram
 proof follows bin counts only, not the header's totals, saturation flags, time or merged count. In the matcher
 the proofs do not check the late and window decisions or the record contents against a reference, which the
-matcher's unit tests do. In the counter they do not check that time advances by the right amount, the slew
+matcher's unit tests do. The exactness of table stamps, with its full-width mark age, is checked only by the
+matcher's own assertions and its unit tests, in simulation. In the counter they do not check that time advances by the right amount, the slew
 rate register, the addend clamp or the UTC offset, which the counter's unit tests do.
 
 In the record writer they do not cover the completion unit's interrupt moderation and counters. The burst

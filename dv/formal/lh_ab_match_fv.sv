@@ -1,7 +1,9 @@
-// Proof checker of lh_ab_match: forwarding at every distance and one record per message
+// Proof checker of lh_ab_match: forwarding at every distance, one record per message, and the age rule
 module lh_ab_match_fv (
     input logic                                                       i_clk,
     input logic                                                       i_rst_n,
+    input lh_pkg::elapsed_t                                           i_elapsed,
+    input logic                      [                     31:0]      age_out_ns,
     input logic                                                       o_rec_valid,
     input lh_pkg::rec_t                                               o_rec,
     input logic                                                       clear_table,
@@ -14,6 +16,9 @@ module lh_ab_match_fv (
     input lh_match_pkg::slot_state_e                                  cur_state,
     input lh_match_pkg::entry_t                                       cur_entry,
     input logic                                                       is_lookup,
+    input logic                                                       is_scrub,
+    input logic                                                       cur_aged,
+    input logic                                                       in_window,
     input logic                                                       do_install,
     input logic                                                       do_evict,
     input logic                                                       do_pair,
@@ -54,6 +59,12 @@ module lh_ab_match_fv (
   logic [REC_LATENCY-1:0] req_valid_r;
   logic [REC_LATENCY-1:0] req_pair_r;
 
+  // Elapsed slot number and age-out time of the last two cycles
+  logic [1:0][SLOT_W-1:0] slot_past_r;
+  logic [1:0][31:0] age_past_r;
+  logic [SLOT_W-1:0] visit_age;
+  logic [SLOT_W-1:0] visit_threshold;
+
   logic wr_here;
   logic s2_here;
   slot_state_e expect_state;
@@ -80,6 +91,16 @@ module lh_ab_match_fv (
   end
 
   assign checking = started_r && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    slot_past_r <= {slot_past_r[0], i_elapsed.count[SLOT_LO+:SLOT_W]};
+    age_past_r  <= {age_past_r[0], age_out_ns};
+  end
+
+  // A visit resolving now was started two cycles ago. The threshold is the age-out time in whole
+  // slots, with every time from 2^21 - 1 ns up giving 2,047.
+  assign visit_age = slot_past_r[1] - cur_entry.installed;
+  assign visit_threshold = age_past_r[1] >= 32'd2_097_151 ? SLOT_W'(2047) : SLOT_W'(age_past_r[1] >> SLOT_LO);
 
   // Reference view of the followed slot, written where the table is written
   always_ff @(posedge i_clk) begin
@@ -188,6 +209,16 @@ module lh_ab_match_fv (
         a_report_pending : assert (s2_valid_r && cur_state == SLOT_PENDING);
       end
 
+      // Age-out on the elapsed count and the clamped age-out time of the visit's own cycle, whichever
+      // write the entry came from, and the install slot of the cycle after the lookup
+      if (is_scrub && cur_state == SLOT_PENDING) begin
+        a_age_rule : assert (cur_aged == (visit_age > visit_threshold));
+        a_retire_rule : assert (do_retire == (cur_aged || !in_window));
+      end
+      if (do_install || do_evict) begin
+        a_install_slot : assert (wr_nxt.entry.installed == slot_past_r[0]);
+      end
+
       // One record out per request, four cycles later, of the kind asked for
       a_rec_out : assert (o_rec_valid == req_valid_r[REC_LATENCY-1]);
       if (o_rec_valid) begin
@@ -230,6 +261,9 @@ module lh_ab_match_fv (
                           cur_state == SLOT_PENDING && do_pair);
       c_evict : cover (s2_here && do_evict);
       c_retire : cover (s2_here && do_retire);
+      c_retire_aged : cover (s2_here && do_retire && in_window);
+      c_kept_young :
+      cover (s2_here && is_scrub && cur_state == SLOT_PENDING && !do_retire && visit_age != '0);
     end
   end
 
@@ -238,6 +272,8 @@ endmodule
 bind lh_ab_match lh_ab_match_fv u_fv (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
+    .i_elapsed   (i_elapsed),
+    .age_out_ns  (i_cfg.age_out_ns),
     .o_rec_valid (o_rec_valid),
     .o_rec       (o_rec),
     .clear_table (clear_table),
@@ -250,6 +286,9 @@ bind lh_ab_match lh_ab_match_fv u_fv (
     .cur_state   (cur_state),
     .cur_entry   (cur_entry),
     .is_lookup   (is_lookup),
+    .is_scrub    (is_scrub),
+    .cur_aged    (cur_aged),
+    .in_window   (in_window),
     .do_install  (do_install),
     .do_evict    (do_evict),
     .do_pair     (do_pair),

@@ -2,6 +2,8 @@
 module lh_ab_match_sva (
     input logic                                                  i_clk,
     input logic                                                  i_rst_n,
+    input lh_pkg::elapsed_t                                      i_elapsed,
+    input logic                      [                     31:0] age_out_ns,
     input logic                                                  o_rec_valid,
     input lh_pkg::rec_t                                          o_rec,
     input logic                                                  clear_table,
@@ -12,6 +14,9 @@ module lh_ab_match_sva (
     input lh_match_pkg::slot_state_e                             cur_state,
     input lh_match_pkg::entry_t                                  cur_entry,
     input logic                                                  is_lookup,
+    input logic                                                  is_scrub,
+    input logic                                                  cur_aged,
+    input logic                                                  in_window,
     input logic                                                  do_install,
     input logic                                                  do_evict,
     input logic                                                  do_pair,
@@ -48,9 +53,17 @@ module lh_ab_match_sva (
   entry_t expect_entry;
   logic consumes;
   logic reports_entry;
+  logic [1:0][SLOT_W-1:0] slot_past_r;
+  logic [1:0][31:0] age_past_r;
+  logic [SLOT_W-1:0] visit_age;
+  logic [SLOT_W-1:0] visit_threshold;
   int unsigned fwd_checks;
+  int unsigned aged_retires;
+  int unsigned age_checks;
 
   initial fwd_checks = 0;
+  initial aged_retires = 0;
+  initial age_checks = 0;
 
   // Followed slot
   always_ff @(posedge i_clk) begin
@@ -106,6 +119,25 @@ module lh_ab_match_sva (
     end
   end
 
+  // Elapsed slot number and age-out time of the last two cycles
+  always_ff @(posedge i_clk) begin
+    slot_past_r <= {slot_past_r[0], i_elapsed.count[SLOT_LO+:SLOT_W]};
+    age_past_r  <= {age_past_r[0], age_out_ns};
+  end
+
+  assign visit_age = slot_past_r[1] - cur_entry.installed;
+  assign visit_threshold = age_past_r[1] >= 32'd2_097_151 ? SLOT_W'(2047) : SLOT_W'(age_past_r[1] >> SLOT_LO);
+
+  // Visits that checked an entry's age, and retirements by age, for the testbench
+  always @(posedge i_clk) begin
+    if (i_rst_n && is_scrub && cur_state == SLOT_PENDING) begin
+      age_checks <= age_checks + 1;
+    end
+    if (i_rst_n && is_scrub && cur_state == SLOT_PENDING && cur_aged && in_window) begin
+      aged_retires <= aged_retires + 1;
+    end
+  end
+
   assign wr_here = wr_r.en && wr_r.idx == slot_r;
   assign s2_here = chosen_r && written_r && s2_valid_r && s2_idx_r == slot_r;
   assign expect_state = wr_here ? wr_r.state : shadow_state_r;
@@ -147,6 +179,18 @@ module lh_ab_match_sva (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reports_entry |-> s2_valid_r && cur_state == SLOT_PENDING);
 
+  // Age-out on the elapsed count and the clamped age-out time of the visit's own cycle, and the
+  // install slot of the cycle after the lookup
+  a_age_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_scrub && cur_state == SLOT_PENDING |-> cur_aged == (visit_age > visit_threshold));
+  a_retire_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      is_scrub && cur_state == SLOT_PENDING |-> do_retire == (cur_aged || !in_window));
+  a_install_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      do_install || do_evict |-> wr_nxt.entry.installed == slot_past_r[0]);
+
   // One record out per request, four cycles later, of the kind asked for
   a_rec_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -161,6 +205,8 @@ endmodule
 bind lh_ab_match lh_ab_match_sva u_sva (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
+    .i_elapsed  (i_elapsed),
+    .age_out_ns (i_cfg.age_out_ns),
     .o_rec_valid(o_rec_valid),
     .o_rec      (o_rec),
     .clear_table(clear_table),
@@ -171,6 +217,9 @@ bind lh_ab_match lh_ab_match_sva u_sva (
     .cur_state  (cur_state),
     .cur_entry  (cur_entry),
     .is_lookup  (is_lookup),
+    .is_scrub   (is_scrub),
+    .cur_aged   (cur_aged),
+    .in_window  (in_window),
     .do_install (do_install),
     .do_evict   (do_evict),
     .do_pair    (do_pair),

@@ -199,6 +199,7 @@ module tb_lh_formal_sva;
 
   // Matcher
   logic [$bits(tod_bus_t)-1:0] tod;
+  logic [$bits(elapsed_t)-1:0] elapsed;
   logic flush;
   logic resync;
   logic scrub_en;
@@ -227,6 +228,7 @@ module tb_lh_formal_sva;
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_tod      (tod_bus_t'(tod)),
+      .i_elapsed  (elapsed_t'(elapsed)),
       .i_cfg      (match_cfg),
       .i_msg_valid(match_valid),
       .o_msg_ready(match_ready),

@@ -61,6 +61,9 @@ class Bench:
         self.rng = random.Random(f"formal-sva-{cocotb.RANDOM_SEED}")
         self.sec = 7
         self.ns = 999_990_000
+        # The matcher's elapsed count, moved on now and then by whole slots, from a stream of its own
+        self.elapsed_rng = random.Random(f"formal-sva-elapsed-{cocotb.RANDOM_SEED}")
+        self.elapsed = self.elapsed_rng.getrandbits(40)
         self.fifo_models = [deque(), deque()]
         self.lane_heads = [None] * N_LANES
         self.route_expect = [deque() for _ in range(N_FEEDS)]
@@ -114,6 +117,7 @@ class Bench:
         dut.scrub_en.value = 1
         dut.age_out_ns.value = 3000
         dut.tod.value = tod_of(self.sec, self.ns)
+        dut.elapsed.value = self.elapsed << 65
         dut.match_msg.value = 0
         dut.match_rec_level.value = 0
         dut.dreq_every.value = 1
@@ -317,6 +321,10 @@ class Bench:
             self.ns -= 1_000_000_000
             self.sec += 1
         dut.tod.value = tod_of(self.sec, self.ns)
+        self.elapsed += CYCLE_NS
+        if self.elapsed_rng.random() < 0.002:
+            self.elapsed += self.elapsed_rng.randrange(1, 4) << 10
+        dut.elapsed.value = self.elapsed << 65
         if rng.random() < 0.004:
             self.seq_base = (self.seq_base + rng.randrange(1, 24)) & 0xFFFF_FFFF
         offered = rng.random() < 0.6
@@ -682,3 +690,9 @@ async def proof_properties_under_random_traffic(dut):
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
         assert count >= 10, f"only {count} {name} followed"
+
+    # The matcher's traffic here leaves few entries pending where its scrubber visits, and none long enough to
+    # age out, because flushes and resyncs come every few hundred cycles. These counts are only logged, and the
+    # matcher's unit tests check the age rule with both outcomes.
+    dut._log.info("matcher age checks %d, retirements by age %d", counter(dut.u_match.u_sva.age_checks),
+                  counter(dut.u_match.u_sva.aged_retires))
