@@ -197,7 +197,7 @@ A table entry keeps only the low 8 bits of its stamp's seconds and the low 30 bi
 so none are lost). When an entry goes into a record, the full seconds are rebuilt from the time on ``i_tod`` in
 cycle c + 2, for the operation of cycle c: the rebuilt seconds are the latest value at or before the bus seconds
 whose low 8 bits match. This is exact while the entry is younger than 256 s and no step or set has happened since
-it was installed. An incoming message always keeps its own full stamp.
+it was stamped. An incoming message always keeps its own full stamp.
 
 **Exactness.** An incoming message is always exact. A table entry's stamp (the pending entry of a pair, or the
 entry of an aged-by-sequence or aged record) is judged on ``i_tod`` and ``i_elapsed`` of cycle c + 2, the cycle
@@ -208,7 +208,7 @@ whose bus rebuilds its seconds. It is exact when both of these hold:
   (N - I) mod 4,096 < M, where N is the slot number of the count, I the install slot and
   M = min((count >> 10) - (mark >> 10), 4,096), taken at the full 64-bit width.
 
-The second rule catches the 4-bit epoch coming round again after 16 steps or sets, which entries now outlive.
+The second rule catches the 4-bit epoch coming round again after 16 steps or sets, which pending entries outlive.
 Because it works in slots, an entry installed in the 1,024 ns slot of the step or set counts as older than it,
 whichever side of it the entry was installed. So the rule can take exactness from a stamp that had it, but never
 gives exactness to one that lacks it. For example, a set at elapsed count 5,000,000,000 lies in the slot from
@@ -353,8 +353,9 @@ pending entries to ``cnt_flushed``. Resync also clears the valid bit of H. The c
 cycles p - 1 and p. Every operation started in cycle p - 1 or earlier is handled against the table before the
 command, and any entry it installs is counted in ``cnt_flushed``. Every operation started in cycle p or later sees
 the emptied table. Records of the earlier operations still leave as usual. The dropped entries make no record and
-never age out, and a later copy of one of their sequences installs as a new entry, which ages from its own install. Neither command stalls a lookup. The
-status shows ``pending`` of 0 and the new ``cnt_flushed`` from cycle p + 3, and a cleared H from cycle p + 2. A pulse of both at once acts as resync.
+never age out, and a later copy of one of their sequences installs as a new entry, which ages from its own
+install. Neither command stalls a lookup. The status shows ``pending`` of 0 and the new ``cnt_flushed`` from cycle
+p + 3, and a cleared H from cycle p + 2. A pulse of both at once acts as resync.
 
 Reset
 -----
