@@ -1,0 +1,186 @@
+// Proof checker of lh_ptp_parse: one outcome per frame, at a fixed distance from its last beat
+module lh_ptp_parse_fv (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_rx_tvalid,
+    input logic                    i_rx_tlast,
+    input logic                    o_msg_valid,
+    input lh_pkg::ptp_msg_t        o_msg,
+    input lh_parse_pkg::parse_sts_t o_sts,
+    input logic                    rx_valid_r,
+    input logic                    rx_last_r,
+    input logic                    held_valid_r,
+    input logic                    held_last_r,
+    input logic                    judge_valid_r,
+    input logic                    outcome_valid_r,
+    input lh_parse_pkg::outcome_e  outcome_r
+);
+
+  import lh_pkg::*;
+  import lh_parse_pkg::*;
+
+  // Last beats 1 to 5 cycles ago. The outcome goes out 4 cycles after the last beat and is counted 5 cycles after.
+  localparam int OUT_AT = 4;
+  localparam int COUNT_AT = 5;
+
+  logic started_r = 1'b0;
+  logic checking;
+  logic counting;
+  logic last_beat;
+  logic [COUNT_AT:1] last_r;
+  logic live_r;
+
+  // Counters of this cycle and the one before
+  logic [N_OUTCOMES-1:0][CNT_W-1:0] counts;
+  logic [N_OUTCOMES-1:0][CNT_W-1:0] counts_r;
+  logic [CNT_W-1:0] frames_r;
+  logic [N_OUTCOMES-1:0] moved;
+  logic [N_OUTCOMES-1:0] unmoved;
+  logic [$clog2(N_OUTCOMES+1)-1:0] moves;
+
+  // Outputs of the cycle before
+  logic msg_r;
+  logic [3:0] msg_type_r;
+  logic drop_r;
+  logic described;
+  logic dropped;
+
+  // Start in reset
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  assign checking = started_r && i_rst_n;
+  assign counting = checking && live_r;
+  assign last_beat = i_rx_tvalid && i_rx_tlast;
+
+  // Frame ends, dropped by reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r <= '0;
+    end else begin
+      last_r <= {last_r[COUNT_AT-1:1], last_beat};
+    end
+    live_r <= i_rst_n;
+  end
+
+  // Counter changes
+  always_comb begin
+    counts[OUT_SYNC] = o_sts.cnt_sync;
+    counts[OUT_FOLLOW_UP] = o_sts.cnt_follow_up;
+    counts[OUT_DELAY_RESP] = o_sts.cnt_delay_resp;
+    counts[OUT_MAC_ERR] = o_sts.cnt_mac_err;
+    counts[OUT_TRUNCATED] = o_sts.cnt_truncated;
+    counts[OUT_VERSION] = o_sts.cnt_version;
+    counts[OUT_BAD_NS] = o_sts.cnt_bad_ns;
+    counts[OUT_FRAGMENT] = o_sts.cnt_fragment;
+    counts[OUT_IPV6_EXT] = o_sts.cnt_ipv6_ext;
+    counts[OUT_NON_PTP] = o_sts.cnt_non_ptp;
+    counts[OUT_ANNOUNCE] = o_sts.cnt_announce;
+    counts[OUT_SIGNALING] = o_sts.cnt_signaling;
+    counts[OUT_MANAGEMENT] = o_sts.cnt_management;
+    counts[OUT_PDELAY] = o_sts.cnt_pdelay;
+    counts[OUT_OTHER_TYPE] = o_sts.cnt_other_type;
+    moves = '0;
+    for (int index = 0; index < N_OUTCOMES; index++) begin
+      moved[index] = counts[index] == counts_r[index] + CNT_W'(1);
+      unmoved[index] = counts[index] == counts_r[index];
+      moves = moves + $bits(moves)'(moved[index]);
+    end
+  end
+
+  assign described = moved[OUT_SYNC] || moved[OUT_FOLLOW_UP] || moved[OUT_DELAY_RESP];
+  assign dropped = moved[OUT_MAC_ERR] || moved[OUT_TRUNCATED] || moved[OUT_VERSION] || moved[OUT_BAD_NS] ||
+      moved[OUT_FRAGMENT] || moved[OUT_IPV6_EXT];
+
+  always_ff @(posedge i_clk) begin
+    counts_r <= counts;
+    frames_r <= o_sts.cnt_frames;
+    msg_r <= o_msg_valid;
+    msg_type_r <= o_msg.msg_type;
+    drop_r <= o_sts.evt_drop;
+  end
+
+  always_comb begin
+    if (checking) begin
+      // A descriptor or drop pulse comes exactly four cycles after a last beat, never both
+      a_msg_when : assert (!o_msg_valid || last_r[OUT_AT]);
+      a_drop_when : assert (!o_sts.evt_drop || last_r[OUT_AT]);
+      a_msg_not_drop : assert (!(o_msg_valid && o_sts.evt_drop));
+
+      // Pipeline stages hold exactly the frame ends on their way
+      a_rx_stage : assert ((rx_valid_r && rx_last_r) == last_r[1]);
+      a_held_stage : assert ((held_valid_r && held_last_r) == last_r[2]);
+      a_judge_stage : assert (judge_valid_r == last_r[3]);
+      a_outcome_stage : assert (outcome_valid_r == last_r[OUT_AT]);
+      a_outcome_range : assert (int'(outcome_r) < N_OUTCOMES);
+    end
+
+    // A frame counts once, in exactly one outcome counter and in CNT_FRAMES, five cycles after its last beat
+    if (counting) begin
+      a_count_step : assert ((moved | unmoved) == '1);
+      a_count_one : assert (moves == $bits(moves)'(last_r[COUNT_AT]));
+      a_frames_step : assert (o_sts.cnt_frames == frames_r + CNT_W'(last_r[COUNT_AT]));
+
+      // The descriptor's frame counts as its message type, and a dropped frame as a drop
+      a_count_msg : assert (msg_r == described);
+      a_count_drop : assert (drop_r == dropped);
+      if (msg_r) begin
+        a_count_sync : assert (moved[OUT_SYNC] == (msg_type_r == PTP_SYNC));
+        a_count_follow_up : assert (moved[OUT_FOLLOW_UP] == (msg_type_r == PTP_FOLLOW_UP));
+        a_count_delay_resp : assert (moved[OUT_DELAY_RESP] == (msg_type_r == PTP_DELAY_RESP));
+      end
+    end
+
+    // Reset clears the counters
+    if (checking && !live_r) begin
+      a_reset_frames : assert (o_sts.cnt_frames == '0);
+      a_reset_counts : assert (counts == '0);
+    end
+  end
+
+  // Reachability of the cases above
+  always_comb begin
+    if (checking) begin
+      c_sync : cover (o_msg_valid && o_msg.msg_type == PTP_SYNC);
+      c_delay_resp : cover (o_msg_valid && o_msg.msg_type == PTP_DELAY_RESP);
+      c_drop : cover (o_sts.evt_drop);
+      c_back_to_back : cover (last_r[OUT_AT] && last_r[OUT_AT-1] && last_r[OUT_AT-2]);
+    end
+    if (started_r) begin
+      c_reset_in_flight : cover (!i_rst_n && last_r != '0);
+    end
+  end
+
+  for (genvar index = 0; index < N_OUTCOMES; index++) begin : g_cover
+    always_comb begin
+      if (counting) begin
+        c_count : cover (moved[index]);
+      end
+    end
+  end
+
+endmodule
+
+bind lh_ptp_parse lh_ptp_parse_fv u_fv (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_rx_tvalid    (i_rx_tvalid),
+    .i_rx_tlast     (i_rx_tlast),
+    .o_msg_valid    (o_msg_valid),
+    .o_msg          (o_msg),
+    .o_sts          (o_sts),
+    .rx_valid_r     (rx_valid_r),
+    .rx_last_r      (rx_last_r),
+    .held_valid_r   (held_valid_r),
+    .held_last_r    (held_last_r),
+    .judge_valid_r  (judge_valid_r),
+    .outcome_valid_r(outcome_valid_r),
+    .outcome_r      (outcome_r)
+);
