@@ -1,0 +1,381 @@
+// Concurrent assertions of the lh_ts_tx proof, for simulation
+module lh_ts_tx_sva (
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input lh_tstx_pkg::tstx_cfg_t     i_cfg,
+    input logic                       i_dreq_req,
+    input logic                       o_dreq_busy,
+    input logic                       o_dreq_sent_valid,
+    input logic [lh_pkg::PTP_SEQ_W-1:0] o_dreq_sent_seq,
+    input logic                       o_dreq_done_valid,
+    input lh_pkg::dreq_done_t         o_dreq_done,
+    input logic                       o_tx_tvalid,
+    input logic                       i_tx_tready,
+    input logic                       o_tx_tlast,
+    input logic                       i_tx_sof_valid,
+    input lh_tstx_pkg::tstx_sts_t     o_sts,
+    input logic [1:0]                 state_r,
+    input logic                       start_r,
+    input logic [2:0]                 beats_left_r,
+    input logic                       first_beat_r,
+    input logic [31:0]                remain_r,
+    input logic [31:0]                timeout_r,
+    input logic                       armed_r,
+    input logic                       sof_take,
+    input logic                       sof_seen_r,
+    input logic                       cap_valid_r,
+    input logic                       part_valid_r,
+    input logic                       sum_valid_r,
+    input logic                       ival_valid_r,
+    input logic                       add_stage_r,
+    input logic                       add_valid,
+    input logic                       t3_valid_r,
+    input logic [3:0]                 settle_r,
+    input logic [2:0]                 wait_r,
+    input logic                       cfg_changed
+);
+
+  import lh_pkg::*;
+  import lh_tstx_pkg::*;
+
+  // Unit states
+  localparam logic [1:0] ST_IDLE = 2'd0;
+  localparam logic [1:0] ST_BUILD = 2'd1;
+  localparam logic [1:0] ST_SEND = 2'd2;
+  localparam logic [1:0] ST_WAIT = 2'd3;
+
+  // Checker phases of a request
+  localparam logic [1:0] P_IDLE = 2'd0;
+  localparam logic [1:0] P_BUILD = 2'd1;
+  localparam logic [1:0] P_SEND = 2'd2;
+  localparam logic [1:0] P_WAIT = 2'd3;
+
+  // Bound terms in cycles
+  localparam int BUILD_CYCLES = 8;
+  localparam int SETTLE_CYCLES = 15;
+  localparam int MIN_BEATS = 4;
+  localparam int MAX_BEATS = 7;
+  localparam int REPORT_CYCLES = 8;
+  localparam int T3_CYCLES = 7;
+  localparam int WIDE_W = 34;
+
+  // Frame registers, everything in the configuration but the latency and the timeout
+  typedef struct packed {
+    logic [1:0]           transport;
+    logic                 vlan_en;
+    logic [2:0]           vlan_pcp;
+    logic [11:0]          vlan_vid;
+    logic [47:0]          dst_mac;
+    logic [47:0]          src_mac;
+    logic [31:0]          src_ip4;
+    logic [31:0]          dst_ip4;
+    logic [127:0]         src_ip6;
+    logic [127:0]         dst_ip6;
+    logic [5:0]           dscp;
+    logic [7:0]           hop_limit;
+    logic [15:0]          udp_src_port;
+    logic [PORT_ID_W-1:0] own_port;
+    logic [7:0]           domain;
+  } frame_cfg_t;
+
+  logic take;
+  logic beat;
+  logic stall;
+  logic [1:0] phase_r;
+  logic sent_r;
+  logic [PTP_SEQ_W-1:0] seq_r;
+
+  // Register changes
+  frame_cfg_t cfg_now;
+  frame_cfg_t cfg_r;
+  logic changed;
+  logic [3:0] still_r;
+  logic [3:0] still;
+  logic [31:0] timeout_copy_r;
+
+  // Request, frame and report ages
+  logic [3:0] build_age_r;
+  logic [2:0] beats_r;
+  logic [WIDE_W-1:0] limit_r;
+  logic [WIDE_W-1:0] wait_age_r;
+  logic [3:0] sof_age_r;
+  logic [WIDE_W-1:0] waited;
+  logic [WIDE_W-1:0] remain_want;
+  logic [3:0] frame_beats;
+
+  int unsigned reports_ok;
+  int unsigned reports_abandoned;
+  int unsigned bounds_met;
+  int unsigned stalls_seen;
+
+  assign take = i_dreq_req && !o_dreq_busy;
+  assign beat = o_tx_tvalid && i_tx_tready;
+  assign stall = o_tx_tvalid && !i_tx_tready;
+
+  always_comb begin
+    cfg_now.transport = i_cfg.transport;
+    cfg_now.vlan_en = i_cfg.vlan_en;
+    cfg_now.vlan_pcp = i_cfg.vlan_pcp;
+    cfg_now.vlan_vid = i_cfg.vlan_vid;
+    cfg_now.dst_mac = i_cfg.dst_mac;
+    cfg_now.src_mac = i_cfg.src_mac;
+    cfg_now.src_ip4 = i_cfg.src_ip4;
+    cfg_now.dst_ip4 = i_cfg.dst_ip4;
+    cfg_now.src_ip6 = i_cfg.src_ip6;
+    cfg_now.dst_ip6 = i_cfg.dst_ip6;
+    cfg_now.dscp = i_cfg.dscp;
+    cfg_now.hop_limit = i_cfg.hop_limit;
+    cfg_now.udp_src_port = i_cfg.udp_src_port;
+    cfg_now.own_port = i_cfg.own_port;
+    cfg_now.domain = i_cfg.domain;
+  end
+
+  // Cycles since the last frame register change, held at 15. Reset counts as a change.
+  assign changed = cfg_now != cfg_r;
+  assign still = changed ? 4'd0 : still_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r <= cfg_now;
+    timeout_copy_r <= i_cfg.timeout;
+    if (!i_rst_n || changed) begin
+      still_r <= 4'd1;
+    end else if (still_r != 4'(SETTLE_CYCLES)) begin
+      still_r <= still_r + 4'd1;
+    end
+  end
+
+  // Phase of the request in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= P_IDLE;
+      sent_r <= 1'b0;
+      build_age_r <= '0;
+      beats_r <= '0;
+      limit_r <= '0;
+      wait_age_r <= '0;
+    end else begin
+      sent_r <= take;
+      case (phase_r)
+        P_IDLE: begin
+          if (take) begin
+            phase_r <= P_BUILD;
+            build_age_r <= 4'd1;
+            beats_r <= '0;
+          end
+        end
+        P_BUILD, P_SEND: begin
+          if (phase_r == P_BUILD && build_age_r != '1) begin
+            build_age_r <= build_age_r + 4'd1;
+          end
+          if (beat) begin
+            beats_r <= beats_r + 3'd1;
+            phase_r <= P_SEND;
+          end
+          if (beat && o_tx_tlast) begin
+            phase_r <= P_WAIT;
+            limit_r <= WIDE_W'(timeout_copy_r) + WIDE_W'(REPORT_CYCLES);
+            wait_age_r <= WIDE_W'(1);
+          end
+        end
+        default: begin
+          if (o_dreq_done_valid) begin
+            phase_r <= P_IDLE;
+          end else begin
+            wait_age_r <= wait_age_r + WIDE_W'(1);
+          end
+        end
+      endcase
+    end
+  end
+
+  // Sequence of the request, and cycles since its sideband was taken, held at 15
+  always_ff @(posedge i_clk) begin
+    if (o_dreq_sent_valid) begin
+      seq_r <= o_dreq_sent_seq;
+    end
+    if (!i_rst_n) begin
+      sof_age_r <= '0;
+    end else if (sof_take) begin
+      sof_age_r <= 4'd1;
+    end else if (sof_age_r != '0 && sof_age_r != '1) begin
+      sof_age_r <= sof_age_r + 4'd1;
+    end
+  end
+
+  assign frame_beats = 4'(beats_r) + 4'(beats_left_r);
+
+  // Timeout count the unit should hold in the cycles after the last beat
+  assign waited = wait_age_r - WIDE_W'(1);
+  assign remain_want = (waited >= limit_r - WIDE_W'(REPORT_CYCLES)) ? '0 :
+      limit_r - WIDE_W'(REPORT_CYCLES) - waited;
+
+  // Reports, reports at the bound, and stalls seen, for the testbench
+  initial begin
+    reports_ok = 0;
+    reports_abandoned = 0;
+    bounds_met = 0;
+    stalls_seen = 0;
+  end
+  always @(posedge i_clk) begin
+    if (i_rst_n && o_dreq_done_valid && phase_r == P_WAIT) begin
+      if (o_dreq_done.ok) begin
+        reports_ok <= reports_ok + 1;
+      end else begin
+        reports_abandoned <= reports_abandoned + 1;
+      end
+    end
+    if (i_rst_n && phase_r == P_BUILD && o_tx_tvalid && build_age_r >= 4'(BUILD_CYCLES) &&
+        still >= 4'(SETTLE_CYCLES)) begin
+      bounds_met <= bounds_met + 1;
+    end
+    if (i_rst_n && phase_r == P_SEND && stall) begin
+      stalls_seen <= stalls_seen + 1;
+    end
+  end
+
+  // One request at a time, announced in the next cycle, busy until its report
+  a_take_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> phase_r == P_IDLE);
+  a_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_busy == (phase_r != P_IDLE));
+  a_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_sent_valid == sent_r);
+
+  // Beats only for a request whose frame is not complete, and 4 to 7 of them with tlast on the last
+  a_beat_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid |-> phase_r inside {P_BUILD, P_SEND});
+  a_beat_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_SEND |-> o_tx_tvalid);
+  a_beats_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat && o_tx_tlast |-> beats_r >= 3'(MIN_BEATS - 1));
+  a_beats_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat && !o_tx_tlast |-> beats_r < 3'(MAX_BEATS - 1));
+
+  // One report, after the last beat, for this request, and an abandon only with it
+  a_done_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_done_valid |-> phase_r == P_WAIT);
+  a_done_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_done_valid |-> o_dreq_done.seq_id == seq_r);
+  a_seq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != P_IDLE && !o_dreq_sent_valid |-> o_dreq_sent_seq == seq_r);
+  a_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sts.evt_abandon |-> o_dreq_done_valid && !o_dreq_done.ok);
+
+  // Bound: the first beat by max(r + 8, c + 15), the report by L + T + 8
+  a_first_beat_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == P_BUILD && build_age_r >= 4'(BUILD_CYCLES) && still >= 4'(SETTLE_CYCLES) |-> o_tx_tvalid);
+  a_report_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_WAIT |-> wait_age_r <= limit_r);
+
+  // Unit state against the phase
+  a_state_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_IDLE) == (phase_r == P_IDLE || o_dreq_done_valid));
+  a_state_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_BUILD) == (phase_r == P_BUILD && !o_tx_tvalid));
+  a_state_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_WAIT) == (phase_r == P_WAIT && !o_dreq_done_valid));
+  a_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r == sent_r);
+  a_build_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_BUILD |-> sent_r == (build_age_r == 4'd1));
+  a_build_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_BUILD |-> beats_r == '0);
+
+  // Settle and request waits
+  a_cfg_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) timeout_r == timeout_copy_r);
+  a_cfg_changed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) changed == cfg_changed);
+  a_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) still_r != '0);
+  a_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settle_r == ((still_r >= 4'd14) ? 4'd0 : 4'd14 - still_r));
+  a_build_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == P_BUILD && build_age_r >= 4'd2 |->
+      wait_r == ((build_age_r >= 4'd7) ? 3'd0 : 3'(4'd7 - build_age_r)));
+
+  // Beats of the frame in flight
+  a_send_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SEND |-> beats_left_r != '0);
+  a_send_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SEND |-> frame_beats inside {4'd4, 4'd6, 4'd7});
+  a_send_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SEND |-> first_beat_r == (beats_r == '0));
+
+  // Timeout count after the last beat
+  a_wait_remain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_WAIT |-> WIDE_W'(remain_r) == remain_want);
+  a_wait_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_WAIT |-> limit_r >= WIDE_W'(REPORT_CYCLES));
+
+  // Sideband window and the t3 pipeline
+  a_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_SEND && !first_beat_r) || state_r == ST_WAIT |-> armed_r == !sof_seen_r);
+  a_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((state_r == ST_SEND && !first_beat_r) || state_r == ST_WAIT) |-> !armed_r && !sof_seen_r);
+  a_t3_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t3_valid_r |-> sof_seen_r);
+  a_sof_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sof_seen_r && !t3_valid_r |-> sof_age_r >= 4'd1 && sof_age_r < 4'(T3_CYCLES));
+  a_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sof_seen_r && !t3_valid_r |-> cap_valid_r == (sof_age_r == 4'd1) && part_valid_r == (sof_age_r == 4'd2) &&
+      sum_valid_r == (sof_age_r == 4'd3) && ival_valid_r == (sof_age_r == 4'd4) &&
+      add_stage_r == (sof_age_r == 4'd5) && add_valid == (sof_age_r == 4'd6));
+  a_sof_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sof_seen_r && !t3_valid_r && state_r == ST_WAIT |->
+      wait_age_r <= limit_r - WIDE_W'(REPORT_CYCLES) + WIDE_W'(sof_age_r));
+  a_idle_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(sof_seen_r && !t3_valid_r) |->
+      !cap_valid_r && !part_valid_r && !sum_valid_r && !ival_valid_r && !add_stage_r && !add_valid);
+
+endmodule
+
+bind lh_ts_tx lh_ts_tx_sva u_sva (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_cfg            (i_cfg),
+    .i_dreq_req       (i_dreq_req),
+    .o_dreq_busy      (o_dreq_busy),
+    .o_dreq_sent_valid(o_dreq_sent_valid),
+    .o_dreq_sent_seq  (o_dreq_sent_seq),
+    .o_dreq_done_valid(o_dreq_done_valid),
+    .o_dreq_done      (o_dreq_done),
+    .o_tx_tvalid      (o_tx_tvalid),
+    .i_tx_tready      (i_tx_tready),
+    .o_tx_tlast       (o_tx_tlast),
+    .i_tx_sof_valid   (i_tx_sof_valid),
+    .o_sts            (o_sts),
+    .state_r          (state_r),
+    .start_r          (start_r),
+    .beats_left_r     (beats_left_r),
+    .first_beat_r     (first_beat_r),
+    .remain_r         (remain_r),
+    .timeout_r        (timeout_r),
+    .armed_r          (armed_r),
+    .sof_take         (sof_take),
+    .sof_seen_r       (sof_seen_r),
+    .cap_valid_r      (cap_valid_r),
+    .part_valid_r     (part_valid_r),
+    .sum_valid_r      (sum_valid_r),
+    .ival_valid_r     (ival_valid_r),
+    .add_stage_r      (u_t3_add.valid_1_r),
+    .add_valid        (add_valid),
+    .t3_valid_r       (t3_valid_r),
+    .settle_r         (u_frame.settle_r),
+    .wait_r           (u_frame.wait_r),
+    .cfg_changed      (u_frame.cfg_changed)
+);
