@@ -209,7 +209,7 @@ module lh_ts_tx_sva (
   assign remain_want = (waited >= limit_r - WIDE_W'(REPORT_CYCLES)) ? '0 :
       limit_r - WIDE_W'(REPORT_CYCLES) - waited;
 
-  // Reports, reports at the bound, and stalls seen, for the testbench
+  // Reports, first beats taken at or past the bound, and stalls seen, for the testbench
   initial begin
     reports_ok = 0;
     reports_abandoned = 0;
@@ -224,8 +224,7 @@ module lh_ts_tx_sva (
         reports_abandoned <= reports_abandoned + 1;
       end
     end
-    if (i_rst_n && phase_r == P_BUILD && o_tx_tvalid && build_age_r >= 4'(BUILD_CYCLES) &&
-        still >= 4'(SETTLE_CYCLES)) begin
+    if (i_rst_n && phase_r == P_BUILD && beat && build_age_r >= 4'(BUILD_CYCLES) && still >= 4'(SETTLE_CYCLES)) begin
       bounds_met <= bounds_met + 1;
     end
     if (i_rst_n && phase_r == P_SEND && stall) begin

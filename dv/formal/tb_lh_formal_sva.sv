@@ -868,4 +868,92 @@ module tb_lh_formal_sva;
       .o_sts        (rd_sts)
   );
 
+  // PTP parser
+  logic [2:0] parse_enables;
+  logic parse_tvalid;
+  logic [STREAM_W-1:0] parse_tdata;
+  logic [KEEP_W-1:0] parse_tkeep;
+  logic parse_tlast;
+  logic parse_tuser;
+  logic parse_msg_valid;
+  ptp_msg_t parse_msg;
+  lh_parse_pkg::parse_cfg_t parse_cfg;
+  lh_parse_pkg::parse_sts_t parse_sts;
+
+  assign parse_cfg = lh_parse_pkg::parse_cfg_t'(parse_enables);
+
+  lh_ptp_parse u_parse (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tod           (tod_bus_t'(tod)),
+      .i_cfg           (parse_cfg),
+      .i_rx_tvalid     (parse_tvalid),
+      .i_rx_tdata      (parse_tdata),
+      .i_rx_tkeep      (parse_tkeep),
+      .i_rx_tlast      (parse_tlast),
+      .i_rx_tuser      (parse_tuser),
+      .i_sof_info_valid(1'b0),
+      .i_sof_info      ('0),
+      .o_msg_valid     (parse_msg_valid),
+      .o_msg           (parse_msg),
+      .o_sts           (parse_sts)
+  );
+
+  // Delay_Req transmitter
+  logic [1:0] tstx_transport;
+  logic tstx_vlan_en;
+  logic [7:0] tstx_domain;
+  logic [31:0] tstx_timeout;
+  logic tstx_req;
+  logic tstx_busy;
+  logic tstx_tvalid;
+  logic tstx_tready;
+  logic tstx_tlast;
+  logic tstx_sof_valid;
+  logic [LANE_W-1:0] tstx_sof_lane;
+  logic tstx_done_valid;
+  lh_tstx_pkg::tstx_cfg_t tstx_cfg;
+  lh_tstx_pkg::tstx_sts_t tstx_sts;
+
+  always_comb begin
+    tstx_cfg = '0;
+    tstx_cfg.transport = tstx_transport;
+    tstx_cfg.vlan_en = tstx_vlan_en;
+    tstx_cfg.vlan_vid = 12'd100;
+    tstx_cfg.dst_mac = 48'h011B_1900_0000;
+    tstx_cfg.src_mac = 48'h0200_0000_0001;
+    tstx_cfg.dst_ip4 = 32'hE000_0181;
+    tstx_cfg.dst_ip6 = 128'hFF0E_0000_0000_0000_0000_0000_0000_0181;
+    tstx_cfg.hop_limit = 8'd1;
+    tstx_cfg.udp_src_port = 16'd319;
+    tstx_cfg.own_port = 80'h1;
+    tstx_cfg.domain = tstx_domain;
+    tstx_cfg.tx_latency = 32'h0064_0000;
+    tstx_cfg.timeout = tstx_timeout;
+  end
+
+  lh_ts_tx u_tstx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_tod            (tod_bus_t'(tod)),
+      .i_byte_time      (byte_time),
+      .i_cfg            (tstx_cfg),
+      .i_restart        (1'b0),
+      .i_dreq_req       (tstx_req),
+      .o_dreq_busy      (tstx_busy),
+      .o_dreq_sent_valid(),
+      .o_dreq_sent_seq  (),
+      .o_dreq_done_valid(tstx_done_valid),
+      .o_dreq_done      (),
+      .o_tx_tvalid      (tstx_tvalid),
+      .i_tx_tready      (tstx_tready),
+      .o_tx_tdata       (),
+      .o_tx_tkeep       (),
+      .o_tx_tlast       (tstx_tlast),
+      .o_tx_tuser       (),
+      .i_tx_sof_valid   (tstx_sof_valid),
+      .i_tx_sof_lane    (tstx_sof_lane),
+      .o_sts            (tstx_sts)
+  );
+
 endmodule

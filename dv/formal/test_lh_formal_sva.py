@@ -605,6 +605,151 @@ class RecordWriter:
         dut.rd_hrec.value = rng.getrandbits(256 * N_FEEDS)
 
 
+class TimingPath:
+    """PTP parser and Delay_Req transmitter: frames of every format and outcome on the receive stream, and
+    requests with a stalling MAC, late or missing sidebands and register changes on the transmit side. It
+    draws from its own random stream, so the other units see the same traffic as without it."""
+
+    PTP_TYPES = (0x0, 0x8, 0x9, 0x0, 0x8, 0x9, 0xB, 0xC, 0xD, 0x2, 0x1, 0x5)
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rng = random.Random(f"formal-sva-timing-{cocotb.RANDOM_SEED}")
+        self.timeout = 10
+        self.transport = 0
+        self.vlan = 0
+        self.domain = 0
+        self.reset()
+
+    def reset(self):
+        self.beats = deque()
+        self.tx_armed = False
+        self.sof_in = None
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("parse_tvalid", "parse_tdata", "parse_tkeep", "parse_tlast", "parse_tuser", "tstx_req",
+                     "tstx_tready", "tstx_sof_valid", "tstx_sof_lane"):
+            getattr(dut, name).value = 0
+        dut.parse_enables.value = 7
+        dut.tstx_transport.value = self.transport
+        dut.tstx_vlan_en.value = self.vlan
+        dut.tstx_domain.value = self.domain
+        dut.tstx_timeout.value = self.timeout
+
+    def ptp_message(self):
+        rng = self.rng
+        kind = rng.choice(self.PTP_TYPES)
+        length = 54 if kind == 0x9 else 44
+        ns = rng.randrange(1_000_000_000) if rng.random() < 0.9 else rng.randrange(1_000_000_000, 1 << 32)
+        msg = bytearray(length)
+        msg[0] = kind
+        msg[1] = 2 if rng.random() < 0.95 else 1
+        msg[2:4] = (length if rng.random() < 0.95 else length - 2).to_bytes(2, "big")
+        msg[4] = rng.randrange(4)
+        msg[30:32] = rng.getrandbits(16).to_bytes(2, "big")
+        msg[34:40] = rng.getrandbits(48).to_bytes(6, "big")
+        msg[40:44] = ns.to_bytes(4, "big")
+        return bytes(msg)
+
+    def frame(self):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.1:
+            return bytes(rng.getrandbits(8) for _ in range(rng.randrange(1, 80)))
+        head = bytes(12)
+        for _ in range(rng.choice((0, 0, 1, 2))):
+            head += rng.choice((0x8100, 0x88A8)).to_bytes(2, "big") + rng.getrandbits(16).to_bytes(2, "big")
+        msg = self.ptp_message()
+        transport = rng.randrange(3)
+        port = 319 if rng.random() < 0.6 else (320 if rng.random() < 0.8 else 1234)
+        udp = port.to_bytes(2, "big") * 2 + (8 + len(msg)).to_bytes(2, "big") + bytes(2)
+        if transport == 0:
+            body = (0x88F7).to_bytes(2, "big") + msg
+        elif transport == 1:
+            ihl = rng.choice((5, 5, 6))
+            frag = 0x2000 if rng.random() < 0.05 else 0x4000
+            ip = bytes((0x40 | ihl, 0)) + (20 + 8 + len(msg)).to_bytes(2, "big") + bytes(2) + frag.to_bytes(2, "big")
+            ip += bytes((64, 17 if rng.random() < 0.95 else 6)) + bytes(2 + 8) + bytes(4 * (ihl - 5))
+            body = (0x0800).to_bytes(2, "big") + ip + udp + msg
+        else:
+            next_header = 17 if rng.random() < 0.9 else rng.choice((0, 43, 6))
+            ip = bytes((0x60, 0, 0, 0)) + (8 + len(msg)).to_bytes(2, "big") + bytes((next_header, 1)) + bytes(32)
+            body = (0x86DD).to_bytes(2, "big") + ip + udp + msg
+        frame = head + body
+        if rng.random() < 0.1:
+            frame = frame[:rng.randrange(1, len(frame))]
+        return frame
+
+    def queue_frame(self):
+        frame = self.frame()
+        user = int(self.rng.random() < 0.04)
+        for start in range(0, len(frame), 16):
+            chunk = frame[start:start + 16]
+            last = start + 16 >= len(frame)
+            keep = (1 << len(chunk)) - 1 if last else 0xFFFF
+            self.beats.append((int.from_bytes(chunk.ljust(16, b"\0"), "little"), keep, int(last), user if last else 0))
+
+    # Handshakes of the cycle about to end
+    def sample(self, in_reset):
+        dut = self.dut
+        if in_reset:
+            return
+        if int(dut.parse_tvalid.value):
+            self.beats.popleft()
+        if int(dut.tstx_tvalid.value) and int(dut.tstx_tready.value) and not self.tx_armed:
+            self.tx_armed = True
+            self.sof_in = self.rng.choice((0, 1, 3, 8, 20, 40, None))
+        if int(dut.tstx_done_valid.value):
+            self.tx_armed = False
+            self.sof_in = None
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+
+        # Receive stream: frames with gaps between beats, now and then back to back
+        if not self.beats and rng.random() < 0.5:
+            self.queue_frame()
+        if self.beats and rng.random() < 0.85:
+            data, keep, last, user = self.beats[0]
+            dut.parse_tvalid.value = 1
+            dut.parse_tdata.value = data
+            dut.parse_tkeep.value = keep
+            dut.parse_tlast.value = last
+            dut.parse_tuser.value = user
+        else:
+            dut.parse_tvalid.value = 0
+            dut.parse_tdata.value = rng.getrandbits(128)
+            dut.parse_tlast.value = rng.getrandbits(1)
+        if rng.random() < 0.002:
+            dut.parse_enables.value = rng.choice((7, 7, 3, 5, 6))
+
+        # Transmitter: register changes now and then, a stalling MAC, and sidebands late, missing or stray
+        if rng.random() < 0.004:
+            self.transport = rng.randrange(4)
+            self.vlan = rng.getrandbits(1)
+        if rng.random() < 0.004:
+            self.domain = rng.getrandbits(8)
+        if rng.random() < 0.01:
+            self.timeout = rng.choice((0, 1, 4, 10, 30))
+        dut.tstx_transport.value = self.transport
+        dut.tstx_vlan_en.value = self.vlan
+        dut.tstx_domain.value = self.domain
+        dut.tstx_timeout.value = self.timeout
+        dut.tstx_req.value = int(rng.random() < 0.1)
+        dut.tstx_tready.value = int(rng.random() < 0.6)
+        sof = rng.random() < 0.005
+        if self.sof_in is not None:
+            if self.sof_in == 0:
+                sof = True
+                self.sof_in = None
+            else:
+                self.sof_in -= 1
+        dut.tstx_sof_valid.value = int(sof)
+        dut.tstx_sof_lane.value = rng.randrange(16)
+
+
 def counter(handle):
     return int(handle.value)
 
@@ -617,6 +762,8 @@ async def proof_properties_under_random_traffic(dut):
     bench.drive_idle()
     writer = RecordWriter(dut)
     writer.drive_idle()
+    timing = TimingPath(dut)
+    timing.drive_idle()
     dut.i_rst_n.value = 0
     for _ in range(6):
         await RisingEdge(dut.i_clk)
@@ -634,13 +781,17 @@ async def proof_properties_under_random_traffic(dut):
             bench.drive_idle()
             writer.reset()
             writer.drive_idle()
+            timing.reset()
+            timing.drive_idle()
         else:
             dut.i_rst_n.value = 1
             bench.drive(rng)
             writer.drive()
+            timing.drive()
         await ReadOnly()
         bench.sample(in_reset)
         writer.sample(in_reset)
+        timing.sample(in_reset)
 
     # Our own scoreboards saw traffic
     assert bench.fifo_seen > 2000, f"only {bench.fifo_seen} FIFO pops"
@@ -678,6 +829,13 @@ async def proof_properties_under_random_traffic(dut):
         "record writer losses from responses": counter(dut.u_rec_dma.u_sva.cpl_losses_seen),
         "record writer data bursts answered": counter(dut.u_rec_dma.u_sva.data_answered),
         "record writer write-backs answered": counter(dut.u_rec_dma.u_sva.wb_answered),
+        "parser descriptors": counter(dut.u_parse.u_sva.messages_seen),
+        "parser drops": counter(dut.u_parse.u_sva.drops_seen),
+        "parser frames counted": counter(dut.u_parse.u_sva.frames_seen),
+        "Delay_Req frames with t3": counter(dut.u_tstx.u_sva.reports_ok),
+        "Delay_Req frames abandoned": counter(dut.u_tstx.u_sva.reports_abandoned),
+        "Delay_Req first beats checked at the bound": counter(dut.u_tstx.u_sva.bounds_met),
+        "Delay_Req beats stalled": counter(dut.u_tstx.u_sva.stalls_seen),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
