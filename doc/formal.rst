@@ -262,6 +262,30 @@ same table after a run.
      - cover, 40
      - pass
      - 26 (CPU)
+   * - ``lh_ptp_parse``
+     - ``prove``
+     - as built, frames of any length, 32-bit counters
+     - prove, 6
+     - pass
+     - 7 (CPU)
+   * - ``lh_ptp_parse``
+     - ``cover``
+     - as built
+     - cover, 12
+     - pass
+     - 44 (CPU)
+   * - ``lh_ts_tx``
+     - ``prove``
+     - as built, 32-bit timeout
+     - prove, 10
+     - pass
+     - 15 (CPU)
+   * - ``lh_ts_tx``
+     - ``cover``
+     - as built
+     - cover, 30
+     - pass
+     - 184 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -278,6 +302,13 @@ slot instead of by queue position (287 seconds) did not help either. The ``lh_re
 measured with ``make formal-proofs`` on the shared eight-core machine, and both tasks together took 150 s
 of CPU. Its bounds run in one task with the followed burst and buffer, because on their own they took
 longer to prove.
+
+The ``lh_ptp_parse`` and ``lh_ts_tx`` rows were measured with ``make formal-proofs FORMAL_PROOFS="lh_ptp_parse
+lh_ts_tx" -j2``, the two proofs side by side on the shared eight-core machine, and give the CPU seconds of each
+task. Together they took 183 seconds of wall time. The transmitter's cover task takes 184 seconds of CPU, more
+than the two minutes a proof task is allowed in CI. In a run of its own the last cover (a report exactly at the
+bound after the last beat) was reached at step 27 after 128 seconds, and writing its trace took most of the
+remaining 56 seconds.
 
 Properties
 ----------
@@ -535,6 +566,57 @@ command still waiting on AW, and a write-back is a single beat. The cover task r
 bursts, 4 outstanding write-backs, a discarded loss record with a count above one, a loss from a
 response, and a record lost at the input in the cycle of a discard of the same source.
 
+PTP parser
+~~~~~~~~~~
+
+``lh_ptp_parse`` is proved as built, for frames of any length and with its 32-bit counters, so no maximum frame
+length was needed. The checker shifts every last beat through five registers that reset clears, so it knows in
+every cycle which frames are owed an outcome. A descriptor on ``o_msg_valid`` and a pulse on ``evt_drop`` come
+only four cycles after a last beat, and never together. Five cycles after a last beat exactly one of the fifteen
+outcome counters has gone up by one, and ``CNT_FRAMES`` with it. In every other cycle no counter moves, and a
+counter never moves by more than one. So every frame is counted once and in frame order, and nothing is counted
+without a frame. Reset clears every counter.
+
+The counter that moves agrees with the pulses of the cycle before. A descriptor comes exactly when
+``CNT_SYNC``, ``CNT_FOLLOW_UP`` or ``CNT_DELAY_RESP`` moves, and it is the counter of the descriptor's message
+type. A drop pulse comes exactly when one of the six drop counters moves (MAC error, truncated, bad version, bad
+timestamp, fragment and extension header). For the induction the checker proves that the input stage, the held
+beat, the decision stage and the registered outcome hold a last beat exactly when its shift register says so,
+and that the registered outcome is one of the fifteen.
+
+That ``CNT_FRAMES`` equals the sum of the other counters follows from these steps, because all of them leave
+reset at zero and ``CNT_FRAMES`` moves exactly when one other counter does. As an assertion of its own, over
+fifteen 32-bit counters, it kept the induction busy for ten minutes without an answer before it was stopped, so
+the checker does not hold it. The proof does not check which outcome a frame gets, the descriptor fields or the
+SOF time, which the parser's unit tests check against its model.
+
+Delay_Req transmitter
+~~~~~~~~~~~~~~~~~~~~~
+
+``lh_ts_tx`` is proved as built with every input free, the frame registers, ``TIMEOUT``, ``tready`` and the
+sideband included. The checker follows the request in flight from its acceptance through its first beat and
+last beat to its report. A request is taken only when none is in flight, ``o_dreq_busy`` is high exactly while
+one is, and ``o_dreq_sent_valid`` comes exactly in the cycle after each taken request. Beats come only for a
+request whose last beat has not yet gone, ``tvalid`` stays high from the first beat to the last, and a frame
+has 4 to 7 beats with ``tlast`` on the last. A report comes only after the last beat, with the request's
+sequenceId, and it ends the request. ``evt_abandon`` comes only with a report whose ``ok`` is low. So every
+request gives one frame and one report, and neither comes without a request.
+
+The bound is proved in the parts that the transmitter's section gives. Once the request is 8 cycles old and
+the frame registers have been still for 15 cycles (reset counting as a change), the first beat is valid. The
+frame takes one cycle with ``tready`` high per beat, at most 7. The report comes at most T + 8 cycles after the
+last beat, where T is the ``TIMEOUT`` value the unit loaded at the last beat, at its full 32 bits. The cover task
+reaches a first beat exactly 8 cycles after its request and a report exactly T + 8 cycles after the last beat
+with T above zero, so both limits are exact.
+
+For the induction the checker proves that the unit's state follows the request, that the settle count and the
+request's wait count down from the last register change and from the request, that the beats sent and the
+beats left add up to 4, 6 or 7, and that the timeout count is T less the cycles since the last beat. The
+sideband window is armed exactly from the first beat until a sideband is taken, a taken sideband sits in the
+stage of the t3 pipeline that its age gives, and it was taken at most T cycles after the last beat. The proof
+does not check the frame contents, the checksums, the value of t3 or the counters, which the transmitter's
+unit tests check.
+
 Assumptions
 -----------
 
@@ -627,10 +709,43 @@ fixed outside a clear and the top's size register leaves reset at one index bit 
 checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
 and answered write-backs were seen.
 
+The harness also holds a parser and a Delay_Req transmitter, which draw from their own stream of random
+numbers. The parser sees frames of every format (L2, IPv4 with an IHL of 5 or 6, IPv6, up to two tags) and
+every message type, with truncated frames, wrong versions, timestamps of a second or more, fragments,
+extension headers, other ports, MAC errors and random bytes, and with gaps between beats. The transmitter sees
+requests while busy and idle, a MAC that stalls two beats in five, a sideband 0 to 40 cycles after the first
+beat or none at all, stray sidebands, frame register changes and timeouts of 0 to 30 cycles. The test checks
+that at least ten descriptors, drops and counted frames were seen, and ten reports with t3, ten abandoned
+requests, ten first beats at or past the bound and ten stalled beats.
+
+Deliberate test bugs
+--------------------
+
+To show that the parser and transmitter proofs can fail, one deliberate test bug was applied to a copy of the
+RTL for each, and the proof task was run on that copy by hand. The product files stay unchanged, and
+``make formal`` does not run these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - proof
+     - test bug
+     - result
+   * - ``lh_ptp_parse``
+     - ``msg_valid_r <= judge_valid_r && accept`` becomes ``msg_valid_r <= accept``, so a descriptor can go
+       out without a judged frame
+     - the base case fails at step 5 on ``a_msg_when``
+   * - ``lh_ts_tx``
+     - the frame unit's ``SETTLE_CYCLES`` is one cycle longer, so the first beat after reset comes in cycle 15
+       instead of 14
+     - the base case fails at step 1 on the settle count invariant. With that invariant taken out of the
+       copy's checker, a bounded run of 20 steps fails at step 15 on ``a_first_beat_bound``
+
 Not covered
 -----------
 
-No proof covers the timing path (the parser, the PTP engine past its Delay_Req scheduler, the servo, the pulse
+No proof covers the rest of the timing path (the PTP engine past its Delay_Req scheduler, the servo, the pulse
 per second) or the feed receive units. The stamper proof checks when a stamp leaves and whose it is, not its
 time, its flags or the decision latency, which the stamper's unit tests check against the model. The histogram
 proof follows bin counts only, not the header's totals, saturation flags, time or merged count. In the matcher
