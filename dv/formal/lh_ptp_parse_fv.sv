@@ -4,6 +4,7 @@ module lh_ptp_parse_fv (
     input logic                    i_rst_n,
     input logic                    i_rx_tvalid,
     input logic                    i_rx_tlast,
+    input logic                    i_rx_tuser,
     input logic                    o_msg_valid,
     input lh_pkg::ptp_msg_t        o_msg,
     input lh_parse_pkg::parse_sts_t o_sts,
@@ -28,6 +29,7 @@ module lh_ptp_parse_fv (
   logic counting;
   logic last_beat;
   logic [COUNT_AT:1] last_r;
+  logic [COUNT_AT:1] user_r;
   logic live_r;
 
   // Counters of this cycle and the one before
@@ -67,6 +69,7 @@ module lh_ptp_parse_fv (
     end else begin
       last_r <= {last_r[COUNT_AT-1:1], last_beat};
     end
+    user_r <= {user_r[COUNT_AT-1:1], i_rx_tuser};
     live_r <= i_rst_n;
   end
 
@@ -131,6 +134,9 @@ module lh_ptp_parse_fv (
       // The descriptor's frame counts as its message type, and a dropped frame as a drop
       a_count_msg : assert (msg_r == described);
       a_count_drop : assert (drop_r == dropped);
+
+      // A frame with the MAC error flag on its last beat counts as a MAC error, and no other frame does
+      a_count_mac_err : assert (moved[OUT_MAC_ERR] == (last_r[COUNT_AT] && user_r[COUNT_AT]));
       if (msg_r) begin
         a_count_sync : assert (moved[OUT_SYNC] == (msg_type_r == PTP_SYNC));
         a_count_follow_up : assert (moved[OUT_FOLLOW_UP] == (msg_type_r == PTP_FOLLOW_UP));
@@ -173,6 +179,7 @@ bind lh_ptp_parse lh_ptp_parse_fv u_fv (
     .i_rst_n        (i_rst_n),
     .i_rx_tvalid    (i_rx_tvalid),
     .i_rx_tlast     (i_rx_tlast),
+    .i_rx_tuser     (i_rx_tuser),
     .o_msg_valid    (o_msg_valid),
     .o_msg          (o_msg),
     .o_sts          (o_sts),

@@ -4,6 +4,7 @@ module lh_ptp_parse_sva (
     input logic                     i_rst_n,
     input logic                     i_rx_tvalid,
     input logic                     i_rx_tlast,
+    input logic                     i_rx_tuser,
     input logic                     o_msg_valid,
     input lh_pkg::ptp_msg_t         o_msg,
     input lh_parse_pkg::parse_sts_t o_sts,
@@ -23,6 +24,7 @@ module lh_ptp_parse_sva (
   localparam int COUNT_AT = 5;
 
   logic [COUNT_AT:1] last_r;
+  logic [COUNT_AT:1] user_r;
   logic live_r;
   logic [N_OUTCOMES-1:0][CNT_W-1:0] counts;
   logic [N_OUTCOMES-1:0][CNT_W-1:0] counts_r;
@@ -46,6 +48,7 @@ module lh_ptp_parse_sva (
     end else begin
       last_r <= {last_r[COUNT_AT-1:1], i_rx_tvalid && i_rx_tlast};
     end
+    user_r <= {user_r[COUNT_AT-1:1], i_rx_tuser};
     live_r <= i_rst_n;
   end
 
@@ -138,6 +141,10 @@ module lh_ptp_parse_sva (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> msg_r == described);
   a_count_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> drop_r == dropped);
+  // A frame with the MAC error flag on its last beat counts as a MAC error, and no other frame does
+  a_count_mac_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r |-> moved[OUT_MAC_ERR] == (last_r[COUNT_AT] && user_r[COUNT_AT]));
   a_count_type :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       live_r && msg_r |-> moved[OUT_SYNC] == (msg_type_r == PTP_SYNC) &&
@@ -156,6 +163,7 @@ bind lh_ptp_parse lh_ptp_parse_sva u_sva (
     .i_rst_n        (i_rst_n),
     .i_rx_tvalid    (i_rx_tvalid),
     .i_rx_tlast     (i_rx_tlast),
+    .i_rx_tuser     (i_rx_tuser),
     .o_msg_valid    (o_msg_valid),
     .o_msg          (o_msg),
     .o_sts          (o_sts),
