@@ -267,13 +267,13 @@ same table after a run.
      - as built, frames of any length, 32-bit counters
      - prove, 6
      - pass
-     - 7 (CPU)
+     - 9 (CPU)
    * - ``lh_ptp_parse``
      - ``cover``
      - as built
      - cover, 12
      - pass
-     - 44 (CPU)
+     - 46 (CPU)
    * - ``lh_ts_tx``
      - ``prove``
      - as built, 32-bit timeout
@@ -305,10 +305,11 @@ longer to prove.
 
 The ``lh_ptp_parse`` and ``lh_ts_tx`` rows were measured with ``make formal-proofs FORMAL_PROOFS="lh_ptp_parse
 lh_ts_tx" -j2``, the two proofs side by side on the shared eight-core machine, and give the CPU seconds of each
-task. Together they took 183 seconds of wall time. The transmitter's cover task takes 184 seconds of CPU, more
-than the two minutes a proof task is allowed in CI. In a run of its own the last cover (a report exactly at the
-bound after the last beat) was reached at step 27 after 128 seconds, and writing its trace took most of the
-remaining 56 seconds.
+task. Together they took 183 seconds of wall time. The parser's rows are from a later run of its proof alone
+(``FORMAL_PROOFS=lh_ptp_parse``, beside a formal simulation), after its MAC error assertion was added. The
+transmitter's cover task takes 184 seconds of CPU, more than the two minutes a proof task is allowed in CI. In a
+run of its own the last cover (a report exactly at the bound after the last beat) was reached at step 27 after
+128 seconds, and writing its trace took most of the remaining 56 seconds.
 
 Properties
 ----------
@@ -577,18 +578,19 @@ outcome counters has gone up by one, and ``CNT_FRAMES`` with it. In every other 
 counter never moves by more than one. So every frame is counted once and in frame order, and nothing is counted
 without a frame. Reset clears every counter.
 
-The counter that moves agrees with the pulses of the cycle before. A descriptor comes exactly when
-``CNT_SYNC``, ``CNT_FOLLOW_UP`` or ``CNT_DELAY_RESP`` moves, and it is the counter of the descriptor's message
-type. A drop pulse comes exactly when one of the six drop counters moves (MAC error, truncated, bad version, bad
-timestamp, fragment and extension header). For the induction the checker proves that the input stage, the held
-beat, the decision stage and the registered outcome hold a last beat exactly when its shift register says so,
-and that the registered outcome is one of the fifteen.
+The counter that moves agrees with the pulses of the cycle before. A descriptor comes exactly when ``CNT_SYNC``,
+``CNT_FOLLOW_UP`` or ``CNT_DELAY_RESP`` moves, and it is the counter of the descriptor's message type. A drop
+pulse comes exactly when one of the six drop counters moves (MAC error, truncated, bad version, bad timestamp,
+fragment and extension header). A frame with the MAC error flag on its last beat counts in ``CNT_MAC_ERR``, and
+no other frame does, which ties that outcome to the frame it belongs to. For the induction the checker proves
+that the input stage, the held beat, the decision stage and the registered outcome hold a last beat exactly when
+its shift register says so, and that the registered outcome is one of the fifteen.
 
 That ``CNT_FRAMES`` equals the sum of the other counters follows from these steps, because all of them leave
 reset at zero and ``CNT_FRAMES`` moves exactly when one other counter does. As an assertion of its own, over
 fifteen 32-bit counters, it kept the induction busy for ten minutes without an answer before it was stopped, so
-the checker does not hold it. The proof does not check which outcome a frame gets, the descriptor fields or the
-SOF time, which the parser's unit tests check against its model.
+the checker does not hold it. Beyond the MAC error, the proof does not check which outcome a frame gets, nor the
+descriptor fields or the SOF time, which the parser's unit tests check against its model.
 
 Delay_Req transmitter
 ~~~~~~~~~~~~~~~~~~~~~
@@ -722,8 +724,8 @@ Deliberate test bugs
 --------------------
 
 To show that the parser and transmitter proofs can fail, one deliberate test bug was applied to a copy of the
-RTL for each, and the proof task was run on that copy by hand. The product files stay unchanged, and
-``make formal`` does not run these.
+RTL for each, and the proof task was run on that copy by hand. The formal simulation was also run at seed 1 on a
+copy of the tree with both bugs in. The product files stay unchanged, and ``make formal`` does not run these.
 
 .. list-table::
    :header-rows: 1
@@ -735,12 +737,14 @@ RTL for each, and the proof task was run on that copy by hand. The product files
    * - ``lh_ptp_parse``
      - ``msg_valid_r <= judge_valid_r && accept`` becomes ``msg_valid_r <= accept``, so a descriptor can go
        out without a judged frame
-     - the base case fails at step 5 on ``a_msg_when``
+     - the base case fails at step 5 on ``a_msg_when``. The simulation fails on ``a_msg_when``,
+       ``a_count_msg`` and ``a_count_type``, and on the unit's own assertions
    * - ``lh_ts_tx``
      - the frame unit's ``SETTLE_CYCLES`` is one cycle longer, so the first beat after reset comes in cycle 15
        instead of 14
      - the base case fails at step 1 on the settle count invariant. With that invariant taken out of the
-       copy's checker, a bounded run of 20 steps fails at step 15 on ``a_first_beat_bound``
+       copy's checker, a bounded run of 20 steps fails at step 15 on ``a_first_beat_bound``. The simulation fails
+       on both
 
 Not covered
 -----------
