@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 10
 cover: mode cover
-cover: depth 30
+cover: depth 32
 
 [engines]
 smtbmc bitwuzla

@@ -56,6 +56,8 @@ module lh_ts_tx_fv (
   localparam int MIN_BEATS = 4;
   localparam int MAX_BEATS = 7;
   localparam int REPORT_CYCLES = 8;
+  localparam int QUIET_CYCLES = 7;
+  localparam int FRAME_CYCLES = 14;
   localparam int T3_CYCLES = 7;
   localparam int WIDE_W = 34;
 
@@ -104,6 +106,11 @@ module lh_ts_tx_fv (
   logic [WIDE_W-1:0] waited;
   logic [WIDE_W-1:0] remain_want;
   logic [3:0] frame_beats;
+
+  // Cycles since the request without a stall, from 1 in the cycle after it, and whether the frame registers
+  // were still from 7 cycles before the request to the first beat
+  logic [WIDE_W-1:0] total_r;
+  logic quiet_r;
 
   // Start in reset
   always_ff @(posedge i_clk) begin
@@ -162,6 +169,8 @@ module lh_ts_tx_fv (
       beats_r <= '0;
       limit_r <= '0;
       wait_age_r <= '0;
+      total_r <= '0;
+      quiet_r <= 1'b0;
     end else begin
       sent_r <= take;
       case (phase_r)
@@ -170,11 +179,19 @@ module lh_ts_tx_fv (
             phase_r <= P_BUILD;
             build_age_r <= 4'd1;
             beats_r <= '0;
+            total_r <= WIDE_W'(1);
+            quiet_r <= still >= 4'(QUIET_CYCLES);
           end
         end
         P_BUILD, P_SEND: begin
           if (phase_r == P_BUILD && build_age_r != '1) begin
             build_age_r <= build_age_r + 4'd1;
+          end
+          if (phase_r == P_BUILD && changed) begin
+            quiet_r <= 1'b0;
+          end
+          if (!stall) begin
+            total_r <= total_r + WIDE_W'(1);
           end
           if (beat) begin
             beats_r <= beats_r + 3'd1;
@@ -191,6 +208,7 @@ module lh_ts_tx_fv (
             phase_r <= P_IDLE;
           end else begin
             wait_age_r <= wait_age_r + WIDE_W'(1);
+            total_r <= total_r + WIDE_W'(1);
           end
         end
       endcase
@@ -241,6 +259,24 @@ module lh_ts_tx_fv (
       a_first_beat_bound : assert (!(phase_r == P_BUILD && build_age_r >= 4'(BUILD_CYCLES) &&
                                      still >= 4'(SETTLE_CYCLES)) || o_tx_tvalid);
       a_report_bound : assert (phase_r != P_WAIT || wait_age_r <= limit_r);
+
+      // With the frame registers still from r - 7, the report within T + 22 cycles that are not stalls
+      a_total_bound : assert (!(quiet_r && phase_r == P_WAIT) ||
+                              total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
+      if (quiet_r && state_r == ST_BUILD) begin
+        a_quiet_build : assert (total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
+        a_quiet_still : assert (still_r == 4'(SETTLE_CYCLES) || still_r >= build_age_r + 4'(QUIET_CYCLES));
+      end
+      if (quiet_r && phase_r == P_BUILD && o_tx_tvalid) begin
+        a_quiet_first : assert (total_r == WIDE_W'(BUILD_CYCLES));
+      end
+      if (quiet_r && phase_r == P_SEND) begin
+        a_quiet_send : assert (total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
+      end
+      if (quiet_r && state_r == ST_WAIT) begin
+        a_quiet_wait : assert (total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r);
+        a_quiet_beats : assert (beats_r <= 3'(MAX_BEATS) && beats_r != '0);
+      end
 
       // Unit state against the phase
       a_state_idle : assert ((state_r == ST_IDLE) == (phase_r == P_IDLE || o_dreq_done_valid));
@@ -306,6 +342,8 @@ module lh_ts_tx_fv (
       c_seven_beats : cover (beat && o_tx_tlast && beats_r == 3'(MAX_BEATS - 1));
       c_first_beat_late : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r > 4'(BUILD_CYCLES));
       c_first_beat_bound : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r == 4'(BUILD_CYCLES));
+      c_total_bound : cover (o_dreq_done_valid && quiet_r && total_r == limit_r + WIDE_W'(FRAME_CYCLES) &&
+                             limit_r > WIDE_W'(REPORT_CYCLES));
       c_report_bound : cover (o_dreq_done_valid && o_dreq_done.ok && wait_age_r == limit_r &&
                               limit_r > WIDE_W'(REPORT_CYCLES));
       c_stray : cover (i_tx_sof_valid && !sof_take && phase_r != P_IDLE);

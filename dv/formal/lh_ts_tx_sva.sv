@@ -56,6 +56,8 @@ module lh_ts_tx_sva (
   localparam int MIN_BEATS = 4;
   localparam int MAX_BEATS = 7;
   localparam int REPORT_CYCLES = 8;
+  localparam int QUIET_CYCLES = 7;
+  localparam int FRAME_CYCLES = 14;
   localparam int T3_CYCLES = 7;
   localparam int WIDE_W = 34;
 
@@ -103,10 +105,16 @@ module lh_ts_tx_sva (
   logic [WIDE_W-1:0] remain_want;
   logic [3:0] frame_beats;
 
+  // Cycles since the request without a stall, from 1 in the cycle after it, and whether the frame registers
+  // were still from 7 cycles before the request to the first beat
+  logic [WIDE_W-1:0] total_r;
+  logic quiet_r;
+
   int unsigned reports_ok;
   int unsigned reports_abandoned;
   int unsigned bounds_met;
   int unsigned stalls_seen;
+  int unsigned quiet_reports;
 
   assign take = i_dreq_req && !o_dreq_busy;
   assign beat = o_tx_tvalid && i_tx_tready;
@@ -153,6 +161,8 @@ module lh_ts_tx_sva (
       beats_r <= '0;
       limit_r <= '0;
       wait_age_r <= '0;
+      total_r <= '0;
+      quiet_r <= 1'b0;
     end else begin
       sent_r <= take;
       case (phase_r)
@@ -161,11 +171,19 @@ module lh_ts_tx_sva (
             phase_r <= P_BUILD;
             build_age_r <= 4'd1;
             beats_r <= '0;
+            total_r <= WIDE_W'(1);
+            quiet_r <= still >= 4'(QUIET_CYCLES);
           end
         end
         P_BUILD, P_SEND: begin
           if (phase_r == P_BUILD && build_age_r != '1) begin
             build_age_r <= build_age_r + 4'd1;
+          end
+          if (phase_r == P_BUILD && changed) begin
+            quiet_r <= 1'b0;
+          end
+          if (!stall) begin
+            total_r <= total_r + WIDE_W'(1);
           end
           if (beat) begin
             beats_r <= beats_r + 3'd1;
@@ -182,6 +200,7 @@ module lh_ts_tx_sva (
             phase_r <= P_IDLE;
           end else begin
             wait_age_r <= wait_age_r + WIDE_W'(1);
+            total_r <= total_r + WIDE_W'(1);
           end
         end
       endcase
@@ -215,6 +234,7 @@ module lh_ts_tx_sva (
     reports_abandoned = 0;
     bounds_met = 0;
     stalls_seen = 0;
+    quiet_reports = 0;
   end
   always @(posedge i_clk) begin
     if (i_rst_n && o_dreq_done_valid && phase_r == P_WAIT) begin
@@ -226,6 +246,9 @@ module lh_ts_tx_sva (
     end
     if (i_rst_n && phase_r == P_BUILD && beat && build_age_r >= 4'(BUILD_CYCLES) && still >= 4'(SETTLE_CYCLES)) begin
       bounds_met <= bounds_met + 1;
+    end
+    if (i_rst_n && o_dreq_done_valid && phase_r == P_WAIT && quiet_r) begin
+      quiet_reports <= quiet_reports + 1;
     end
     if (i_rst_n && phase_r == P_SEND && stall) begin
       stalls_seen <= stalls_seen + 1;
@@ -268,6 +291,29 @@ module lh_ts_tx_sva (
       phase_r == P_BUILD && build_age_r >= 4'(BUILD_CYCLES) && still >= 4'(SETTLE_CYCLES) |-> o_tx_tvalid);
   a_report_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_WAIT |-> wait_age_r <= limit_r);
+
+  // With the frame registers still from r - 7, the report within T + 22 cycles that are not stalls
+  a_total_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && phase_r == P_WAIT |-> total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
+  a_quiet_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && state_r == ST_BUILD |-> total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
+  a_quiet_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && state_r == ST_BUILD |->
+      still_r == 4'(SETTLE_CYCLES) || still_r >= build_age_r + 4'(QUIET_CYCLES));
+  a_quiet_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && phase_r == P_BUILD && o_tx_tvalid |-> total_r == WIDE_W'(BUILD_CYCLES));
+  a_quiet_send :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && phase_r == P_SEND |-> total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
+  a_quiet_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r && state_r == ST_WAIT |->
+      total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r &&
+      beats_r <= 3'(MAX_BEATS) && beats_r != '0);
 
   // Unit state against the phase
   a_state_idle :

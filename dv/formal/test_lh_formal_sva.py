@@ -836,6 +836,7 @@ async def proof_properties_under_random_traffic(dut):
         "Delay_Req frames abandoned": counter(dut.u_tstx.u_sva.reports_abandoned),
         "Delay_Req first beats checked at the bound": counter(dut.u_tstx.u_sva.bounds_met),
         "Delay_Req beats stalled": counter(dut.u_tstx.u_sva.stalls_seen),
+        "Delay_Req reports with the frame registers still": counter(dut.u_tstx.u_sva.quiet_reports),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
