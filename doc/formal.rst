@@ -279,13 +279,13 @@ same table after a run.
      - as built, 32-bit timeout
      - prove, 10
      - pass
-     - 15 (CPU)
+     - 16 (CPU)
    * - ``lh_ts_tx``
      - ``cover``
      - as built
-     - cover, 30
+     - cover, 32
      - pass
-     - 184 (CPU)
+     - 247 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -303,13 +303,11 @@ measured with ``make formal-proofs`` on the shared eight-core machine, and both 
 of CPU. Its bounds run in one task with the followed burst and buffer, because on their own they took
 longer to prove.
 
-The ``lh_ptp_parse`` and ``lh_ts_tx`` rows were measured with ``make formal-proofs FORMAL_PROOFS="lh_ptp_parse
-lh_ts_tx" -j2``, the two proofs side by side on the shared eight-core machine, and give the CPU seconds of each
-task. Together they took 183 seconds of wall time. The parser's rows are from a later run of its proof alone
-(``FORMAL_PROOFS=lh_ptp_parse``, beside a formal simulation), after its MAC error assertion was added. The
-transmitter's cover task takes 184 seconds of CPU, more than the two minutes a proof task is allowed in CI. In a
-run of its own the last cover (a report exactly at the bound after the last beat) was reached at step 27 after
-128 seconds, and writing its trace took most of the remaining 56 seconds.
+The ``lh_ptp_parse`` and ``lh_ts_tx`` rows were measured with ``make formal-proofs`` and ``FORMAL_PROOFS`` set to
+the one proof, on the shared eight-core machine with at most one other run of ours beside them, and give the
+CPU seconds of each task. The transmitter's cover task takes 247 seconds of CPU, more than the two minutes a proof task is
+allowed in CI. In a run of its own its last cover (a report exactly T + 22 counted cycles after its request) was
+reached at step 30 after 187 seconds, and writing that trace took most of the remaining 53 seconds.
 
 Properties
 ----------
@@ -604,20 +602,24 @@ has 4 to 7 beats with ``tlast`` on the last. A report comes only after the last 
 sequenceId, and it ends the request. ``evt_abandon`` comes only with a report whose ``ok`` is low. So every
 request gives one frame and one report, and neither comes without a request.
 
-The bound is proved in the parts that the transmitter's section gives. Once the request is 8 cycles old and
-the frame registers have been still for 15 cycles (reset counting as a change), the first beat is valid. The
-frame takes one cycle with ``tready`` high per beat, at most 7. The report comes at most T + 8 cycles after the
-last beat, where T is the ``TIMEOUT`` value the unit loaded at the last beat, at its full 32 bits. The cover task
-reaches a first beat exactly 8 cycles after its request and a report exactly T + 8 cycles after the last beat
-with T above zero, so both limits are exact.
+The bound is proved in the parts that the transmitter's section gives, and as a whole. Once the request is 8
+cycles old and the frame registers have been still for 15 cycles (reset counting as a change), the first beat is
+valid. The frame takes one cycle with ``tready`` high per beat, at most 7. The report comes at most T + 8 cycles
+after the last beat, where T is the ``TIMEOUT`` value the unit loaded at the last beat, at its full 32 bits.
+When the frame registers were still from 7 cycles before the request to the first beat, the report comes at most
+T + 22 cycles after the request, not counting the cycles in which ``tvalid`` is high and ``tready`` low. The
+cover task reaches a first beat exactly 8 cycles after its request, a report exactly T + 8 cycles after the last
+beat and one exactly T + 22 counted cycles after the request, each with T above zero, so the limits are exact.
 
 For the induction the checker proves that the unit's state follows the request, that the settle count and the
-request's wait count down from the last register change and from the request, that the beats sent and the
-beats left add up to 4, 6 or 7, and that the timeout count is T less the cycles since the last beat. The
-sideband window is armed exactly from the first beat until a sideband is taken, a taken sideband sits in the
-stage of the t3 pipeline that its age gives, and it was taken at most T cycles after the last beat. The proof
-does not check the frame contents, the checksums, the value of t3 or the counters, which the transmitter's
-unit tests check.
+request's wait count down from the last register change and from the request, that the beats sent and the beats
+left add up to 4, 6 or 7, and that the timeout count is T less the cycles since the last beat. With the
+registers still, the checker's count of cycles that are not stalls equals the request's age until the first beat
+is valid, then 8 plus the beats sent, and after the last beat 7 plus the frame's beats plus the cycles since the
+last beat. The sideband window is armed exactly from the first beat until a sideband is taken, a taken sideband
+sits in the stage of the t3 pipeline that its age gives, and it was taken at most T cycles after the last beat.
+The proof does not check the frame contents, the checksums, the value of t3 or the counters, which the
+transmitter's unit tests check.
 
 Assumptions
 -----------
@@ -718,7 +720,8 @@ extension headers, other ports, MAC errors and random bytes, and with gaps betwe
 requests while busy and idle, a MAC that stalls two beats in five, a sideband 0 to 40 cycles after the first
 beat or none at all, stray sidebands, frame register changes and timeouts of 0 to 30 cycles. The test checks
 that at least ten descriptors, drops and counted frames were seen, and ten reports with t3, ten abandoned
-requests, ten first beats at or past the bound and ten stalled beats.
+requests, ten first beats at or past the bound, ten stalled beats and ten reports of requests with the frame
+registers still.
 
 Deliberate test bugs
 --------------------
