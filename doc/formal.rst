@@ -600,7 +600,7 @@ one is, and ``o_dreq_sent_valid`` comes exactly in the cycle after each taken re
 request whose last beat has not yet gone, ``tvalid`` stays high from the first beat to the last, and a frame
 has 4 to 7 beats with ``tlast`` on the last. A report comes only after the last beat, with the request's
 sequenceId, and it ends the request. ``evt_abandon`` comes only with a report whose ``ok`` is low. So every
-request gives one frame and one report, and neither comes without a request.
+request that no reset ends gives one frame and one report, and neither comes without a request.
 
 The bound is proved in the parts that the transmitter's section gives, and as a whole. Once the request is 8
 cycles old and the frame registers have been still for 15 cycles (reset counting as a change), the first beat is

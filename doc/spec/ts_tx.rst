@@ -394,13 +394,13 @@ Backpressure
 and ``tready`` low, ``tdata``, ``tkeep`` and ``tlast`` hold, and ``tvalid`` stays high. There is no limit on the
 stall, and the timeout only starts at the last beat.
 
-Every taken request ends in exactly one frame and one report, within a bound. The first beat is valid by cycle
-max(r + 8, c + 15), where c is the last cycle in which a frame register changed, and reset counts as a change in
-the cycle before cycle 0. The frame then needs one cycle with ``tready`` high for each of its 4 to 7 beats, and the
-report comes by cycle L + T + 8, where T is the ``TIMEOUT`` value of cycle L - 1. So when no frame register has
-changed since cycle r - 7, the report comes at most T + 22 cycles after the request, not counting the cycles in
-which ``tvalid`` is high and ``tready`` low. With the reset value of ``TIMEOUT`` and a MAC that never stalls, that
-is 33,355 cycles (about 100.2 us).
+Unless a reset ends it, every taken request gives exactly one frame and one report, within a bound. The first beat
+is valid by cycle max(r + 8, c + 15), where c is the last cycle in which a frame register changed, and reset
+counts as a change in the cycle before cycle 0. The frame then needs one cycle with ``tready`` high for each of
+its 4 to 7 beats, and the report comes by cycle L + T + 8, where T is the ``TIMEOUT`` value of cycle L - 1. So
+when no frame register has changed since cycle r - 7, the report comes at most T + 22 cycles after the request,
+not counting the cycles in which ``tvalid`` is high and ``tready`` low. With the reset value of ``TIMEOUT`` and a
+MAC that never stalls, that is 33,355 cycles (about 100.2 us).
 
 Reset and restart
 -----------------
