@@ -586,9 +586,10 @@ its shift register says so, and that the registered outcome is one of the fiftee
 
 That ``CNT_FRAMES`` equals the sum of the other counters follows from these steps, because all of them leave
 reset at zero and ``CNT_FRAMES`` moves exactly when one other counter does. As an assertion of its own, over
-fifteen 32-bit counters, it kept the induction busy for ten minutes without an answer before it was stopped, so
-the checker does not hold it. Beyond the MAC error, the proof does not check which outcome a frame gets, nor the
-descriptor fields or the SOF time, which the parser's unit tests check against its model.
+fifteen 32-bit counters, it kept Bitwuzla's induction busy for ten minutes without an answer, and Yices for
+three minutes in its first induction step, before each was stopped, so the checker does not hold it. Beyond the
+MAC error, the proof does not check which outcome a frame gets, nor the descriptor fields or the SOF time, which
+the parser's unit tests check against its model.
 
 Delay_Req transmitter
 ~~~~~~~~~~~~~~~~~~~~~
