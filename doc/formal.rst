@@ -263,6 +263,30 @@ proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its 
      - cover, 40
      - pass
      - 26 (CPU)
+   * - ``lh_ptp_parse``
+     - ``prove``
+     - as built, frames of any length, 32-bit counters
+     - prove, 6
+     - pass
+     - 9 (CPU)
+   * - ``lh_ptp_parse``
+     - ``cover``
+     - as built
+     - cover, 12
+     - pass
+     - 46 (CPU)
+   * - ``lh_ts_tx``
+     - ``prove``
+     - as built, 32-bit timeout
+     - prove, 10
+     - pass
+     - 16 (CPU)
+   * - ``lh_ts_tx``
+     - ``cover``
+     - as built
+     - cover, 32
+     - pass
+     - 247 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -280,6 +304,12 @@ measured with ``make formal-proofs`` on the shared eight-core machine, and both 
 of CPU. Its bounds run in one task with the followed burst and buffer, because on their own they took
 longer to prove. The ``lh_tod`` rows were measured again the same way after the elapsed count was added,
 on the shared eight-core machine, and the two tasks took 75 s of CPU together (54 s for ``prove``).
+
+The ``lh_ptp_parse`` and ``lh_ts_tx`` rows were measured with ``make formal-proofs`` and ``FORMAL_PROOFS`` set to
+the one proof, on the shared eight-core machine with at most one other run of ours beside them, and give the
+CPU seconds of each task. The transmitter's cover task takes 247 seconds of CPU, more than the two minutes a proof task is
+allowed in CI. In a run of its own its last cover (a report exactly T + 22 counted cycles after its request) was
+reached at step 30 after 187 seconds, and writing that trace took most of the remaining 53 seconds.
 
 Properties
 ----------
@@ -562,6 +592,63 @@ command still waiting on AW, and a write-back is a single beat. The cover task r
 bursts, 4 outstanding write-backs, a discarded loss record with a count above one, a loss from a
 response, and a record lost at the input in the cycle of a discard of the same source.
 
+PTP parser
+~~~~~~~~~~
+
+``lh_ptp_parse`` is proved as built, for frames of any length and with its 32-bit counters, so no maximum frame
+length was needed. The checker shifts every last beat through five registers that reset clears, so it knows in
+every cycle which frames are owed an outcome. A descriptor on ``o_msg_valid`` and a pulse on ``evt_drop`` come
+only four cycles after a last beat, and never together. Five cycles after a last beat exactly one of the fifteen
+outcome counters has gone up by one, and ``CNT_FRAMES`` with it. In every other cycle no counter moves, and a
+counter never moves by more than one. So every frame is counted once and in frame order, and nothing is counted
+without a frame. Reset clears every counter.
+
+The counter that moves agrees with the pulses of the cycle before. A descriptor comes exactly when ``CNT_SYNC``,
+``CNT_FOLLOW_UP`` or ``CNT_DELAY_RESP`` moves, and it is the counter of the descriptor's message type. A drop
+pulse comes exactly when one of the six drop counters moves (MAC error, truncated, bad version, bad timestamp,
+fragment and extension header). A frame with the MAC error flag on its last beat counts in ``CNT_MAC_ERR``, and
+no other frame does, which ties that outcome to the frame it belongs to. For the induction the checker proves
+that the input stage, the held beat, the decision stage and the registered outcome hold a last beat exactly when
+its shift register says so, and that the registered outcome is one of the fifteen.
+
+That ``CNT_FRAMES`` equals the sum of the other counters follows from these steps, because all of them leave
+reset at zero and ``CNT_FRAMES`` moves exactly when one other counter does. As an assertion of its own, over
+fifteen 32-bit counters, it kept Bitwuzla's induction busy for ten minutes without an answer, and Yices for
+three minutes in its first induction step, before each was stopped, so the checker does not hold it. Beyond the
+MAC error, the proof does not check which outcome a frame gets, nor the descriptor fields or the SOF time, which
+the parser's unit tests check against its model.
+
+Delay_Req transmitter
+~~~~~~~~~~~~~~~~~~~~~
+
+``lh_ts_tx`` is proved as built with every input free, the frame registers, ``TIMEOUT``, ``tready`` and the
+sideband included. The checker follows the request in flight from its acceptance through its first beat and
+last beat to its report. A request is taken only when none is in flight, ``o_dreq_busy`` is high exactly while
+one is, and ``o_dreq_sent_valid`` comes exactly in the cycle after each taken request. Beats come only for a
+request whose last beat has not yet gone, ``tvalid`` stays high from the first beat to the last, and a frame
+has 4 to 7 beats with ``tlast`` on the last. A report comes only after the last beat, with the request's
+sequenceId, and it ends the request. ``evt_abandon`` comes only with a report whose ``ok`` is low. So every
+request that no reset ends gives one frame and one report, and neither comes without a request.
+
+The bound is proved in the parts that the transmitter's section gives, and as a whole. Once the request is 8
+cycles old and the frame registers have been still for 15 cycles (reset counting as a change), the first beat is
+valid. The frame takes one cycle with ``tready`` high per beat, at most 7. The report comes at most T + 8 cycles
+after the last beat, where T is the ``TIMEOUT`` value the unit loaded at the last beat, at its full 32 bits.
+When the frame registers were still from 7 cycles before the request to the first beat, the report comes at most
+T + 22 cycles after the request, not counting the cycles in which ``tvalid`` is high and ``tready`` low. The
+cover task reaches a first beat exactly 8 cycles after its request, a report exactly T + 8 cycles after the last
+beat and one exactly T + 22 counted cycles after the request, each with T above zero, so the limits are exact.
+
+For the induction the checker proves that the unit's state follows the request, that the settle count and the
+request's wait count down from the last register change and from the request, that the beats sent and the beats
+left add up to 4, 6 or 7, and that the timeout count is T less the cycles since the last beat. With the
+registers still, the checker's count of cycles that are not stalls equals the request's age until the first beat
+is valid, then 8 plus the beats sent, and after the last beat 7 plus the frame's beats plus the cycles since the
+last beat. The sideband window is armed exactly from the first beat until a sideband is taken, a taken sideband
+sits in the stage of the t3 pipeline that its age gives, and it was taken at most T cycles after the last beat.
+The proof does not check the frame contents, the checksums, the value of t3 or the counters, which the
+transmitter's unit tests check.
+
 Assumptions
 -----------
 
@@ -660,10 +747,46 @@ size at random while its ring is unused, as the top would, and the closing check
 such changes. The test checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
 and answered write-backs were seen.
 
+The harness also holds a parser and a Delay_Req transmitter, which draw from their own stream of random
+numbers. The parser sees frames of every format (L2, IPv4 with an IHL of 5 or 6, IPv6, up to two tags) and
+every message type, with truncated frames, wrong versions, timestamps of a second or more, fragments,
+extension headers, other ports, MAC errors and random bytes, and with gaps between beats. The transmitter sees
+requests while busy and idle, a MAC that stalls two beats in five, a sideband 0 to 40 cycles after the first
+beat or none at all, stray sidebands, frame register changes and timeouts of 0 to 30 cycles. The test checks
+that at least ten descriptors, drops and counted frames were seen, and ten reports with t3, ten abandoned
+requests, ten first beats at or past the bound, ten stalled beats and ten reports of requests with the frame
+registers still.
+
+Deliberate test bugs
+--------------------
+
+To show that the parser and transmitter proofs can fail, one deliberate test bug was applied to a copy of the
+RTL for each, and the proof task was run on that copy by hand. The formal simulation was also run at seed 1 on a
+copy of the tree with both bugs in. The product files stay unchanged, and ``make formal`` does not run these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - proof
+     - test bug
+     - result
+   * - ``lh_ptp_parse``
+     - ``msg_valid_r <= judge_valid_r && accept`` becomes ``msg_valid_r <= accept``, so a descriptor can go
+       out without a judged frame
+     - the base case fails at step 5 on ``a_msg_when``. The simulation fails on ``a_msg_when``,
+       ``a_count_msg`` and ``a_count_type``, and on the unit's own assertions
+   * - ``lh_ts_tx``
+     - the frame unit's ``SETTLE_CYCLES`` is one cycle longer, so the first beat after reset comes in cycle 15
+       instead of 14
+     - the base case fails at step 1 on the settle count invariant. With that invariant taken out of the
+       copy's checker, a bounded run of 20 steps fails at step 15 on ``a_first_beat_bound``. The simulation fails
+       on both
+
 Not covered
 -----------
 
-No proof covers the timing path (the parser, the PTP engine past its Delay_Req scheduler, the servo, the pulse
+No proof covers the rest of the timing path (the PTP engine past its Delay_Req scheduler, the servo, the pulse
 per second) or the feed receive units. The stamper proof checks when a stamp leaves and whose it is, not its
 time, its flags or the decision latency, which the stamper's unit tests check against the model. The histogram
 proof follows bin counts only, not the header's totals, saturation flags, time or merged count. In the matcher
