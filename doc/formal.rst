@@ -41,7 +41,8 @@ Results
 
 The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with
 the proofs running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the
-same table after a run.
+same table after a run. The matcher's figures were measured by the script that ``make formal`` runs for each
+proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the age rule.
 
 .. list-table::
    :header-rows: 1
@@ -154,13 +155,13 @@ same table after a run.
      - as built (4,096-slot window), payload SRAM cut open
      - prove, 2
      - pass
-     - 181
+     - 439 (with the age rule)
    * - ``lh_ab_match``
      - ``cover``
      - as built
      - cover, 8
      - pass
-     - 27
+     - 87 (with the age rule)
    * - ``lh_ptp_engine_dreq``
      - ``prove``
      - as built
@@ -175,16 +176,16 @@ same table after a run.
      - 1
    * - ``lh_tod``
      - ``prove``
-     - as built (48-bit seconds, 40-bit addend)
+     - as built (48-bit seconds, 40-bit addend, 64-bit elapsed count)
      - prove, 8
      - pass
-     - 41
+     - 57
    * - ``lh_tod``
      - ``cover``
      - as built
      - cover, 16
      - pass
-     - 11
+     - 24
 
    * - ``lh_msg_stamp``
      - ``prove``
@@ -230,16 +231,16 @@ same table after a run.
      - 62
    * - ``lh_rec_dma_fetch``
      - ``prove``
-     - as built (8-entry cache, 16-bit ring indices, any power-of-two ring)
+     - as built (8-entry cache, 16-bit ring indices, any power-of-two ring, resized while unused)
      - prove, 4
      - pass
-     - 5
+     - 6 (CPU)
    * - ``lh_rec_dma_fetch``
      - ``cover``
      - as built
      - cover, 14
      - pass
-     - 1
+     - 3 (CPU)
    * - ``lh_rec_dma_cpl``
      - ``prove``
      - 5-entry write log (3 data bursts and 2 write-backs in flight), 8-buffer table, any power-of-two ring
@@ -295,10 +296,34 @@ same table after a run.
      - cover, 12, 16 and 16
      - pass
      - 29, 125, 150 (CPU)
+   * - ``lh_ptp_parse``
+     - ``prove``
+     - as built, frames of any length, 32-bit counters
+     - prove, 6
+     - pass
+     - 9 (CPU)
+   * - ``lh_ptp_parse``
+     - ``cover``
+     - as built
+     - cover, 12
+     - pass
+     - 46 (CPU)
+   * - ``lh_ts_tx``
+     - ``prove``
+     - as built, 32-bit timeout
+     - prove, 10
+     - pass
+     - 16 (CPU)
+   * - ``lh_ts_tx``
+     - ``cover``
+     - as built
+     - cover, 32
+     - pass
+     - 247 (CPU)
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
-The ``lh_ptp_engine_dreq``, ``lh_tod``, ``lh_rec_dma_burst`` and ``lh_rec_dma_fetch`` rows were measured
+The ``lh_ptp_engine_dreq``, ``lh_tod`` and ``lh_rec_dma_burst`` rows were measured
 later with ``make formal-proofs``, one proof at a time on one core with ``FORMAL_JOBS=1``, where the tasks of
 a proof run one after the other, and each time there is the task's end less the previous task's end. The rows
 marked CPU were measured each task alone with one job, and give its CPU seconds (user and system). The
@@ -307,20 +332,28 @@ allowed in CI, and is listed as a known issue. Its cost lies in the record count
 followed record, because without the followed record's assertions the task still took 230 seconds. The
 Yices engine had used 227 seconds of CPU and Boolector 400 seconds of wall time without an answer when
 they were stopped, and an induction depth of 1 (228 seconds) or summing the write commands by physical
-slot instead of by queue position (287 seconds) did not help either. Its bounds run in one task with
-the followed burst and buffer, because on their own they took longer to prove.
+slot instead of by queue position (287 seconds) did not help either. Its bounds run in one task with the
+followed burst and buffer, because on their own they took longer to prove. The ``lh_tod`` rows were measured
+again the same way after the elapsed count was added, on the shared eight-core machine, and the two tasks took
+75 s of CPU together (54 s for ``prove``).
 
-The ``lh_rec_dma_srcq``, ``lh_rec_dma_cpl``, ``lh_rec_dma_ramq`` and ``lh_rec_dma_e2e`` rows were measured
-on the shared eight-core machine under load, and give each task's CPU seconds as SymbiYosys reports them
-for the task run alone with ``sby``, or in a run of ``dv/formal/run.sh`` with one job as the difference
-from the task before it (a task's CPU seconds are not its own when tasks of one proof run side by side). Five tasks take more than the two
-minutes a proof task is allowed in CI: the matcher queue's ``d4`` (126 s, also without its two checks of
-the running state), and the ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
+The ``lh_rec_dma_srcq``, ``lh_rec_dma_cpl``, ``lh_rec_dma_ramq`` and ``lh_rec_dma_e2e`` rows were measured on
+the shared eight-core machine under load, and give each task's CPU seconds as SymbiYosys reports them for the
+task run alone with ``sby``, or in a run of ``dv/formal/run.sh`` with one job as the difference from the task
+before it (a task's CPU seconds are not its own when tasks of one proof run side by side). Five tasks take
+more than the two minutes a proof task is allowed in CI: the matcher queue's ``d4`` (126 s, also without its
+two checks of the running state), and the ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
 ``cover_ring4`` (150 s) tasks of ``lh_rec_dma_e2e``. The completion unit's ``prove`` took 102 s alone. With
-``make formal-proofs`` and ``FORMAL_JOBS=1`` the whole ``lh_rec_dma_e2e`` proof took 590 s of wall time. The ``records``
-task gets dearer with every step, about 90 s for its eleventh step alone, and run for 20 steps it was
-still on its twelfth step when it was stopped after six minutes. Yices and ABC's ``bmc3`` were slower than
+``make formal-proofs`` and ``FORMAL_JOBS=1`` the whole ``lh_rec_dma_e2e`` proof took 590 s of wall time. The
+``records`` task gets dearer with every step, about 90 s for its eleventh step alone, and run for 20 steps it
+was still on its twelfth step when it was stopped after six minutes. Yices and ABC's ``bmc3`` were slower than
 Bitwuzla on it.
+
+The ``lh_ptp_parse`` and ``lh_ts_tx`` rows were measured with ``make formal-proofs`` and ``FORMAL_PROOFS`` set to
+the one proof, on the shared eight-core machine with at most one other run of ours beside them, and give the
+CPU seconds of each task. The transmitter's cover task takes 247 seconds of CPU, more than the two minutes a proof task is
+allowed in CI. In a run of its own its last cover (a report exactly T + 22 counted cycles after its request) was
+reached at step 30 after 187 seconds, and writing that trace took most of the remaining 53 seconds.
 
 Properties
 ----------
@@ -363,8 +396,8 @@ Matcher record queue
 ring is not running. A record is queued or dropped only while the ring runs, so an offered record is lost
 exactly when the ring is not running. A record is dropped only when the queue is full or a frozen loss
 record is still waiting, and a record is never queued while drops are open unless their loss record is
-frozen ahead of it in the same cycle. The open interval freezes in the first cycle that allows it. The open drop count
-equals the number of drops since the last freeze, and the drops not yet carried out by a loss record
+frozen ahead of it in the same cycle. The open interval freezes in the first cycle that allows it.
+The open drop count equals the number of drops since the last freeze, and the drops not yet carried out by a loss record
 equal the open count plus the frozen count, so every drop is reported by exactly one loss record. A
 loss record never carries a zero count. For a followed item, which may be a record or a loss record,
 the item leaves after exactly the items that entered before it, and is of the right kind with the right
@@ -461,6 +494,17 @@ entry is pending. Every record request leaves the record stage exactly four cycl
 a pair record for a pair and a one-sided record otherwise. Together with forwarding, so that no operation
 sees an entry that was already replaced, each message ends up in at most one record.
 
+Age-out is proved for every slot, not only the followed one. A scrub visit that finds a pending entry
+takes it as aged exactly when its age in slots, the slot number of ``i_elapsed`` in the visit's own cycle
+less the entry's install slot (mod 4,096), is above the threshold of ``age_out_ns`` in that cycle, with
+every value from 2,097,151 up giving 2,047. This holds whichever write the entry came from, including the
+write of the operation just ahead, which the read stage takes as not aged without a compare. The visit
+retires the entry exactly when it is aged or out of the window, and every install (with or without an
+eviction) keeps the slot number of ``i_elapsed`` in the cycle after its lookup. The checker keeps the
+count's slot number and ``age_out_ns`` of the last two cycles for this. The prover drives ``i_elapsed``
+freely, so the proof holds for any count, including ones that jump or go back, and for steps and sets of
+any kind, since the bus time plays no part.
+
 The checker also proves the invariants that tie the state flops, the SRAM copy of the write and the
 record pipeline to its own copies.
 
@@ -479,9 +523,17 @@ up or slows down the time by at most 1/512 of the addend in use. A snapshot hold
 time, epoch and UTC seconds of the cycle of its ``snap_req``, all from that same cycle, until the next
 request.
 
+The elapsed count is checked against a 96-bit sum that the checker keeps of the addend alone
+(``addend_d1_r``, the addend in use one cycle later), so the count equals that sum three cycles later in
+ns whatever steps, sets, slews and UTC changes the prover drives, and it wraps only with the sum at 2^64 ns.
+``mark_valid`` is high exactly from the first cycle with ``stepped`` on, the mark equals the count in every
+cycle with ``stepped``, holds in every other cycle, and is zero while ``mark_valid`` is low.
+
 To close the induction the checker also proves that the slew limit follows the current addend, that the
 registered step never exceeds it, that the counter's ns lanes and the step unit's offset stay below 10^9,
-and that the counter's copies less 10^9 match the registers they stand for.
+that the counter's copies less 10^9 match the registers they stand for, and that each lane of the elapsed
+count and its registered carry agree with the checker's sum of the matching cycle. The cover task reaches a
+second step or set that moves the mark.
 
 Delay_Req scheduler
 ~~~~~~~~~~~~~~~~~~~
@@ -524,6 +576,12 @@ nonzero, so the fetch index never passes the tail, and the count always equals t
 the fetch index to the tail. Every index stays inside the ring. The response index trails the fetch
 index by exactly the reads in flight, which are the reads accepted on AR and not yet answered plus the
 one waiting on AR, and the cache entries and reads in flight together never exceed the 8-entry cache.
+
+The ring size may change while the ring is unused, which it is from a reset or a clear up to the first
+tail write, and the checker keeps its own copy of that flag. While it is set, the fetch, response and
+tail indices are zero and nothing is posted, in flight or cached, so a new size meets no index. The
+cover task reaches a fetch past the first entry of a ring whose size changed after a clear of a ring
+that had fetched.
 
 Record completion
 ~~~~~~~~~~~~~~~~~
@@ -664,9 +722,64 @@ index and the fetch index never passes the tail.
 The records cover task reaches a matcher record and a histogram record taken on W (in 8 and 7 cycles), a
 record that leaves behind others of its source, and a discarded followed record. The ring cover tasks
 reach the head's first move, its wrap (in 12 cycles on the ring of two and 14 on the ring of four) and a
-ring fetched up to a full tail. With ``RING_LOG2`` of 2 the top's size register holds one index bit in
-the first cycle after reset, so ``ring4`` also runs through the change of ring size after a reset that
-the fetch proof does not cover.
+ring fetched up to a full tail.
+
+PTP parser
+~~~~~~~~~~
+
+``lh_ptp_parse`` is proved as built, for frames of any length and with its 32-bit counters, so no maximum frame
+length was needed. The checker shifts every last beat through five registers that reset clears, so it knows in
+every cycle which frames are owed an outcome. A descriptor on ``o_msg_valid`` and a pulse on ``evt_drop`` come
+only four cycles after a last beat, and never together. Five cycles after a last beat exactly one of the fifteen
+outcome counters has gone up by one, and ``CNT_FRAMES`` with it. In every other cycle no counter moves, and a
+counter never moves by more than one. So every frame is counted once and in frame order, and nothing is counted
+without a frame. Reset clears every counter.
+
+The counter that moves agrees with the pulses of the cycle before. A descriptor comes exactly when ``CNT_SYNC``,
+``CNT_FOLLOW_UP`` or ``CNT_DELAY_RESP`` moves, and it is the counter of the descriptor's message type. A drop
+pulse comes exactly when one of the six drop counters moves (MAC error, truncated, bad version, bad timestamp,
+fragment and extension header). A frame with the MAC error flag on its last beat counts in ``CNT_MAC_ERR``, and
+no other frame does, which ties that outcome to the frame it belongs to. For the induction the checker proves
+that the input stage, the held beat, the decision stage and the registered outcome hold a last beat exactly when
+its shift register says so, and that the registered outcome is one of the fifteen.
+
+That ``CNT_FRAMES`` equals the sum of the other counters follows from these steps, because all of them leave
+reset at zero and ``CNT_FRAMES`` moves exactly when one other counter does. As an assertion of its own, over
+fifteen 32-bit counters, it kept Bitwuzla's induction busy for ten minutes without an answer, and Yices for
+three minutes in its first induction step, before each was stopped, so the checker does not hold it. Beyond the
+MAC error, the proof does not check which outcome a frame gets, nor the descriptor fields or the SOF time, which
+the parser's unit tests check against its model.
+
+Delay_Req transmitter
+~~~~~~~~~~~~~~~~~~~~~
+
+``lh_ts_tx`` is proved as built with every input free, the frame registers, ``TIMEOUT``, ``tready`` and the
+sideband included. The checker follows the request in flight from its acceptance through its first beat and
+last beat to its report. A request is taken only when none is in flight, ``o_dreq_busy`` is high exactly while
+one is, and ``o_dreq_sent_valid`` comes exactly in the cycle after each taken request. Beats come only for a
+request whose last beat has not yet gone, ``tvalid`` stays high from the first beat to the last, and a frame
+has 4 to 7 beats with ``tlast`` on the last. A report comes only after the last beat, with the request's
+sequenceId, and it ends the request. ``evt_abandon`` comes only with a report whose ``ok`` is low. So every
+request that no reset ends gives one frame and one report, and neither comes without a request.
+
+The bound is proved in the parts that the transmitter's section gives, and as a whole. Once the request is 8
+cycles old and the frame registers have been still for 15 cycles (reset counting as a change), the first beat is
+valid. The frame takes one cycle with ``tready`` high per beat, at most 7. The report comes at most T + 8 cycles
+after the last beat, where T is the ``TIMEOUT`` value the unit loaded at the last beat, at its full 32 bits.
+When the frame registers were still from 7 cycles before the request to the first beat, the report comes at most
+T + 22 cycles after the request, not counting the cycles in which ``tvalid`` is high and ``tready`` low. The
+cover task reaches a first beat exactly 8 cycles after its request, a report exactly T + 8 cycles after the last
+beat and one exactly T + 22 counted cycles after the request, each with T above zero, so the limits are exact.
+
+For the induction the checker proves that the unit's state follows the request, that the settle count and the
+request's wait count down from the last register change and from the request, that the beats sent and the beats
+left add up to 4, 6 or 7, and that the timeout count is T less the cycles since the last beat. With the
+registers still, the checker's count of cycles that are not stalls equals the request's age until the first beat
+is valid, then 8 plus the beats sent, and after the last beat 7 plus the frame's beats plus the cycles since the
+last beat. The sideband window is armed exactly from the first beat until a sideband is taken, a taken sideband
+sits in the stage of the t3 pipeline that its age gives, and it was taken at most T cycles after the last beat.
+The proof does not check the frame contents, the checksums, the value of t3 or the counters, which the
+transmitter's unit tests check.
 
 Assumptions
 -----------
@@ -702,8 +815,9 @@ Assumptions
        intake proof shows. The valid may lag the count, as it does in the main FIFO, whose prefetch
        buffer fills two cycles after a push
    * - ``lh_rec_dma_fetch``
-     - the ring size is a power of two and changes only with a clear, the tail moves only forward and
-       never laps the fetch index, each response is a single beat for an accepted read, and a clear
+     - the ring size is a power of two and changes only while the ring is unused, from a reset or a clear
+       up to the first tail write after it (a tail write holds the size from its own cycle on), as the
+       top gives and its assertion checks. The tail moves only forward and never laps the fetch index, each response is a single beat for an accepted read, and a clear
        comes only from a stopped ring with no read in flight, as the top's drain logic gives
    * - ``lh_rec_dma_cpl``
      - a buffer is taken only with table room and no buffer open, bursts and closes go to the open buffer, a
@@ -748,7 +862,10 @@ cycles with two resets in mid-traffic. The histogram unit runs at its built size
 its checker moves to another bin and histogram at every reset, and half of the samples are aimed at the
 followed bin so that it sees updates back to back. The test keeps its own scoreboards of the FIFOs and the
 lane router, and at the end checks that each checker followed at least ten items through, so that no
-assertion passed only for want of traffic.
+assertion passed only for want of traffic. The matcher's age rule is the exception. Its traffic is flushed or
+resynced every few hundred cycles, so scrub visits find a pending entry only a few times a run (9 and 19 at
+seeds 1 and 2) and never one old enough to retire. The test logs those counts without a minimum, and the
+same rule is checked with both outcomes by the matcher's own assertions in its unit tests.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 The harness also holds a completion unit behind a second burst writer and record FIFO. Its log has the
@@ -763,26 +880,61 @@ error responses that change at random, slow phases that fill the queues) and a s
 posts descriptors behind ``RING_HEAD``, pauses the ring and resets it now and then and after every
 error. Its own stream of random numbers leaves the other units' traffic unchanged. Every sub-unit
 checker is bound in it too, so the assumptions of the top proof and of the sub-unit proofs are checked
-there against the real units. The ring has two entries, because the fetch proof takes the ring size as
-fixed outside a clear and the top's size register leaves reset at one index bit (see below). The test
-checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
+there against the real units. The ring has eight entries and ``RING_LOG2`` stays at 3, resets included,
+because the completion proof still takes the ring size as fixed outside a clear, and the top takes a new
+size in the cycle after a clear or while the ring is unused. The stand-alone descriptor fetch takes a new
+size at random while its ring is unused, as the top would, and the closing check asks for at least ten
+such changes. The test checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
 and answered write-backs were seen.
 
 The main FIFO's checker is bound into the whole record writer's main FIFO, at its built 64 entries on the
-macros. There it checks the count, the valid, the prefetch buffer and the followed entry in the buffer, on
-its way from the RAM and at the output, but not its RAM word, which the RAM proof covers. The
-``lh_rec_dma_e2e`` checks are bound into the whole record writer too. They follow four records at a time,
-each picked by its own LFSR from any of the four sources, so that enough of them meet a discard. The closing check asks for at least ten followed main FIFO entries,
-ten records followed from the inputs to W and ten to a discard.
+macros. There it checks the count, the valid, the prefetch buffer and the followed entry in the buffer, on its
+way from the RAM and at the output, but not its RAM word, which the RAM proof covers. The ``lh_rec_dma_e2e``
+checks are bound into the whole record writer too. They follow four records at a time, each picked by its own
+LFSR from any of the four sources, so that enough of them meet a discard. The closing check asks for at least
+ten followed main FIFO entries, ten records followed from the inputs to W and ten to a discard.
+
+The harness also holds a parser and a Delay_Req transmitter, which draw from their own stream of random
+numbers. The parser sees frames of every format (L2, IPv4 with an IHL of 5 or 6, IPv6, up to two tags) and
+every message type, with truncated frames, wrong versions, timestamps of a second or more, fragments,
+extension headers, other ports, MAC errors and random bytes, and with gaps between beats. The transmitter sees
+requests while busy and idle, a MAC that stalls two beats in five, a sideband 0 to 40 cycles after the first
+beat or none at all, stray sidebands, frame register changes and timeouts of 0 to 30 cycles. The test checks
+that at least ten descriptors, drops and counted frames were seen, and ten reports with t3, ten abandoned
+requests, ten first beats at or past the bound, ten stalled beats and ten reports of requests with the frame
+registers still.
 
 Deliberate test bugs
 --------------------
 
-To show that the newer proofs can fail, each was run against a deliberate one-line test bug in a copy of
-the RTL. ``dv/formal/planted.tsv`` lists them, and ``make formal-planted`` (``dv/formal/planted.sh``) applies
-each to its own copy of ``rtl`` and ``dv/formal`` under ``build/formal/planted`` and fails unless the named
-task finds a counterexample. ``make formal`` does not run them. These bugs are never applied to the product files. The completion proof's base case
-needs more than its four steps to reach a write-back, so its copy runs at depth 8.
+To show that the parser and transmitter proofs can fail, one deliberate test bug was applied to a copy of the
+RTL for each, and the proof task was run on that copy by hand. The formal simulation was also run at seed 1 on a
+copy of the tree with both bugs in. The product files stay unchanged, and ``make formal`` does not run these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - proof
+     - test bug
+     - result
+   * - ``lh_ptp_parse``
+     - ``msg_valid_r <= judge_valid_r && accept`` becomes ``msg_valid_r <= accept``, so a descriptor can go
+       out without a judged frame
+     - the base case fails at step 5 on ``a_msg_when``. The simulation fails on ``a_msg_when``,
+       ``a_count_msg`` and ``a_count_type``, and on the unit's own assertions
+   * - ``lh_ts_tx``
+     - the frame unit's ``SETTLE_CYCLES`` is one cycle longer, so the first beat after reset comes in cycle 15
+       instead of 14
+     - the base case fails at step 1 on the settle count invariant. With that invariant taken out of the
+       copy's checker, a bounded run of 20 steps fails at step 15 on ``a_first_beat_bound``. The simulation fails
+       on both
+
+The main FIFO, completion and end-to-end checks were run in the same way against one deliberate one-line test
+bug each, listed in ``dv/formal/planted.tsv``. ``make formal-planted`` (``dv/formal/planted.sh``) applies each
+to its own copy of ``rtl`` and ``dv/formal`` under ``build/formal/planted`` and fails unless the named task
+finds a counterexample. The completion proof's base case needs more than its four steps to reach a write-back,
+so its copy runs at depth 8.
 
 .. list-table::
    :header-rows: 1
@@ -809,12 +961,13 @@ needs more than its four steps to reach a write-back, so its copy runs at depth 
 Not covered
 -----------
 
-No proof covers the timing path (the parser, the PTP engine past its Delay_Req scheduler, the servo, the pulse
+No proof covers the rest of the timing path (the PTP engine past its Delay_Req scheduler, the servo, the pulse
 per second) or the feed receive units. The stamper proof checks when a stamp leaves and whose it is, not its
 time, its flags or the decision latency, which the stamper's unit tests check against the model. The histogram
 proof follows bin counts only, not the header's totals, saturation flags, time or merged count. In the matcher
 the proofs do not check the late and window decisions or the record contents against a reference, which the
-matcher's unit tests do. In the counter they do not check that time advances by the right amount, the slew
+matcher's unit tests do. The exactness of table stamps, with its full-width mark age, is checked only by the
+matcher's own assertions and its unit tests, in simulation. In the counter they do not check that the bus time advances by the right amount, the slew
 rate register, the addend clamp or the UTC offset, which the counter's unit tests do.
 
 In the record writer they do not cover the completion unit's interrupt moderation and counters. The burst
@@ -828,11 +981,11 @@ checked only by the bounded ``lh_rec_dma_e2e`` tasks, so a fault that needs more
 (11 cycles for the records and 20 for the ring) is not found there. Within that depth the main FIFO holds only
 a few records, and the ring is fixed at two or four descriptors. Induction was not tried on them, because it
 would need the invariants of every kept unit at once, and the burst writer's record invariants alone take its
-``records`` task over three minutes. The fetch proof assumes that the ring size changes only with a clear, and
-the top does not give that: its size register leaves reset at one index bit and follows ``RING_LOG2`` in the
-next cycle, and software may write ``RING_LOG2`` while the ring is stopped. The ``lh_rec_dma_e2e`` tasks hold
-``RING_LOG2`` fixed from the first cycle, so they do not cover a change of ring size by software either. The
-burst writer's addresses and buffer closing are checked only by its own assertions in the unit tests.
+``records`` task over three minutes. The top's rule for the ring size (a new size only while the ring is
+unused) is checked by its own assertions in simulation and not proved, and the ``lh_rec_dma_e2e`` tasks hold
+``RING_LOG2`` fixed from the first cycle. The completion proof still assumes that the size changes only with a
+clear, which is stronger than the top gives. The burst writer's addresses and buffer closing are checked only
+by its own assertions in the unit tests.
 
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
 yet include them.

@@ -428,7 +428,9 @@ The A/B matcher section defines each outcome and counter.
      - ``AGE_OUT_NS``
      - RW
      - 100,000
-     - Age in ns past which the scrubber retires a pending entry
+     - Age in ns past which the scrubber retires a pending entry, measured on the elapsed count in slots of
+       1,024 ns. All 32 bits are kept as written, and a value of 2,097,151 or more acts as 2,097,151 (about
+       2.1 ms)
    * - +0x08
      - ``STATUS``
      - RO
@@ -604,7 +606,10 @@ The record writer section defines the ring, the descriptor status and each count
      - ``RING_LOG2``
      - RW
      - 1
-     - [4:0] the ring holds 2^n descriptors, n from 1 to 16
+     - [4:0] the ring holds 2^n descriptors, n from 1 to 16. The record writer takes a new
+       value while the ring is unused (from a hard reset or the end of a ring reset up to the
+       first ``RING_TAIL`` write) and at the end of each ring reset, and keeps its size
+       otherwise. A write reads back at once in every state
    * - 0x614
      - ``RING_TAIL``
      - RW

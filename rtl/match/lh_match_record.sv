@@ -1,7 +1,9 @@
 // Record stage of the A/B matcher: builds pair and one-sided records from resolved operations.
 // The first stage rebuilds a table entry's full seconds from the bus seconds and forms the subns part
 // of the skew, the next two take the rest of the skew through the shared timestamp subtractor, and the
-// last packs the record and the histogram sample into the output registers.
+// last packs the record and the histogram sample into the output registers. Alongside, a table entry
+// installed in or before the elapsed slot of the last step or set loses its exactness, which catches
+// the 4-bit epoch coming round again.
 module lh_match_record
   import lh_pkg::*;
   import lh_match_pkg::*;
@@ -12,6 +14,10 @@ module lh_match_record
     input  logic             i_rst_n,
     input  logic      [47:0] i_sec,
     input  logic      [ 3:0] i_epoch,
+    // The slot arithmetic drops the count's low bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  elapsed_t         i_elapsed,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  rec_req_t         i_req,
     output logic             o_rec_valid,
     output rec_t             o_rec,
@@ -23,66 +29,89 @@ module lh_match_record
 
   localparam logic [3:0] SOURCE = 4'(FEED);
   localparam int SKEW_DELAY = TS_SUB_LAT;
+  localparam int MARK_LOW_W = 27;
+  localparam int MARK_HI_W = ELAPSED_W - SLOT_LO - MARK_LOW_W;
 
   // Stage three: views of the entry and the incoming message
-  logic      [  SEC_LO_W-1:0]      sec_back;
-  rec_msg_t                        entry_view;
-  rec_msg_t                        msg_view;
-  rec_msg_t                        first_view;
-  rec_msg_t                        second_view;
-  logic                            req_valid;
-  logic                            req_pair;
-  logic                            entry_is_a;
-  logic                            view_borrow;
-  logic      [   SUBNS_W-1:0]      view_subns;
+  logic      [  SEC_LO_W-1:0]             sec_back;
+  rec_msg_t                               entry_view;
+  rec_msg_t                               msg_view;
+  rec_msg_t                               first_view;
+  rec_msg_t                               second_view;
+  logic                                   req_valid;
+  logic                                   req_pair;
+  logic                                   entry_is_a;
+  logic                                   view_borrow;
+  logic      [   SUBNS_W-1:0]             view_subns;
+
+  // Entry against the last step or set
+  logic      [    SLOT_W-1:0]             entry_age;
+  logic                                   entry_first;
+  logic                                   entry_second;
+  logic      [  MARK_LOW_W:0]             mark_low;
+  logic      [ MARK_HI_W-1:0]             mark_high;
+  logic      [           1:0][SLOT_W-1:0] entry_age_r;
+  logic      [           1:0]             entry_first_r;
+  logic      [           1:0]             entry_second_r;
+  logic      [           1:0]             mark_valid_r;
+  logic      [  MARK_LOW_W:0]             mark_low_r;
+  logic      [ MARK_HI_W-1:0]             count_high_r;
+  logic      [ MARK_HI_W-1:0]             mark_high_r;
+  logic                                   mark_near_r;
+  logic      [    SLOT_W-1:0]             mark_age_r;
+  logic                                   entry_before_mark;
+  logic      [  SKEW_DELAY:2]             first_old_r;
+  logic      [  SKEW_DELAY:2]             second_old_r;
+  logic                                   first_exact;
+  logic                                   second_exact;
 
   // Stage four onwards
-  logic      [  SKEW_DELAY:0]      valid_r;
-  rec_kind_e [  SKEW_DELAY:0]      kind_r;
-  logic      [  SKEW_DELAY:0][3:0] reason_r;
-  rec_msg_t  [  SKEW_DELAY:0]      first_r;
-  rec_msg_t  [  SKEW_DELAY:0]      second_r;
-  line_e     [  SKEW_DELAY:0]      closer_r;
-  logic      [SKEW_DELAY-1:0]      b_later_r;
-  logic                            b_later;
-  logic                            skew_borrow_r;
-  logic      [   SUBNS_W-1:0]      skew_subns_r    [SKEW_DELAY+1];
+  logic      [  SKEW_DELAY:0]             valid_r;
+  rec_kind_e [  SKEW_DELAY:0]             kind_r;
+  logic      [  SKEW_DELAY:0][       3:0] reason_r;
+  rec_msg_t  [  SKEW_DELAY:0]             first_r;
+  rec_msg_t  [  SKEW_DELAY:0]             second_r;
+  line_e     [  SKEW_DELAY:0]             closer_r;
+  logic      [SKEW_DELAY-1:0]             b_later_r;
+  logic                                   b_later;
+  logic                                   skew_borrow_r;
+  logic      [   SUBNS_W-1:0]             skew_subns_r      [SKEW_DELAY+1];
 
   // Skew
-  ts_t                             sub_second;
-  ts_t                             sub_first;
-  logic                            skew_valid_out;
+  ts_t                                    sub_second;
+  ts_t                                    sub_first;
+  logic                                   skew_valid_out;
   // The subns part of the subtract is replaced by the one formed a stage earlier
   /* verilator lint_off UNUSEDSIGNAL */
-  ival_t                           skew_sub_ival;
+  ival_t                                  skew_sub_ival;
   /* verilator lint_on UNUSEDSIGNAL */
-  ival_t                           skew_ival;
-  logic                            skew_err;
-  rival_t                          skew;
+  ival_t                                  skew_ival;
+  logic                                   skew_err;
+  rival_t                                 skew;
 
   // Record packing
-  rec_msg_t                        first;
+  rec_msg_t                               first;
   // The second message's stamp and sequence are used only by the skew stage, so the
   // delay flops behind them are left for synthesis to remove
   /* verilator lint_off UNUSEDSIGNAL */
-  rec_msg_t                        second;
+  rec_msg_t                               second;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            is_pair;
-  logic                            stamp_valid;
-  logic                            skew_ok;
-  logic      [          15:0]      flags;
-  rec_hdr_t                        hdr;
-  rec_pair_t                       pair_rec;
-  rec_solo_t                       solo_rec;
-  hist_smp_t                       smp;
+  logic                                   is_pair;
+  logic                                   stamp_valid;
+  logic                                   skew_ok;
+  logic      [          15:0]             flags;
+  rec_hdr_t                               hdr;
+  rec_pair_t                              pair_rec;
+  rec_solo_t                              solo_rec;
+  hist_smp_t                              smp;
 
   // Output registers
-  logic                            rec_valid_r;
-  rec_t                            rec_r;
-  logic                            smp_valid_r;
-  hist_smp_t                       smp_r;
-  logic                            stamp_invalid_r;
-  logic      [           1:0]      sent_r;
+  logic                                   rec_valid_r;
+  rec_t                                   rec_r;
+  logic                                   smp_valid_r;
+  hist_smp_t                              smp_r;
+  logic                                   stamp_invalid_r;
+  logic      [           1:0]             sent_r;
 
   // Rebuild the entry's seconds from the bus
   assign sec_back = i_sec[SEC_LO_W-1:0] - i_req.entry.sec_lo;
@@ -91,7 +120,7 @@ module lh_match_record
     entry_view.line        = i_req.entry.line;
     entry_view.seq         = {i_req.entry.seq_hi, i_req.idx};
     entry_view.stamp.sec   = i_sec - 48'(sec_back);
-    entry_view.stamp.ns    = i_req.entry.ns;
+    entry_view.stamp.ns    = 32'(i_req.entry.ns);
     entry_view.stamp.subns = i_req.entry.subns;
     entry_view.epoch       = i_req.entry.epoch;
     entry_view.latency     = i_req.entry.latency;
@@ -131,6 +160,49 @@ module lh_match_record
       valid_r[0] <= 1'b0;
     end else begin
       valid_r[0] <= req_valid;
+    end
+  end
+
+  // Ages in slots against the last step or set. The full-width mark age takes two stages, low half
+  // first, and the compare with the entry's age a third, which the record reaches in its last stage.
+  assign entry_age = i_elapsed.count[SLOT_LO+:SLOT_W] - i_req.entry.installed;
+  assign entry_first = i_req.kind == RK_SOLO_ENTRY || (req_pair && entry_is_a);
+  assign entry_second = req_pair && !entry_is_a;
+  assign mark_low = {1'b0, i_elapsed.count[SLOT_LO+:MARK_LOW_W]} -
+      {1'b0, i_elapsed.mark[SLOT_LO+:MARK_LOW_W]};
+
+  always_ff @(posedge i_clk) begin
+    entry_age_r[0]    <= entry_age;
+    entry_first_r[0]  <= entry_first;
+    entry_second_r[0] <= entry_second;
+    mark_valid_r[0]   <= i_elapsed.mark_valid;
+    mark_low_r        <= mark_low;
+    count_high_r      <= i_elapsed.count[ELAPSED_W-1-:MARK_HI_W];
+    mark_high_r       <= i_elapsed.mark[ELAPSED_W-1-:MARK_HI_W];
+  end
+
+  assign mark_high = count_high_r - mark_high_r - MARK_HI_W'(mark_low_r[MARK_LOW_W]);
+
+  always_ff @(posedge i_clk) begin
+    entry_age_r[1]    <= entry_age_r[0];
+    entry_first_r[1]  <= entry_first_r[0];
+    entry_second_r[1] <= entry_second_r[0];
+    mark_valid_r[1]   <= mark_valid_r[0];
+    mark_near_r       <= (mark_high == '0) && (mark_low_r[MARK_LOW_W-1:SLOT_W] == '0);
+    mark_age_r        <= mark_low_r[SLOT_W-1:0];
+  end
+
+  assign entry_before_mark = mark_valid_r[1] && mark_near_r && (entry_age_r[1] >= mark_age_r);
+
+  always_ff @(posedge i_clk) begin
+    first_old_r[2]  <= entry_before_mark && entry_first_r[1];
+    second_old_r[2] <= entry_before_mark && entry_second_r[1];
+  end
+
+  for (genvar stage = 3; stage <= SKEW_DELAY; stage++) begin : g_old
+    always_ff @(posedge i_clk) begin
+      first_old_r[stage]  <= first_old_r[stage-1];
+      second_old_r[stage] <= second_old_r[stage-1];
     end
   end
 
@@ -202,15 +274,19 @@ module lh_match_record
   end
 
   // Last stage: flags, record and sample
-  assign first   = first_r[SKEW_DELAY];
-  assign second  = second_r[SKEW_DELAY];
+  assign first = first_r[SKEW_DELAY];
+  assign second = second_r[SKEW_DELAY];
   assign is_pair = (kind_r[SKEW_DELAY] == RK_PAIR);
+  assign first_exact = first.exact && !first_old_r[SKEW_DELAY];
+  assign second_exact = second.exact && !second_old_r[SKEW_DELAY];
 
+  // Only a table stamp can lose exactness, and a pair keeps A's stamp valid whenever A is exact
   always_comb begin
     flags = '0;
     if (is_pair) begin
-      stamp_valid = first.exact && (first.epoch == second.epoch);
-      skew_ok = stamp_valid && second.exact && (first.flags == '0) && (second.flags == '0);
+      stamp_valid = first_exact;
+      skew_ok = first_exact && second_exact && (first.epoch == second.epoch) && (first.flags == '0) &&
+          (second.flags == '0);
       flags[RF_STAMP_VALID] = stamp_valid;
       flags[RF_SKEW_VALID] = skew_ok;
       flags[RF_LAT_A_VALID] = first.lat_valid;
@@ -221,7 +297,7 @@ module lh_match_record
       flags[RF_FLAGS_A+:3] = first.flags;
       flags[RF_FLAGS_B+:3] = second.flags;
     end else begin
-      stamp_valid = first.exact;
+      stamp_valid = first_exact;
       skew_ok = 1'b0;
       flags[RF_STAMP_VALID] = stamp_valid;
       flags[RF_LINE_B] = (first.line == LINE_B);
