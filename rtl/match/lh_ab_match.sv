@@ -626,8 +626,16 @@ module lh_ab_match
       do_install || do_evict |-> wr_nxt.entry.installed == check_slot_r[0]);
 
   // Exactness rule of a table stamp, on the bus and elapsed copies of the write stage: the same epoch,
-  // and not installed in or before the slot of the last step or set. Each record leaves four cycles
-  // after its request.
+  // and not installed before the slot of the last step or set, nor in it when the step or set before
+  // the last fell in that slot too. Each record leaves four cycles after its request.
+  logic                              check_last_valid_r;
+  logic [ELAPSED_W-1:0]              check_last_mark_r;
+  logic                              check_before_valid_r;
+  logic [ELAPSED_W-1:0]              check_before_mark_r;
+  logic                              check_mark_new;
+  logic                              check_before_valid;
+  logic [ELAPSED_W-1:0]              check_before_mark;
+  logic                              check_crowded;
   logic [ELAPSED_W-SLOT_LO-1:0]      check_mark_diff;
   logic [             SLOT_W:0]      check_mark_age;
   logic [             SLOT_W:0]      check_entry_age;
@@ -637,13 +645,34 @@ module lh_ab_match
   logic [                  3:0]      check_pair_skew_r;
   logic [                  3:0][1:0] check_kind_r;
 
+  // Marks on the elapsed copy, the one before the last held at full width
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_last_valid_r   <= 1'b0;
+      check_before_valid_r <= 1'b0;
+    end else begin
+      check_last_valid_r   <= elapsed_r.mark_valid;
+      check_before_valid_r <= check_before_valid;
+    end
+    check_last_mark_r   <= elapsed_r.mark;
+    check_before_mark_r <= check_before_mark;
+  end
+
+  assign check_mark_new = elapsed_r.mark_valid &&
+      (!check_last_valid_r || elapsed_r.mark != check_last_mark_r);
+  assign check_before_valid = check_mark_new ? check_last_valid_r : check_before_valid_r;
+  assign check_before_mark = check_mark_new ? check_last_mark_r : check_before_mark_r;
+  assign check_crowded = check_before_valid &&
+      check_before_mark[ELAPSED_W-1:SLOT_LO] == elapsed_r.mark[ELAPSED_W-1:SLOT_LO];
+
   always_comb begin
     check_mark_diff = elapsed_r.count[ELAPSED_W-1:SLOT_LO] - elapsed_r.mark[ELAPSED_W-1:SLOT_LO];
     check_mark_age = check_mark_diff >= (ELAPSED_W - SLOT_LO)'(WINDOW) ? (SLOT_W + 1)'(WINDOW) :
         (SLOT_W + 1)'(check_mark_diff);
     check_entry_age = (SLOT_W + 1)'(SLOT_W'(elapsed_r.count[SLOT_LO+:SLOT_W] - req_r.entry.installed));
     check_entry_exact = req_r.entry.epoch == tod_r.epoch &&
-        !(elapsed_r.mark_valid && check_entry_age >= check_mark_age);
+        !(elapsed_r.mark_valid && (check_entry_age > check_mark_age ||
+        (check_entry_age == check_mark_age && check_crowded)));
   end
 
   always_ff @(posedge i_clk) begin

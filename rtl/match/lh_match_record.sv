@@ -2,8 +2,9 @@
 // The first stage rebuilds a table entry's full seconds from the bus seconds and forms the subns part
 // of the skew, the next two take the rest of the skew through the shared timestamp subtractor, and the
 // last packs the record and the histogram sample into the output registers. Alongside, a table entry
-// installed in or before the elapsed slot of the last step or set loses its exactness, which catches
-// the 4-bit epoch coming round again.
+// installed before the elapsed slot of the last step or set loses its exactness, which catches the 4-bit
+// epoch coming round again. One installed in that slot loses it only when the step or set before the
+// last fell in the same slot, since only then can 16 of them lie between the install and the last one.
 module lh_match_record
   import lh_pkg::*;
   import lh_match_pkg::*;
@@ -59,6 +60,13 @@ module lh_match_record
   logic      [ MARK_HI_W-1:0]             mark_high_r;
   logic                                   mark_near_r;
   logic      [    SLOT_W-1:0]             mark_age_r;
+  logic                                   last_valid_r;
+  logic      [ ELAPSED_W-1:0]             last_mark_r;
+  logic                                   mark_new;
+  logic                                   mark_new_r;
+  logic                                   mark_was_valid_r;
+  logic                                   mark_same_slot_r;
+  logic                                   mark_crowded_r;
   logic                                   entry_before_mark;
   logic      [  SKEW_DELAY:2]             first_old_r;
   logic      [  SKEW_DELAY:2]             second_old_r;
@@ -192,7 +200,37 @@ module lh_match_record
     mark_age_r        <= mark_low_r[SLOT_W-1:0];
   end
 
-  assign entry_before_mark = mark_valid_r[1] && mark_near_r && (entry_age_r[1] >= mark_age_r);
+  // Slot of the step or set before the last. A new mark is seen by its change, or by mark_valid
+  // rising. Its full-width slot compare with the mark before it takes one stage and the crowded flag
+  // a second, so the flag lines up with the mark age above.
+  assign mark_new = i_elapsed.mark_valid && (!last_valid_r || i_elapsed.mark != last_mark_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+      mark_new_r   <= 1'b0;
+    end else begin
+      last_valid_r <= i_elapsed.mark_valid;
+      mark_new_r   <= mark_new;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_mark_r      <= i_elapsed.mark;
+    mark_was_valid_r <= last_valid_r;
+    mark_same_slot_r <= i_elapsed.mark[ELAPSED_W-1:SLOT_LO] == last_mark_r[ELAPSED_W-1:SLOT_LO];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_crowded_r <= 1'b0;
+    end else if (mark_new_r) begin
+      mark_crowded_r <= mark_was_valid_r && mark_same_slot_r;
+    end
+  end
+
+  assign entry_before_mark = mark_valid_r[1] && mark_near_r &&
+      (entry_age_r[1] > mark_age_r || (entry_age_r[1] == mark_age_r && mark_crowded_r));
 
   always_ff @(posedge i_clk) begin
     first_old_r[2]  <= entry_before_mark && entry_first_r[1];

@@ -179,6 +179,9 @@ class MatchModel:
         self.tods = {}
         self.elapsed = {}
         self.ages = {}
+        self.crowded = {}
+        self.last_mark = (0, 0)
+        self.before_mark = (0, 0)
         self.expected = deque()
         self.stamp_invalid_due = deque()
         self.snapshots = {}
@@ -218,6 +221,7 @@ class MatchModel:
         self.tods[now] = tod if rst_n else Tod(0, 0)
         self.elapsed[now] = elapsed if rst_n else Elapsed()
         self.ages[now] = age_out_ns
+        self._follow_marks(now, self.elapsed[now], rst_n)
 
         if not rst_n:
             # Records already on the output stay; later ones are lost with the pipeline
@@ -273,10 +277,23 @@ class MatchModel:
         self.tods.pop(now - 64, None)
         self.elapsed.pop(now - 64, None)
         self.ages.pop(now - 64, None)
+        self.crowded.pop(now - 64, None)
         for old in [key for key in self.issued if key < now - 16]:
             self.issued.pop(old, None)
             self.made_record.pop(old, None)
         return accepted, scrubbed
+
+    def _follow_marks(self, now, elapsed: Elapsed, rst_n):
+        """Keep the mark of the step or set before the last. A new mark shows as a change of the mark, or
+        as mark_valid rising, and reset forgets both."""
+        if not rst_n:
+            self.last_mark = self.before_mark = (0, 0)
+        elif elapsed.mark_valid and (not self.last_mark[0] or elapsed.mark != self.last_mark[1]):
+            self.before_mark = self.last_mark
+        self.last_mark = (elapsed.mark_valid, elapsed.mark)
+        before_valid, before = self.before_mark
+        self.crowded[now] = bool(elapsed.mark_valid and before_valid and
+                                 before >> SLOT_LO == elapsed.mark >> SLOT_LO)
 
     def status_seen(self, cycle):
         """Status the design shows in a cycle. H shows the state after the cycle before, the counters
@@ -378,14 +395,16 @@ class MatchModel:
                     msg.lat_valid, msg.winner, msg.flags, 1)
 
     def entry_exact(self, cyc, entry):
-        """Same epoch as the bus, and installed after the slot of the last step or set."""
+        """Same epoch as the bus, and installed after the slot of the last step or set, or in that slot
+        when the step or set before the last fell in another one."""
         tod = self.tods[cyc + REBUILD_TOD_LEAD]
         elapsed = self.elapsed[cyc + REBUILD_TOD_LEAD]
         if entry["epoch"] != tod.epoch:
             return False
         if elapsed.mark_valid:
             age = (slot_of(elapsed.count) - entry["installed"]) % SLOTS
-            if age >= mark_age_slots(elapsed):
+            mark_age = mark_age_slots(elapsed)
+            if age > mark_age or (age == mark_age and self.crowded[cyc + REBUILD_TOD_LEAD]):
                 return False
         return True
 

@@ -828,8 +828,9 @@ async def test_step_meets_operations(dut):
         assert rec_flag(rec, RF_STAMP_VALID) == exact and rec_flag(rec, RF_SKEW_VALID) == exact, \
             f"lookup {offset} cycles from the step: flags {rec >> 16 & 0xFFFF:#x}"
 
-    # Installs from 3 cycles before a step to 2 after it share the step's slot and count as older. An
-    # install in the next slot is exact.
+    # Installs from 3 cycles before a step to 2 after it share the step's slot. The step is the only one
+    # in its slot, so the epoch alone decides them: those stamped before it are not exact, those after it
+    # are, and so is an install in the next slot.
     await clear_of_mark(bench, 3)
     bench.jump_count((((bench.count >> SLOT_LO) + 1) << SLOT_LO) + 500)
     seqs = [base + 0x100 + offset for offset in range(7)]
@@ -850,7 +851,7 @@ async def test_step_meets_operations(dut):
         await bench.send(Spec(LINE_B, seq))
     await bench.drain()
     flags = [rec_flag(record_of(bench, seq, since), RF_STAMP_VALID) for seq in seqs]
-    assert flags == [0, 0, 0, 0, 0, 0, 1], flags
+    assert flags == [0, 0, 0, 1, 1, 1, 1], flags
 
     # Visits in the cycle of a step or set age exactly as without it: at the threshold kept, one slot past
     # it retired, with the retired stamp judged after the step
