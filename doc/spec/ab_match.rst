@@ -201,19 +201,32 @@ it was stamped. An incoming message always keeps its own full stamp.
 
 **Exactness.** An incoming message is always exact. A table entry's stamp (the pending entry of a pair, or the
 entry of an aged-by-sequence or aged record) is judged on ``i_tod`` and ``i_elapsed`` of cycle c + 2, the cycle
-whose bus rebuilds its seconds. It is exact when both of these hold:
+whose bus rebuilds its seconds. Let N be the slot number of the count, I the entry's install slot, A = (N - I)
+mod 4,096 its age in slots, and M = min((count >> 10) - (mark >> 10), 4,096) the age of the mark in slots, taken
+at the full 64-bit width. The stamp is exact when both of these hold:
 
 * its epoch equals the bus epoch, and
-* ``i_elapsed.mark_valid`` is low, or the entry was installed after the slot of the mark:
-  (N - I) mod 4,096 < M, where N is the slot number of the count, I the install slot and
-  M = min((count >> 10) - (mark >> 10), 4,096), taken at the full 64-bit width.
+* ``i_elapsed.mark_valid`` is low, or A < M, or A = M and the step or set before the last one did not fall in the
+  slot of the last one (compared on count >> 10 at the full width).
 
 The second rule catches the 4-bit epoch coming round again after 16 steps or sets, which pending entries outlive.
-Because it works in slots, an entry installed in the 1,024 ns slot of the step or set counts as older than it,
-whichever side of it the entry was installed. So the rule can take exactness from a stamp that had it, but never
-gives exactness to one that lacks it. For example, a set at elapsed count 5,000,000,000 lies in the slot from
-4,999,999,488 to 5,000,000,511. An entry installed at count 5,000,000,400 is in that slot, and a pair it later
-makes reports its stamp not exact. An entry installed at 5,000,000,600 is in the next slot and stays exact.
+An entry installed in a slot before that of the last step or set is always taken as older than it. An entry
+installed in the same slot can only have seen its epoch come round if at least 16 steps or sets fell between its
+install and the last one, all in that slot. So we only need to know whether the one before the last fell in the
+same slot. If it did not, the epoch alone decides, and a step or set alone in its slot never costs an exact
+stamp. If it did, every entry installed in that slot is taken as older, before or after the steps, which can take
+exactness from a stamp that had it but never gives exactness to one that lacks it.
+
+The matcher sees a new step or set on ``i_elapsed`` when ``mark`` changes or ``mark_valid`` rises, and keeps the
+slot of the mark it replaces. After reset, and until a second step or set, there is no step or set before the
+last one.
+
+For example, take a set at elapsed count 5,000,000,000, in the slot from 4,999,999,488 to 5,000,000,511, with the
+step before it at 4,999,990,000, ten slots earlier. An entry installed at count 5,000,000,400 with the new epoch
+is exact, and so is one installed at 5,000,000,600 in the next slot. One installed at 5,000,000,400 from a message
+stamped before the set carries the old epoch and is not exact. Had the step instead been at 4,999,999,700, in the
+same slot as the set, the entry at 5,000,000,400 would not be exact whatever its epoch, and the one at
+5,000,000,600 would still be exact.
 
 **Pair record** (``rec_pair_t``). Line A's message is called A and line B's is B, whichever was pending.
 
@@ -336,10 +349,10 @@ operation, and H does not depend on the time. What changes is only which stamps 
        for a lookup of cycle t - 2 or later, and exact (by the rules above) for one of cycle t - 3 or earlier.
        The incoming message keeps its own stamp.
    * - a lookup of cycle c that installs
-     - The install takes the count of cycle c + 1. If that count lies in the slot of the mark, before or after
-       the step, the entry counts as older than the step, and a record made from it later reports its stamp
-       not exact. An install whose count lies in a later slot than the mark's is exact, provided its epoch is
-       the bus epoch.
+     - The install takes the count of cycle c + 1. An install whose count lies in the slot of the mark is
+       judged by its epoch alone, unless the step or set before fell in that slot too, in which case a record
+       made from it later reports its stamp not exact. An install in a later slot than the mark's is exact,
+       provided its epoch is the bus epoch.
    * - a scrub visit of cycle c
      - The visit ages its entry on the count of cycle c alone, so an entry at the threshold is kept and one a
        slot past it is retired, whatever the step. A retired entry's stamp is judged on cycle c + 2 like any
@@ -417,6 +430,9 @@ Limits
 * The mark rule holds only while the last step or set is less than 4,096 slots behind. An entry that has waited
   4.19 ms or more across exactly 16 steps or sets, the last of them 4.19 ms or more ago, is taken as exact. With the
   scrubber running, every entry ages out before that.
+* The mark rule judges an entry by its install slot, not by the time of its stamp. A message that is stamped
+  before 16 steps or sets and installed after the last of them, in a later slot or in its slot when it is alone
+  there, keeps an exact stamp in the wrong epoch.
 * The rebuilt seconds are exact for entries younger than 256 s.
 * A change of ``age_out_ns`` applies to visits started from the cycle it shows on ``i_cfg``.
 
@@ -439,7 +455,9 @@ the read stage after the SRAM read and the forwarding. An
 entry that the operation just ahead installs takes the slot number that this compare uses, so its age is 0 and it
 is taken as not aged without a compare. The record stage forms the entry's slot age in its first stage and the
 full-width age of the mark in two stages (the low 27 bits first), compares the two in a third and applies the
-result to the flags in the last.
+result to the flags in the last. Alongside, a copy of the last cycle's mark finds each new mark, and the 54-bit
+compare of its slot with that of the mark before it is registered before it sets the flag that marks two steps
+or sets in one slot. That flag is ready two cycles after the mark shows, in the same cycle as the mark age.
 
 The design's assertions check that the resolve stage always sees a table shadow plus the write in flight, at every
 distance between operations, that a lookup either installs its message or reports it, that a pending entry leaves
