@@ -1104,3 +1104,153 @@ async def test_pairs_across_step(dut):
     assert kinds(bench, since) == Counter({("pair",): 40})
     await bench.finish()
     assert bench.status().cnt_stamp_invalid == 20
+
+
+def into_next_slot(bench, offset=30):
+    """Move the elapsed count to offset ns into the next slot."""
+    bench.jump_count((((bench.count >> SLOT_LO) + 1) << SLOT_LO) + offset)
+
+
+def install_slot(bench, spec):
+    return bench.count_hist[bench.sent_at[(spec.seq, spec.line)] + 1] >> SLOT_LO
+
+
+@cocotb.test()
+async def test_one_set_keeps_slot_exact(dut):
+    """A set or a step alone in its slot, then installs in the rest of that slot: the epoch decides them, so
+    every entry stamped after it pairs later with an exact stamp and a valid skew."""
+    bench = Bench(dut, "one_set", 40_000)
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0C00_0000
+    for round_no in range(2):
+        await clear_of_mark(bench)
+        into_next_slot(bench, bench.rng.randrange(10, 60))
+        # One entry just ahead of the change, in its slot, keeps the old epoch
+        early = Spec(LINE_A, base, winner=1)
+        await bench.send(early)
+        await bench.idle(2)
+        if round_no == 0:
+            bench.set_time(bench.rng.getrandbits(40), bench.rng.randrange(NS_PER_SEC))
+        else:
+            bench.step_time(bench.rng.choice((1, -1)) * bench.rng.randint(1_000, NS_PER_SEC))
+        mark = bench.count
+        specs = [Spec(LINE_A if offset % 2 else LINE_B, base + 1 + offset, winner=1)
+                 for offset in range(200)]
+        for spec in specs:
+            assert await bench.step(spec), "message not taken"
+        await bench.step()
+        assert bench.mark == mark
+        slots = {install_slot(bench, spec) for spec in specs + [early]}
+        assert slots == {mark >> SLOT_LO}, slots
+        await clear_of_mark(bench, 3)
+        since = bench.cycle
+        invalid_before = bench.status().cnt_stamp_invalid
+        await bench.send(Spec(LINE_B, early.seq))
+        for spec in specs:
+            await bench.send(Spec(LINE_B if spec.line == LINE_A else LINE_A, spec.seq))
+        await bench.drain()
+        rec = record_of(bench, early.seq, since)
+        assert not rec_flag(rec, RF_STAMP_VALID) and not rec_flag(rec, RF_SKEW_VALID), hex(rec)
+        for spec in specs:
+            rec = record_of(bench, spec.seq, since)
+            assert rec_flag(rec, RF_STAMP_VALID) and rec_flag(rec, RF_SKEW_VALID), \
+                f"{spec.seq:#x}: flags {rec >> 16 & 0xFFFF:#x}"
+        assert bench.status().cnt_stamp_invalid - invalid_before == 1
+        base += 0x1000
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_two_changes_in_one_slot(dut):
+    """Two steps or sets within one slot, then installs in that slot: their stamps are not exact, because the
+    epoch alone cannot tell them from entries 16 changes old. A third change alone in a later slot leaves
+    the installs after it in its slot exact again."""
+    bench = Bench(dut, "two_in_slot", 40_000)
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0D00_0000
+    await clear_of_mark(bench)
+    into_next_slot(bench, bench.rng.randrange(10, 60))
+    slot = bench.count >> SLOT_LO
+    bench.step_time(bench.rng.randint(1_000, NS_PER_SEC))
+    await bench.idle(bench.rng.randint(1, 20))
+    bench.set_time(bench.rng.getrandbits(40), bench.rng.randrange(NS_PER_SEC))
+    await bench.idle(1)
+    crowded = [Spec(LINE_A if offset % 2 else LINE_B, base + offset, winner=1) for offset in range(20)]
+    for spec in crowded:
+        await bench.send(spec)
+    await bench.idle(1)
+    assert bench.mark >> SLOT_LO == slot
+    assert {install_slot(bench, spec) for spec in crowded} == {slot}
+
+    # A third change alone in its slot
+    await clear_of_mark(bench)
+    into_next_slot(bench, bench.rng.randrange(10, 60))
+    bench.step_time(-bench.rng.randint(1_000, NS_PER_SEC))
+    await bench.idle(1)
+    alone = [Spec(LINE_A if offset % 2 else LINE_B, base + 0x100 + offset, winner=1) for offset in range(20)]
+    for spec in alone:
+        await bench.send(spec)
+    await bench.idle(1)
+    assert {install_slot(bench, spec) for spec in alone} == {bench.mark >> SLOT_LO}
+
+    await clear_of_mark(bench, 3)
+    since = bench.cycle
+    for spec in crowded + alone:
+        await bench.send(Spec(LINE_B if spec.line == LINE_A else LINE_A, spec.seq))
+    await bench.drain()
+    # The crowded entries were installed before the third change, so they stay not exact
+    for spec in crowded:
+        rec = record_of(bench, spec.seq, since)
+        assert rec_flag(rec, RF_STAMP_VALID) == (spec.line == LINE_B), f"{spec.seq:#x}: {rec >> 16 & 0xFFFF:#x}"
+        assert not rec_flag(rec, RF_SKEW_VALID), f"{spec.seq:#x}: {rec >> 16 & 0xFFFF:#x}"
+    for spec in alone:
+        rec = record_of(bench, spec.seq, since)
+        assert rec_flag(rec, RF_STAMP_VALID) and rec_flag(rec, RF_SKEW_VALID), \
+            f"{spec.seq:#x}: {rec >> 16 & 0xFFFF:#x}"
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_sixteen_sets_in_sixteen_slots(dut):
+    """Sixteen sets and steps, each alone in its slot, with entries pending from before them: the epoch comes
+    round again and the entries are still not exact. An install after the last one, in its slot, is exact."""
+    bench = Bench(dut, "sixteen_slots", 60_000)
+    bench.age_out = 2_000_000
+    await bench.reset()
+    await bench.idle(3)
+    base = 0x0E00_0000
+    await clear_of_mark(bench)
+    old = [Spec(LINE_A, base, winner=1), Spec(LINE_B, base + 1, winner=1)]
+    for spec in old:
+        await bench.send(spec)
+    epoch = bench.epoch
+    fresh = Spec(LINE_A, base + 2, winner=1)
+    slots = set()
+    for index in range(16):
+        await clear_of_mark(bench, 1)
+        into_next_slot(bench, bench.rng.randrange(0, 900))
+        slots.add(bench.count >> SLOT_LO)
+        if index % 2:
+            bench.step_time(bench.rng.randint(-NS_PER_SEC, NS_PER_SEC))
+        else:
+            bench.set_time(bench.rng.getrandbits(40), bench.rng.randrange(NS_PER_SEC))
+        await bench.step()
+    await bench.send(fresh)
+    await bench.idle(1)
+    assert bench.epoch == epoch and len(slots) == 16
+    assert install_slot(bench, fresh) == bench.mark >> SLOT_LO
+    await clear_of_mark(bench)
+    since = bench.cycle
+    await bench.send(Spec(LINE_B, base))
+    await bench.send(Spec(LINE_A, base + 1))
+    await bench.send(Spec(LINE_B, base + 2))
+    await bench.drain()
+    a_first = record_of(bench, base, since)
+    b_first = record_of(bench, base + 1, since)
+    control = record_of(bench, base + 2, since)
+    assert not rec_flag(a_first, RF_STAMP_VALID) and not rec_flag(a_first, RF_SKEW_VALID), hex(a_first)
+    assert rec_flag(b_first, RF_STAMP_VALID) and not rec_flag(b_first, RF_SKEW_VALID), hex(b_first)
+    assert rec_flag(control, RF_STAMP_VALID) and rec_flag(control, RF_SKEW_VALID), hex(control)
+    await bench.finish()
