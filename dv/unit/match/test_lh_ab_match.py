@@ -1183,6 +1183,15 @@ async def test_two_changes_in_one_slot(dut):
     await bench.idle(1)
     assert bench.mark >> SLOT_LO == slot
     assert {install_slot(bench, spec) for spec in crowded} == {slot}
+    await clear_of_mark(bench, 3)
+    since = bench.cycle
+    for spec in crowded:
+        await bench.send(Spec(LINE_B if spec.line == LINE_A else LINE_A, spec.seq))
+    await bench.drain()
+    for spec in crowded:
+        rec = record_of(bench, spec.seq, since)
+        assert rec_flag(rec, RF_STAMP_VALID) == (spec.line == LINE_B), f"{spec.seq:#x}: {rec >> 16 & 0xFFFF:#x}"
+        assert not rec_flag(rec, RF_SKEW_VALID), f"{spec.seq:#x}: {rec >> 16 & 0xFFFF:#x}"
 
     # A third change alone in its slot
     await clear_of_mark(bench)
@@ -1194,17 +1203,11 @@ async def test_two_changes_in_one_slot(dut):
         await bench.send(spec)
     await bench.idle(1)
     assert {install_slot(bench, spec) for spec in alone} == {bench.mark >> SLOT_LO}
-
     await clear_of_mark(bench, 3)
     since = bench.cycle
-    for spec in crowded + alone:
+    for spec in alone:
         await bench.send(Spec(LINE_B if spec.line == LINE_A else LINE_A, spec.seq))
     await bench.drain()
-    # The crowded entries were installed before the third change, so they stay not exact
-    for spec in crowded:
-        rec = record_of(bench, spec.seq, since)
-        assert rec_flag(rec, RF_STAMP_VALID) == (spec.line == LINE_B), f"{spec.seq:#x}: {rec >> 16 & 0xFFFF:#x}"
-        assert not rec_flag(rec, RF_SKEW_VALID), f"{spec.seq:#x}: {rec >> 16 & 0xFFFF:#x}"
     for spec in alone:
         rec = record_of(bench, spec.seq, since)
         assert rec_flag(rec, RF_STAMP_VALID) and rec_flag(rec, RF_SKEW_VALID), \
