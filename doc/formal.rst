@@ -40,7 +40,8 @@ Results
 The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with
 the proofs running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the
 same table after a run. The matcher's figures were measured by the script that ``make formal`` runs for each
-proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the age rule.
+proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the flag for two
+steps or sets in one slot.
 
 .. list-table::
    :header-rows: 1
@@ -153,13 +154,13 @@ proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its 
      - as built (4,096-slot window), payload SRAM cut open
      - prove, 2
      - pass
-     - 439 (with the age rule)
+     - 348 (with the one-slot flag)
    * - ``lh_ab_match``
      - ``cover``
      - as built
      - cover, 8
      - pass
-     - 87 (with the age rule)
+     - 105 (with the one-slot flag)
    * - ``lh_ptp_engine_dreq``
      - ``prove``
      - as built
@@ -440,8 +441,17 @@ count's slot number and ``age_out_ns`` of the last two cycles for this. The prov
 freely, so the proof holds for any count, including ones that jump or go back, and for steps and sets of
 any kind, since the bus time plays no part.
 
+The record stage's flag for two steps or sets in one slot is proved against the checker's own
+reference. The checker follows the marks on the matcher's copy of ``i_elapsed``, keeps the mark before the
+last one at the full 64 bits, and takes the two marks as in one slot when bits [63:10] are equal. Whenever
+the mark of two cycles before was valid, the record stage's flag must equal that reference of two cycles
+before, which is when the record stage applies it to the exactness of a table stamp. The prover drives the
+count and the marks freely, so this holds for marks in any order and at any distance, including a new mark
+in every cycle. The rest of the exactness rule, the epoch compare and the mark age, is not proved. It is
+checked by the matcher's own assertions in simulation.
+
 The checker also proves the invariants that tie the state flops, the SRAM copy of the write and the
-record pipeline to its own copies.
+record pipeline and its copy of the last mark to its own copies.
 
 Time-of-day counter
 ~~~~~~~~~~~~~~~~~~~
@@ -725,7 +735,10 @@ lane router, and at the end checks that each checker followed at least ten items
 assertion passed only for want of traffic. The matcher's age rule is the exception. Its traffic is flushed or
 resynced every few hundred cycles, so scrub visits find a pending entry only a few times a run (9 and 19 at
 seeds 1 and 2) and never one old enough to retire. The test logs those counts without a minimum, and the
-same rule is checked with both outcomes by the matcher's own assertions in its unit tests.
+same rule is checked with both outcomes by the matcher's own assertions in its unit tests. The matcher's
+elapsed input carries a new mark with a chance of 0.6% in each cycle, so that about half of the marks follow
+one in the same slot (36 of 68 at seed 1, 25 of 57 at seed 2), and the closing check asks for ten new marks
+of each kind.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 The harness also holds a completion unit behind a second burst writer and record FIFO. Its log has the

@@ -1,4 +1,5 @@
-// Proof checker of lh_ab_match: forwarding at every distance, one record per message, and the age rule
+// Proof checker of lh_ab_match: forwarding at every distance, one record per message, the age rule, and
+// the flag for two steps or sets in one slot
 module lh_ab_match_fv (
     input logic                                                       i_clk,
     input logic                                                       i_rst_n,
@@ -34,7 +35,14 @@ module lh_ab_match_fv (
     input lh_match_pkg::slot_wr_t                                     table_prev,
     input logic                      [lh_match_pkg::ENTRY_W-1:0]      ram_rd_data,
     input logic                      [     lh_pkg::TS_SUB_LAT:0]      record_valid,
-    input lh_match_pkg::rec_kind_e   [     lh_pkg::TS_SUB_LAT:0]      record_kind
+    input lh_match_pkg::rec_kind_e   [     lh_pkg::TS_SUB_LAT:0]      record_kind,
+    input lh_pkg::elapsed_t                                           elapsed_seen,
+    input logic                                                       record_last_valid,
+    input logic                      [    lh_pkg::ELAPSED_W-1:0]      record_last_mark,
+    input logic                                                       record_mark_new,
+    input logic                                                       record_was_valid,
+    input logic                                                       record_same_slot,
+    input logic                                                       record_crowded
 );
 
   import lh_pkg::*;
@@ -64,6 +72,21 @@ module lh_ab_match_fv (
   logic [1:0][31:0] age_past_r;
   logic [SLOT_W-1:0] visit_age;
   logic [SLOT_W-1:0] visit_threshold;
+
+  // Marks on the elapsed copy that the record stage sees, the one before the last at full width
+  logic last_valid_r;
+  logic [ELAPSED_W-1:0] last_mark_r;
+  logic before_valid_r;
+  logic [ELAPSED_W-1:0] before_mark_r;
+  logic mark_new;
+  logic before_valid;
+  logic [ELAPSED_W-1:0] before_mark;
+  logic crowded;
+  logic mark_new_r;
+  logic was_valid_r;
+  logic same_slot_r;
+  logic [1:0] mark_valid_past_r;
+  logic [1:0] crowded_past_r;
 
   logic wr_here;
   logic s2_here;
@@ -148,6 +171,30 @@ module lh_ab_match_fv (
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r      <= 1'b0;
+      before_valid_r    <= 1'b0;
+      mark_new_r        <= 1'b0;
+      mark_valid_past_r <= '0;
+    end else begin
+      last_valid_r      <= elapsed_seen.mark_valid;
+      before_valid_r    <= before_valid;
+      mark_new_r        <= mark_new;
+      mark_valid_past_r <= {mark_valid_past_r[0], elapsed_seen.mark_valid};
+    end
+    last_mark_r    <= elapsed_seen.mark;
+    before_mark_r  <= before_mark;
+    was_valid_r    <= last_valid_r;
+    same_slot_r    <= elapsed_seen.mark[ELAPSED_W-1:SLOT_LO] == last_mark_r[ELAPSED_W-1:SLOT_LO];
+    crowded_past_r <= {crowded_past_r[0], crowded};
+  end
+
+  assign mark_new = elapsed_seen.mark_valid && (!last_valid_r || elapsed_seen.mark != last_mark_r);
+  assign before_valid = mark_new ? last_valid_r : before_valid_r;
+  assign before_mark = mark_new ? last_mark_r : before_mark_r;
+  assign crowded = before_valid && before_mark[ELAPSED_W-1:SLOT_LO] == elapsed_seen.mark[ELAPSED_W-1:SLOT_LO];
+
   // What the operation now resolving must see
   assign wr_here = wr_r.en && wr_r.idx == slot_r;
   assign s2_here = s2_valid_r && s2_idx_r == slot_r;
@@ -219,6 +266,20 @@ module lh_ab_match_fv (
         a_install_slot : assert (wr_nxt.entry.installed == slot_past_r[0]);
       end
 
+      // Two steps or sets in one slot, two cycles after the mark shows, for any marks
+      if (mark_valid_past_r[1]) begin
+        a_crowded : assert (record_crowded == crowded_past_r[1]);
+      end
+      a_last_mark : assert (record_last_valid == last_valid_r && record_last_mark == last_mark_r);
+      a_mark_valid_past : assert (mark_valid_past_r[0] == last_valid_r);
+      if (elapsed_seen.mark_valid && !mark_new) begin
+        a_crowded_held : assert (crowded == crowded_past_r[0]);
+      end
+      a_mark_new : assert (record_mark_new == mark_new_r);
+      if (mark_new_r) begin
+        a_mark_pair : assert (record_was_valid == was_valid_r && record_same_slot == same_slot_r);
+      end
+
       // One record out per request, four cycles later, of the kind asked for
       a_rec_out : assert (o_rec_valid == req_valid_r[REC_LATENCY-1]);
       if (o_rec_valid) begin
@@ -264,6 +325,8 @@ module lh_ab_match_fv (
       c_retire_aged : cover (s2_here && do_retire && in_window);
       c_kept_young :
       cover (s2_here && is_scrub && cur_state == SLOT_PENDING && !do_retire && visit_age != '0);
+      c_crowded : cover (mark_valid_past_r[1] && record_crowded);
+      c_alone : cover (mark_valid_past_r[1] && before_valid_r && !record_crowded);
     end
   end
 
@@ -304,5 +367,12 @@ bind lh_ab_match lh_ab_match_fv u_fv (
     .table_prev  (u_table.wr_prev_r),
     .ram_rd_data (u_table.ram_rd_data),
     .record_valid(u_record.valid_r),
-    .record_kind (u_record.kind_r)
+    .record_kind (u_record.kind_r),
+    .elapsed_seen(elapsed_r),
+    .record_last_valid(u_record.last_valid_r),
+    .record_last_mark(u_record.last_mark_r),
+    .record_mark_new(u_record.mark_new_r),
+    .record_was_valid(u_record.mark_was_valid_r),
+    .record_same_slot(u_record.mark_same_slot_r),
+    .record_crowded(u_record.mark_crowded_r)
 );

@@ -28,7 +28,14 @@ module lh_ab_match_sva (
     input lh_match_pkg::slot_wr_t                                wr_r,
     input lh_match_pkg::slot_wr_t                                wr_ram_r,
     input lh_match_pkg::rec_req_t                                req_r,
-    input logic                      [lh_match_pkg::ENTRY_W-1:0] ram_rd_data
+    input logic                      [lh_match_pkg::ENTRY_W-1:0] ram_rd_data,
+    input lh_pkg::elapsed_t                                      elapsed_seen,
+    input logic                                                  record_last_valid,
+    input logic                      [    lh_pkg::ELAPSED_W-1:0] record_last_mark,
+    input logic                                                  record_mark_new,
+    input logic                                                  record_was_valid,
+    input logic                                                  record_same_slot,
+    input logic                                                  record_crowded
 );
 
   import lh_pkg::*;
@@ -58,12 +65,29 @@ module lh_ab_match_sva (
   logic [SLOT_W-1:0] visit_age;
   logic [SLOT_W-1:0] visit_threshold;
   int unsigned fwd_checks;
+  logic last_valid_r;
+  logic [ELAPSED_W-1:0] last_mark_r;
+  logic before_valid_r;
+  logic [ELAPSED_W-1:0] before_mark_r;
+  logic mark_new;
+  logic before_valid;
+  logic [ELAPSED_W-1:0] before_mark;
+  logic crowded;
+  logic mark_new_r;
+  logic was_valid_r;
+  logic same_slot_r;
+  logic [1:0] mark_valid_past_r;
+  logic [1:0] crowded_past_r;
+  int unsigned crowded_checks;
+  int unsigned alone_checks;
   int unsigned aged_retires;
   int unsigned age_checks;
 
   initial fwd_checks = 0;
   initial aged_retires = 0;
   initial age_checks = 0;
+  initial crowded_checks = 0;
+  initial alone_checks = 0;
 
   // Followed slot
   always_ff @(posedge i_clk) begin
@@ -191,6 +215,60 @@ module lh_ab_match_sva (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       do_install || do_evict |-> wr_nxt.entry.installed == slot_past_r[0]);
 
+  // Marks on the elapsed copy that the record stage sees, the one before the last at full width
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r      <= 1'b0;
+      before_valid_r    <= 1'b0;
+      mark_new_r        <= 1'b0;
+      mark_valid_past_r <= '0;
+    end else begin
+      last_valid_r      <= elapsed_seen.mark_valid;
+      before_valid_r    <= before_valid;
+      mark_new_r        <= mark_new;
+      mark_valid_past_r <= {mark_valid_past_r[0], elapsed_seen.mark_valid};
+    end
+    last_mark_r    <= elapsed_seen.mark;
+    before_mark_r  <= before_mark;
+    was_valid_r    <= last_valid_r;
+    same_slot_r    <= elapsed_seen.mark[ELAPSED_W-1:SLOT_LO] == last_mark_r[ELAPSED_W-1:SLOT_LO];
+    crowded_past_r <= {crowded_past_r[0], crowded};
+  end
+
+  assign mark_new = elapsed_seen.mark_valid && (!last_valid_r || elapsed_seen.mark != last_mark_r);
+  assign before_valid = mark_new ? last_valid_r : before_valid_r;
+  assign before_mark = mark_new ? last_mark_r : before_mark_r;
+  assign crowded = before_valid && before_mark[ELAPSED_W-1:SLOT_LO] == elapsed_seen.mark[ELAPSED_W-1:SLOT_LO];
+
+  // New marks checked after one in the same slot and after one in another, for the testbench
+  always @(posedge i_clk) begin
+    if (i_rst_n && mark_new && before_valid) begin
+      if (crowded) begin
+        crowded_checks <= crowded_checks + 1;
+      end else begin
+        alone_checks <= alone_checks + 1;
+      end
+    end
+  end
+
+  // Two steps or sets in one slot, two cycles after the mark shows
+  a_crowded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_valid_past_r[1] |-> record_crowded == crowded_past_r[1]);
+  a_last_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_last_valid == last_valid_r && record_last_mark == last_mark_r);
+  a_mark_valid_past :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_valid_past_r[0] == last_valid_r);
+  a_crowded_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      elapsed_seen.mark_valid && !mark_new |-> crowded == crowded_past_r[0]);
+  a_mark_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_mark_new == mark_new_r);
+  a_mark_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_new_r |-> record_was_valid == was_valid_r && record_same_slot == same_slot_r);
+
   // One record out per request, four cycles later, of the kind asked for
   a_rec_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -231,5 +309,12 @@ bind lh_ab_match lh_ab_match_sva u_sva (
     .wr_r       (wr_r),
     .wr_ram_r   (wr_ram_r),
     .req_r      (req_r),
-    .ram_rd_data(u_table.ram_rd_data)
+    .ram_rd_data(u_table.ram_rd_data),
+    .elapsed_seen(elapsed_r),
+    .record_last_valid(u_record.last_valid_r),
+    .record_last_mark(u_record.last_mark_r),
+    .record_mark_new(u_record.mark_new_r),
+    .record_was_valid(u_record.mark_was_valid_r),
+    .record_same_slot(u_record.mark_same_slot_r),
+    .record_crowded(u_record.mark_crowded_r)
 );

@@ -55,6 +55,13 @@ def tod_of(sec, ns):
     return stamp_of(sec, ns) << 6
 
 
+def elapsed_of(count, mark):
+    # count, mark_valid, mark
+    if mark is None:
+        return count << 65
+    return (count << 65) | (1 << 64) | mark
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
@@ -64,6 +71,7 @@ class Bench:
         # The matcher's elapsed count, moved on now and then by whole slots, from a stream of its own
         self.elapsed_rng = random.Random(f"formal-sva-elapsed-{cocotb.RANDOM_SEED}")
         self.elapsed = self.elapsed_rng.getrandbits(40)
+        self.mark = None
         self.fifo_models = [deque(), deque()]
         self.lane_heads = [None] * N_LANES
         self.route_expect = [deque() for _ in range(N_FEEDS)]
@@ -118,7 +126,7 @@ class Bench:
         dut.scrub_en.value = 1
         dut.age_out_ns.value = 3000
         dut.tod.value = tod_of(self.sec, self.ns)
-        dut.elapsed.value = self.elapsed << 65
+        dut.elapsed.value = elapsed_of(self.elapsed, self.mark)
         dut.match_msg.value = 0
         dut.match_rec_level.value = 0
         dut.dreq_every.value = 1
@@ -161,6 +169,7 @@ class Bench:
         dut.cp_bresp.value = 0
 
     def reset_models(self):
+        self.mark = None
         self.fifo_models = [deque(), deque()]
         self.lane_heads = [None] * N_LANES
         self.route_expect = [deque() for _ in range(N_FEEDS)]
@@ -328,7 +337,10 @@ class Bench:
         self.elapsed += CYCLE_NS
         if self.elapsed_rng.random() < 0.002:
             self.elapsed += self.elapsed_rng.randrange(1, 4) << 10
-        dut.elapsed.value = self.elapsed << 65
+        # Steps and sets as marks, often two within one slot
+        if self.elapsed_rng.random() < 0.006:
+            self.mark = self.elapsed
+        dut.elapsed.value = elapsed_of(self.elapsed, self.mark)
         if rng.random() < 0.004:
             self.seq_base = (self.seq_base + rng.randrange(1, 24)) & 0xFFFF_FFFF
         offered = rng.random() < 0.6
@@ -822,6 +834,8 @@ async def proof_properties_under_random_traffic(dut):
         "flop RAM reads": counter(dut.u_ram_flops.u_sva.checked_count),
         "macro RAM reads": counter(dut.u_ram_tiles.u_sva.checked_count),
         "matcher slot reads": counter(dut.u_match.u_sva.fwd_checks),
+        "matcher marks after one in the same slot": counter(dut.u_match.u_sva.crowded_checks),
+        "matcher marks after one in another slot": counter(dut.u_match.u_sva.alone_checks),
         "Delay_Req outcomes": counter(dut.u_dreq.u_sva.requests_seen),
         "Delay_Req timeouts": counter(dut.u_dreq.u_sva.timeouts_seen),
         "counter steps and sets": counter(dut.u_tod.u_sva.steps_seen),
