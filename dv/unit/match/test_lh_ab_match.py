@@ -1039,6 +1039,8 @@ async def test_sixteen_sets(dut):
     await bench.send(Spec(LINE_B, base + 1, winner=1))
     await bench.send(Spec(LINE_A, base + 2, winner=1))
     epoch = bench.epoch
+    # The sets come within about 200 ns of the installs, so they fall in the entries' install slot or a later
+    # one. In the install slot the entries stay not exact only because the set before the last shares it.
     for index in range(16):
         await bench.idle(3)
         if index % 2:
