@@ -209,9 +209,13 @@ module lh_csr_engine
     end else if (word == MASTER_USE_PORT[CSR_ADDR_W-1:2]) begin
       rd_word = csr_word_t'(master_use_latch_r[15:0]);
     end else if (cnt_index < WORD_W'(N_ECNT)) begin
-      rd_word = i_sts.cnt[cnt_index[$clog2(N_ECNT)-1:0]];
+      for (int index = 0; index < N_ECNT; index++) begin
+        if (cnt_index == WORD_W'(index)) rd_word = i_sts.cnt[index];
+      end
     end else if (last_index < WORD_W'(LAST_WORDS)) begin
-      rd_word = last_words[last_index[$clog2(LAST_WORDS)-1:0]];
+      for (int index = 0; index < LAST_WORDS; index++) begin
+        if (last_index == WORD_W'(index)) rd_word = last_words[index];
+      end
     end
   end
 
