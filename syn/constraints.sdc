@@ -12,15 +12,36 @@ set_clock_uncertainty -setup 50 [get_clocks core_clock]
 # fast corner needed several delay buffers, and repair ran out of its buffer allowance.
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
-# Port budgets: the neighbouring logic keeps 60% of the cycle at the most and 50 ps at the least
+# Port budgets. The neighbouring logic keeps 60% of the cycle at the most.
 set io_max [expr {$clock_period * 0.4}]
-set io_min 50
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min -clock core_clock $data_inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+# Port minimum delays. In the chip every input is launched and every output captured by a flop on the same
+# clock tree as ours, so an input cannot change before the tree's insertion delay plus a clock-to-Q, and an
+# output must hold for the insertion delay plus a hold time. We take the insertion delay at a register clock
+# pin of this unit's own tree, at each corner, rather than a fixed figure, because it grows with the unit and
+# doubles from the fast to the slow corner. Routed layouts (the clock section of unit_figures.rpt) gave:
+#
+#   unit                cells    insertion WC    insertion BC    clock-to-Q WC, BC   hold time WC, BC
+#   lh_lane_route       3,253     71.0 - 84.5     38.7 - 45.8    74.3, 34.4          25.8, 13.9
+#   lh_rec_dma_intake  45,561    161.6 - 189.2    95.4 - 117.5   72.6, 34.2          25.7, 13.9
+#
+# The clock-to-Q below is the smallest and the hold time the largest of these at either corner, rounded
+# outwards to 1 ps.
+set clock_to_q_min 34
+set hold_time_max 26
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[get_property $pin lib_pin_name] eq "CLK"} {
+    set reference_pin $pin
+    break
+  }
+}
+set_input_delay -min $clock_to_q_min -clock core_clock -reference_pin $reference_pin $data_inputs
+set_output_delay -min [expr {-$hold_time_max}] -clock core_clock -reference_pin $reference_pin [all_outputs]
 
 # The external event pin is asynchronous and enters through the two-flop synchronizer, so no
 # single-cycle path from it exists.

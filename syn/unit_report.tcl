@@ -57,6 +57,61 @@ foreach corner {WC BC} {
   puts $figures "hold $corner [worst_slack_at $corner min]"
 }
 
+# Clock insertion delay, clock-to-output and hold time of the registers at each corner, the figures that the
+# port minimum delays in the constraints are taken from
+proc corner_values {text corner_index} {
+  set values {}
+  foreach {match delays} [regexp -all -inline {[v^] -> [v^] (\S+)} $text] {
+    set fields [split $delays :]
+    lappend values [lindex $fields [expr {2 * $corner_index}]] [lindex $fields [expr {2 * $corner_index + 1}]]
+  }
+  return $values
+}
+set latency_report [open $::env(REPORTS_DIR)/clock_latency.rpt w]
+puts $figures "section clock"
+set corner_index 0
+foreach corner {WC BC} {
+  with_output_to_variable latency { report_clock_latency -corner $corner -digits 2 }
+  puts $latency_report "corner $corner\n$latency"
+  # The registers take the rising edge, so only the rise block counts
+  set early {}
+  set late {}
+  set rise_block ""
+  regexp {rise -> rise(.*?)(fall -> fall|$)} $latency match rise_block
+  foreach {match low high} [regexp -all -inline -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $rise_block] {
+    lappend early $low
+    lappend late $high
+  }
+  set clock_to_q {}
+  set hold {}
+  foreach clock_pin [all_registers -clock_pins] {
+    set inst [get_cells -of_objects $clock_pin]
+    foreach out_pin [get_pins -quiet -of_objects $inst -filter "direction==output"] {
+      with_output_to_variable arcs { report_edges -from $clock_pin -to $out_pin }
+      lappend clock_to_q {*}[corner_values $arcs $corner_index]
+    }
+    foreach data_pin [get_pins -quiet -of_objects $inst -filter "direction==input"] {
+      if {$data_pin eq $clock_pin} {
+        continue
+      }
+      with_output_to_variable arcs { report_edges -from $clock_pin -to $data_pin }
+      if {[regexp {hold\n((?:\s+[v^] -> [v^] \S+\n?)+)} $arcs match hold_arcs]} {
+        lappend hold {*}[corner_values $hold_arcs $corner_index]
+      }
+    }
+  }
+  if {[llength $early] == 0 || [llength $clock_to_q] == 0 || [llength $hold] == 0} {
+    puts $figures "insertion $corner none"
+  } else {
+    puts $figures [format "insertion %s %.2f %.2f" $corner [tcl::mathfunc::min {*}$early] \
+      [tcl::mathfunc::max {*}$late]]
+    puts $figures [format "clock_to_q %s %.2f" $corner [tcl::mathfunc::min {*}$clock_to_q]]
+    puts $figures [format "hold_time %s %.2f" $corner [tcl::mathfunc::max {*}$hold]]
+  }
+  incr corner_index
+}
+close $latency_report
+
 # Reset input to the register interface's ready outputs, the reset net buffered by the flow
 set ready_ports [get_ports -quiet {o_csr_awready o_csr_wready o_csr_arready}]
 puts $figures "section reset"
