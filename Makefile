@@ -263,7 +263,7 @@ lh_ts_rx_feed_TOP := lh_ts_rx
 lh_ts_rx_feed_PARAMS := FEED 1
 lh_ts_rx_timing_TOP := lh_ts_rx
 lh_ts_rx_timing_PARAMS := FEED 0
-PNR_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') syn/config.mk syn/constraints.sdc syn/unit_report.tcl
+PNR_INPUTS := $(shell find rtl -name '*.sv' -o -name '*.f') syn/config.mk syn/constraints.sdc $(wildcard syn/*.tcl)
 
 define PNR_RULES
 $(1)_TOP ?= $(1)
