@@ -33,15 +33,24 @@ set_output_delay -max $io_max -clock core_clock [all_outputs]
 # outwards to 1 ps.
 set clock_to_q_min 34
 set hold_time_max 26
-set reference_pin {}
-foreach pin [all_registers -edge_triggered -clock_pins] {
+#
+# The reference is the first flop, else the first macro. A unit with no register at all is timed against the
+# clock at its port.
+set register_pins [all_registers -edge_triggered -clock_pins]
+set reference [lindex $register_pins 0]
+foreach pin $register_pins {
   if {[get_property $pin lib_pin_name] eq "CLK"} {
-    set reference_pin $pin
+    set reference $pin
     break
   }
 }
-set_input_delay -min $clock_to_q_min -clock core_clock -reference_pin $reference_pin $data_inputs
-set_output_delay -min [expr {-$hold_time_max}] -clock core_clock -reference_pin $reference_pin [all_outputs]
+if {[llength $reference] > 0} {
+  set reference_args [list -reference_pin $reference]
+} else {
+  set reference_args {}
+}
+set_input_delay -min $clock_to_q_min -clock core_clock {*}$reference_args $data_inputs
+set_output_delay -min [expr {-$hold_time_max}] -clock core_clock {*}$reference_args [all_outputs]
 
 # The external event pin is asynchronous and enters through the two-flop synchronizer, so no
 # single-cycle path from it exists.
