@@ -222,11 +222,53 @@ then proved equal to the RTL at the same parameters. The register file macros be
 macros from the platform's fakeregfile LEF and Liberty views. The simulation models in ``dv/models`` are not used
 here.
 
-The clock is 3.0 ns at both corners. Every input and output has a maximum delay of 1200 ps and a minimum delay of
-50 ps against the clock, and the clock has 50 ps of setup and 20 ps of hold uncertainty. The event input is the
-only false path, because it is asynchronous and enters through the synchronizer. A unit passes when every net is
-routed, the router leaves no DRC violation, no setup or hold slack is negative at the slow (WC) or the fast (BC)
-corner, and the equivalence proof succeeds. A proof that times out or ends undecided is a failure.
+The clock is 3.0 ns at both corners, with 50 ps of setup and 20 ps of hold uncertainty. Every input and output
+has a maximum delay of 1200 ps against the clock. The event input is the only false path, because it is
+asynchronous and enters through the synchronizer. A unit passes when every net is routed, the router leaves no DRC
+violation, no setup or hold slack is negative at the slow (WC) or the fast (BC) corner, and the equivalence proof
+succeeds. A proof that times out or ends undecided is a failure.
+
+The minimum delays describe the neighbour that each port has in the chip, a flop on the same clock tree as the unit.
+An input can change no earlier than the clock's arrival at that flop plus its clock-to-Q, and an output must hold
+until the clock has reached the capturing flop and its hold time has passed. We give both against the clock at a
+register clock pin of the unit itself (``set_input_delay -reference_pin``, at the first flop the timer lists), so
+they carry the insertion delay of the unit's own tree at each corner: 34 ps of clock-to-Q after it for an input,
+and 26 ps of hold time for an output (an output delay of -26 ps). A single figure would not do, because the
+insertion delay grows with the unit and nearly doubles from BC to WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - insertion WC (ps)
+     - insertion BC (ps)
+     - clock-to-Q WC, BC (ps)
+     - hold time WC, BC (ps)
+   * - ``lh_lane_route``
+     - 2,933
+     - 71.8 to 83.6
+     - 38.9 to 46.7
+     - 73.8, 34.3
+     - 25.4, 13.6
+   * - ``lh_rec_dma_intake``
+     - 36,730
+     - 161.3 to 186.8
+     - 95.6 to 115.7
+     - 72.6, 34.2
+     - 25.7, 13.9
+
+These figures are the clock section of ``build/pnr/NAME/reports/asap7/NAME/base/unit_figures.rpt``, written by
+``syn/unit_report.tcl`` from the routed layouts of ``make pnr``. Insertion is the earliest and latest arrival of the
+rising edge at a register clock pin (``report_clock_latency``), clock-to-Q the smallest clock-to-output arc of any
+register and hold time the largest hold check, each at one corner. The constraint takes the smallest clock-to-Q and
+the largest hold time of either corner. They were first read from layouts of the same two units under the earlier
+50 ps minimum delays, and came out the same to within 2.4 ps.
+
+The reference is one flop, so its own skew against the other registers is not covered. In the two trees above the
+registers span 8 to 26 ps, about the hold uncertainty. In ``lh_ab_match`` the clock tree reaches the macros at about 196 ps (WC)
+and the flops at up to 478 ps, and the reference flop lies at 449 ps (WC) and 267 ps (BC), so input paths to the
+macros are checked against a neighbour clocked like the unit's late flops.
 
 Each layout has its own folder ``build/pnr/NAME``. Two layouts run side by side (``PNR_JOBS``) with one core each
 (``PNR_CORES``), the likely hard ones first, and a layout is redone when an RTL file or a layout setting changes.

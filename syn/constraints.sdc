@@ -23,10 +23,11 @@ set_output_delay -max $io_max -clock core_clock [all_outputs]
 # clock tree as ours, so an input cannot change before the tree's insertion delay plus a clock-to-Q, and an
 # output must hold for the insertion delay plus a hold time. We take the insertion delay at a register clock
 # pin of this unit's own tree, at each corner, rather than a fixed figure, because it grows with the unit and
-# doubles from the fast to the slow corner. Routed layouts (the clock section of unit_figures.rpt) gave:
+# doubles from the fast to the slow corner. Routed layouts under the earlier 50 ps port minimum (the clock
+# section of unit_figures.rpt) gave:
 #
 #   unit                cells    insertion WC    insertion BC    clock-to-Q WC, BC   hold time WC, BC
-#   lh_lane_route       3,253     71.0 - 84.5     38.7 - 45.8    74.3, 34.4          25.8, 13.9
+#   lh_lane_route       3,253     71.0 - 81.7     38.7 - 45.5    74.3, 34.4          25.8, 13.9
 #   lh_rec_dma_intake  45,561    161.6 - 189.2    95.4 - 117.5   72.6, 34.2          25.7, 13.9
 #
 # The clock-to-Q below is the smallest and the hold time the largest of these at either corner, rounded
