@@ -40,15 +40,6 @@ export CORE_UTILIZATION = 20
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# The matcher's 64 payload macros are stood in stacks by a placement script, with channels of standard
-# cells in front of their pins, so the core is drawn to fit them.
-ifeq ($(DESIGN_NAME),lh_ab_match)
-export CORE_UTILIZATION =
-export DIE_AREA = 0 0 215 294
-export CORE_AREA = 2 2 213 292
-export MACRO_PLACEMENT_TCL = $(LH_ROOT)/syn/lh_ab_match_macros.tcl
-endif
-
 # Hold margin in ps. Repair with 10 ps left hold paths up to 8 ps short once the routed
 # parasitics were in, so the margin is wider.
 export HOLD_SLACK_MARGIN ?= 20
