@@ -299,9 +299,10 @@ The feed and timing receive units are ``lh_ts_rx`` at ``FEED = 1`` and ``FEED = 
 from the synthesis step of ``make pnr``.
 
 Where the reference of the equivalence check holds an x, the routed netlist may hold any value there. The RTL
-writes no x of its own, but the reference of ``lh_csr``, ``lh_pps``, ``lh_ptp_engine``, ``lh_rec_dma_burst``,
-``lh_rec_dma_intake``, ``lh_servo``, ``lh_tod`` and ``lh_ts_tx`` has x constants, and ``lh_csr`` and ``lh_servo`` read past the end of an
-array (for example the reciprocal table in ``lh_servo_operands``). Each such run lists them in ``build/pnr/NAME/equiv_dont_care.txt``.
+writes no x of its own and no unit reads past the end of an array. A fresh synthesis of every unit's reference
+finds x constants in ``lh_ab_match``, ``lh_csr``, ``lh_pps``, ``lh_ptp_engine``, ``lh_rec_dma_burst``,
+``lh_rec_dma_intake``, ``lh_servo``, ``lh_tod`` and ``lh_ts_tx``. Each such run lists them in
+``build/pnr/NAME/equiv_dont_care.txt``.
 
 Results
 ~~~~~~~
@@ -556,7 +557,24 @@ The path from ``i_rst_n`` to the AXI4-Lite ready outputs of ``lh_csr`` (``o_csr_
 ``o_csr_arready`` are gated by the reset) keeps 144.1 ps at the slow corner in the routed layout, where the reset
 input drives one input buffer and an inverter tree. The synthesis estimate gave 3 ps for it.
 
-``lh_ab_match`` was stopped in detailed routing, with about 6,000 router violations left after eight passes and
-21 minutes. Hold repair had added 25,201 buffers, most of them on paths from inputs whose minimum delay of 50 ps
-is shorter than the clock tree's insertion delay. After global routing its worst setup slack was +28.3 ps and its
-worst hold slack +20.0 ps, with 91,806 cells (64 of them macros).
+``lh_ab_match`` misses in both of its attempts under the new minimum delays. Hold repair now fits: it adds 2,744
+buffers in the first attempt and 2,912 in the second at clock tree synthesis, against 25,201 before, and the routed
+layouts have 61,717 and 62,258 cells (64 of them macros, 41.6% and 42.0% of the core). After global routing the
+worst setup slack is +423.7 and +419.1 ps and the worst hold slack +20.0 and +20.1 ps. Detailed routing ends with
+13,461 and 16,972 violations after four passes, and the final report then stops because extraction refuses a layout
+with shorts, so there are no routed slacks and no equivalence run.
+
+The router's reports place the violations at the macro pins. In the first attempt the macro placer packed the
+macros with the pin edge of 59 of the 64 within 2 to 5 um of the next macro, and 97% of the violations lay within
+0.2 um of a pin edge. The second attempt stood the macros in eight stacks of eight, two stacks back to back with
+their pins facing channels of standard cells 25 to 30 um wide, through a macro placement script on a 215 by 294 um
+die. The violations stayed at the pins (again 97% within 0.2 um), mostly M4 spacing and end-of-line faults, half
+of them against the macro's own M4 supply bars. The matcher is the only unit built from the 128x64 register file.
+Its LEF view starts the supply bars 0.024 um past the end of the 24 nm signal pins, less than the 0.04 um
+end-to-end spacing of M4, while the 64x64 and 32x46 views leave 0.072 um. Laid out alone on a die at 10%
+utilization, ``lh_ram_1r1w`` with two 128x64 macros (``WIDTH = 128``, ``DEPTH = 128``) ends with 407 violations at
+one pin edge, and with two 64x64 macros (``DEPTH = 64``) with none, and is proved equal to its RTL. The slot-state
+flops are not where routing fails. The remedy lies with the payload's macro, either 64x64 macros (128 of them,
+29,353 um2 against 17,612 um2) or a corrected 128x64 view. Neither has been tried, because both are outside the
+matcher's table and the layout settings. The stacked placement did not help, so its script and die were taken out
+again, and ``make pnr`` lays the matcher out as in the first attempt.
