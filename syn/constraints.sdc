@@ -23,17 +23,19 @@ set_output_delay -max $io_max -clock core_clock [all_outputs]
 # clock tree as ours, so an input cannot change before the tree's insertion delay plus a clock-to-Q, and an
 # output must hold for the insertion delay plus a hold time. We take the insertion delay at a register clock
 # pin of this unit's own tree, at each corner, rather than a fixed figure, because it grows with the unit and
-# doubles from the fast to the slow corner. Routed layouts under the earlier 50 ps port minimum (the clock
-# section of unit_figures.rpt) gave:
+# doubles from the fast to the slow corner. Routed layouts gave (the clock section of unit_figures.rpt; the
+# first two under the earlier 50 ps port minimum, the others under a clock-to-Q of 34 and a hold time of 26):
 #
 #   unit                cells    insertion WC    insertion BC    clock-to-Q WC, BC   hold time WC, BC
 #   lh_lane_route       3,253     71.0 - 81.7     38.7 - 45.5    74.3, 34.4          25.8, 13.9
 #   lh_rec_dma_intake  45,561    161.6 - 189.2    95.4 - 117.5   72.6, 34.2          25.7, 13.9
+#   lh_ts_tx           16,249    140.0 - 158.2     79.5 - 93.3     71.4, 32.9          27.9, 13.8
+#   lh_servo           17,191    131.5 - 151.7     75.2 - 88.6     72.8, 34.2          28.9, 13.9
 #
-# The clock-to-Q below is the smallest and the hold time the largest of these at either corner, rounded
-# outwards to 1 ps.
-set clock_to_q_min 34
-set hold_time_max 26
+# lh_csr, lh_ptp_engine, lh_rec_dma_cpl and lh_msg_stamp lie between these. The clock-to-Q below is the
+# smallest and the hold time the largest of them at either corner, rounded outwards to 1 ps.
+set clock_to_q_min 32
+set hold_time_max 29
 #
 # The reference is the first flop, else the first macro. A unit with no register at all is timed against the
 # clock at its port.
