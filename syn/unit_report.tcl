@@ -57,8 +57,8 @@ foreach corner {WC BC} {
   puts $figures "hold $corner [worst_slack_at $corner min]"
 }
 
-# Clock insertion delay, clock-to-output and hold time of the registers at each corner, the figures that the
-# port minimum delays in the constraints are taken from
+# Clock insertion delay at the register clock pins, and clock-to-output and hold time of the flops, at each
+# corner: the figures that the port minimum delays in the constraints are taken from
 proc corner_values {text corner_index} {
   set values {}
   foreach {match delays} [regexp -all -inline {[v^] -> [v^] (\S+)} $text] {
@@ -84,7 +84,11 @@ foreach corner {WC BC} {
   }
   set clock_to_q {}
   set hold {}
+  # Clock-to-Q and hold time of the flops alone, since a macro does not stand for a neighbour
   foreach clock_pin [all_registers -clock_pins] {
+    if {[get_property $clock_pin lib_pin_name] ne "CLK"} {
+      continue
+    }
     set inst [get_cells -of_objects $clock_pin]
     foreach out_pin [get_pins -quiet -of_objects $inst -filter "direction==output"] {
       with_output_to_variable arcs { report_edges -from $clock_pin -to $out_pin }
