@@ -232,9 +232,10 @@ The minimum delays describe the neighbour that each port has in the chip, a flop
 An input can change no earlier than the clock's arrival at that flop plus its clock-to-Q, and an output must hold
 until the clock has reached the capturing flop and its hold time has passed. We give both against the clock at a
 register clock pin of the unit itself (``set_input_delay -reference_pin``, at the first flop the timer lists), so
-they carry the insertion delay of the unit's own tree at each corner: 34 ps of clock-to-Q after it for an input,
-and 26 ps of hold time for an output (an output delay of -26 ps). A single figure would not do, because the
-insertion delay grows with the unit and nearly doubles from BC to WC:
+they carry the insertion delay of the unit's own tree at each corner: 32 ps of clock-to-Q after it for an input,
+and 29 ps of hold time for an output (an output delay of -29 ps). A single figure would not do, because the
+insertion delay grows with the unit and nearly doubles from BC to WC. The small and the large unit below, and the
+two units that set the constraint's figures, show it:
 
 .. list-table::
    :header-rows: 1
@@ -246,29 +247,51 @@ insertion delay grows with the unit and nearly doubles from BC to WC:
      - clock-to-Q WC, BC (ps)
      - hold time WC, BC (ps)
    * - ``lh_lane_route``
-     - 2,933
-     - 71.8 to 83.6
-     - 38.9 to 46.7
-     - 73.8, 34.3
-     - 25.4, 13.6
+     - 2,935
+     - 71.8 to 83.4
+     - 38.9 to 46.6
+     - 74.1, 34.4
+     - 25.5, 13.7
    * - ``lh_rec_dma_intake``
-     - 36,730
-     - 161.3 to 186.8
-     - 95.6 to 115.7
+     - 36,895
+     - 161.0 to 186.9
+     - 95.4 to 115.7
      - 72.6, 34.2
-     - 25.7, 13.9
+     - 25.8, 13.9
+   * - ``lh_ts_tx``
+     - 16,448
+     - 139.9 to 158.1
+     - 79.7 to 93.3
+     - 71.2, 33.0
+     - 27.9, 13.7
+   * - ``lh_servo``
+     - 17,587
+     - 131.5 to 151.2
+     - 75.3 to 88.1
+     - 72.9, 34.2
+     - 28.8, 13.9
 
 These figures are the clock section of ``build/pnr/NAME/reports/asap7/NAME/base/unit_figures.rpt``, written by
-``syn/unit_report.tcl`` from the routed layouts of ``make pnr``. Insertion is the earliest and latest arrival of the
-rising edge at a register clock pin (``report_clock_latency``), clock-to-Q the smallest clock-to-output arc of any
-register and hold time the largest hold check, each at one corner. The constraint takes the smallest clock-to-Q and
-the largest hold time of either corner. They were first read from layouts of the same two units under the earlier
-50 ps minimum delays, and came out the same to within 2.4 ps.
+``syn/unit_report.tcl`` from the routed layouts of ``make pnr`` under the constraints described here. Insertion is
+the earliest and latest arrival of the rising edge at a register clock pin, macros included
+(``report_clock_latency``). Clock-to-Q is the smallest clock-to-output arc and hold time the largest hold check of
+any flop, each at one corner. The constraint takes the smallest clock-to-Q (33.0 ps, ``lh_ts_tx`` at BC) and the
+largest hold time (28.8 ps, ``lh_servo`` at WC) of the 17 units that route, rounded outwards. The figures were
+first read from ``lh_lane_route`` and ``lh_rec_dma_intake`` under the earlier 50 ps minimum delays, which gave
+34 ps and 26 ps. Eight units laid out with those showed a clock-to-Q down to 32.9 ps and hold times up to 28.9 ps,
+so the figures were widened to the present ones and every unit was laid out again.
 
-The reference is one flop, so its own skew against the other registers is not covered. In the two trees above the
-registers span 8 to 26 ps, about the hold uncertainty. In ``lh_ab_match`` the clock tree reaches the macros at about 196 ps (WC)
-and the flops at up to 478 ps, and the reference flop lies at 449 ps (WC) and 267 ps (BC), so input paths to the
-macros are checked against a neighbour clocked like the unit's late flops.
+The reference is one flop, so its own skew against the other registers is not covered. In the four trees above the
+registers span 8 to 26 ps, about the hold uncertainty. In the second attempt at ``lh_ab_match`` the clock tree
+reached the macros at about 196 ps (WC) and the flops at up to 478 ps, and the reference flop lay at 449 ps (WC) and
+267 ps (BC) after clock tree synthesis. Its ports are checked against a neighbour clocked like the unit's late
+flops. The output delay also assumes that the neighbour captures in a flop. Where an input drives a macro pin
+directly, as the matcher's message sequence number drives the payload's read address, the macro's hold time is 50
+ps, so the sending unit's output check is 21 ps short of it.
+
+Hold uncertainty stays at 20 ps. With the first figures (34 and 26 ps), ``lh_rec_dma_intake`` laid out at 50 ps
+took 16,693 hold buffers (52,996 cells instead of 36,730) and still ended 7.4 ps short at BC, so repair does not fit
+there.
 
 Each layout has its own folder ``build/pnr/NAME``. Two layouts run side by side (``PNR_JOBS``) with one core each
 (``PNR_CORES``), the likely hard ones first, and a layout is redone when an RTL file or a layout setting changes.
@@ -307,13 +330,13 @@ finds x constants in ``lh_ab_match``, ``lh_csr``, ``lh_pps``, ``lh_ptp_engine``,
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr-units`` on the current RTL (``lh_rec_dma_intake`` and ``lh_rec_dma_cpl``
-laid out again after their last change, the others on RTL whose own files have not changed since), with
-``lh_ab_match`` left out
-of the run after its two attempts. Seventeen of the 18 layouts meet every check, and ``lh_ab_match`` has not
-finished (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
+The figures below come from ``make pnr-units`` on the current RTL and constraints, every unit laid out again, with
+``lh_ab_match`` left out of the run after its two attempts. Seventeen of the 18 layouts meet every check, and
+``lh_ab_match`` does not route (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
 layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
-adds.
+adds. Against the earlier 50 ps minimum delays, 16 of the 17 units have 3% to 30% fewer cells (8,666 fewer in
+``lh_rec_dma_intake``), because hold repair no longer buffers their input paths. ``lh_ptp_parse`` has 534 more,
+with 1,759 hold buffers added at clock tree synthesis, which has not been looked into.
 
 .. list-table::
    :header-rows: 1
@@ -332,237 +355,237 @@ adds.
      - equivalent
      - result
    * - ``lh_rec_dma_intake``
-     - 45,561
+     - 36,895
      - 0
-     - 5,949
-     - 48.7
-     - 175.9
-     - 19.3
-     - 360.7
-     - 67.7
+     - 5,266
+     - 43.1
+     - 275.9
+     - 18.3
+     - 414.1
+     - 35.8
      - 0
      - 0
      - yes
      - met
    * - ``lh_servo``
-     - 18,918
+     - 17,587
      - 0
-     - 2,375
-     - 49.6
-     - 677.8
-     - 18.8
-     - 1222.0
-     - 60.5
+     - 2,280
+     - 47.6
+     - 683.1
+     - 17.9
+     - 1224.6
+     - 25.0
      - 0
      - 0
      - yes
      - met
    * - ``lh_ptp_engine``
-     - 33,499
+     - 29,123
      - 0
-     - 4,289
-     - 53.6
-     - 338.3
-     - 16.9
-     - 451.1
-     - 56.8
+     - 3,976
+     - 49.7
+     - 393.1
+     - 16.0
+     - 474.1
+     - 44.2
      - 0
      - 0
      - yes
      - met
    * - ``lh_csr``
-     - 39,517
+     - 31,886
      - 0
-     - 4,468
-     - 33.9
-     - 144.1
-     - 15.0
-     - 355.9
-     - 57.1
+     - 3,735
+     - 28.2
+     - 376.1
+     - 17.7
+     - 456.8
+     - 30.4
      - 0
      - 0
      - yes
      - met
    * - ``lh_rec_dma_cpl``
-     - 24,253
+     - 22,852
      - 0
-     - 3,289
-     - 45.4
-     - 133.6
-     - 20.7
-     - 348.2
-     - 60.9
+     - 3,179
+     - 43.8
+     - 109.1
+     - 18.2
+     - 330.9
+     - 32.9
      - 0
      - 0
      - yes
      - met
    * - ``lh_hist``
-     - 30,034
+     - 28,535
      - 0
-     - 4,121
-     - 45.0
-     - 374.3
-     - 19.2
-     - 1093.6
-     - 65.9
+     - 4,004
+     - 43.7
+     - 446.0
+     - 15.9
+     - 1131.6
+     - 19.4
      - 0
      - 0
      - yes
      - met
    * - ``lh_msg_stamp``
-     - 20,111
+     - 18,519
      - 0
-     - 2,767
-     - 47.0
-     - 463.1
-     - 18.8
-     - 504.3
-     - 58.1
+     - 2,652
+     - 45.0
+     - 410.6
+     - 16.5
+     - 482.7
+     - 38.0
      - 0
      - 0
      - yes
      - met
    * - ``lh_ts_tx``
-     - 19,539
+     - 16,448
      - 0
-     - 2,666
-     - 53.6
-     - 901.1
-     - 0.3
-     - 1355.5
-     - 28.2
+     - 2,396
+     - 48.2
+     - 902.8
+     - 17.5
+     - 1442.3
+     - 21.4
      - 0
      - 0
      - yes
      - met
    * - ``lh_tod``
-     - 11,731
+     - 10,812
      - 0
-     - 1,474
-     - 51.3
-     - 858.7
-     - 18.2
-     - 1330.4
-     - 68.4
+     - 1,405
+     - 48.9
+     - 928.3
+     - 16.4
+     - 1363.9
+     - 39.9
      - 0
      - 0
      - yes
      - met
    * - ``lh_ts_rx_feed``
-     - 10,103
+     - 8,892
      - 2
-     - 1,868
-     - 47.0
-     - 1001.6
-     - 17.7
-     - 1395.5
-     - 61.5
+     - 1,748
+     - 44.0
+     - 955.2
+     - 18.4
+     - 1374.1
+     - 34.3
      - 0
      - 0
      - yes
      - met
    * - ``lh_ts_rx_timing``
-     - 9,003
+     - 8,724
      - 0
-     - 1,273
-     - 46.6
-     - 798.2
-     - 19.3
-     - 1300.4
-     - 65.7
+     - 1,250
+     - 45.8
+     - 892.6
+     - 18.0
+     - 1343.6
+     - 42.4
      - 0
      - 0
      - yes
      - met
    * - ``lh_ptp_parse``
-     - 9,760
+     - 10,294
      - 0
-     - 1,216
-     - 50.1
-     - 1151.2
-     - 19.2
-     - 1484.0
-     - 62.2
+     - 1,258
+     - 51.8
+     - 1238.3
+     - 16.8
+     - 1523.3
+     - 41.5
      - 0
      - 0
      - yes
      - met
    * - ``lh_rec_dma_burst``
-     - 8,372
+     - 7,175
      - 0
-     - 987
-     - 56.1
-     - 110.2
-     - 20.9
-     - 340.1
-     - 59.0
+     - 883
+     - 50.2
+     - 111.3
+     - 19.6
+     - 340.9
+     - 36.1
      - 0
      - 0
      - yes
      - met
    * - ``lh_rec_dma_fetch``
-     - 4,965
+     - 4,461
      - 0
-     - 643
-     - 48.9
-     - 616.3
-     - 20.6
-     - 1201.2
-     - 41.6
+     - 604
+     - 45.9
+     - 766.0
+     - 19.1
+     - 1269.1
+     - 35.6
      - 0
      - 0
      - yes
      - met
    * - ``lh_rec_dma_ramq``
-     - 6,716
+     - 4,710
      - 12
-     - 1,970
-     - 47.2
-     - 1067.5
-     - 21.3
-     - 1436.8
-     - 69.2
+     - 1,797
+     - 43.1
+     - 1097.9
+     - 21.0
+     - 1416.2
+     - 51.9
      - 0
      - 0
      - yes
      - met
    * - ``lh_lane_route``
-     - 3,253
+     - 2,935
      - 0
-     - 365
-     - 65.3
-     - 198.5
-     - 22.8
+     - 346
+     - 61.9
+     - 198.4
+     - 19.7
      - 382.9
-     - 37.0
+     - 36.9
      - 0
      - 0
      - yes
      - met
    * - ``lh_pps``
-     - 11,779
+     - 11,197
      - 0
-     - 1,618
-     - 45.4
-     - 648.6
-     - 18.1
-     - 1246.4
-     - 63.0
+     - 1,569
+     - 44.0
+     - 744.6
+     - 18.3
+     - 1290.5
+     - 38.1
      - 0
      - 0
      - yes
      - met
 
 The path from ``i_rst_n`` to the AXI4-Lite ready outputs of ``lh_csr`` (``o_csr_awready``, ``o_csr_wready`` and
-``o_csr_arready`` are gated by the reset) keeps 144.1 ps at the slow corner in the routed layout, where the reset
-input drives one input buffer and an inverter tree. The synthesis estimate gave 3 ps for it.
+``o_csr_arready`` are gated by the reset) keeps 376.1 ps at the slow corner in the routed layout. The synthesis
+estimate gave 3 ps for it.
 
-``lh_ab_match`` misses in both of its attempts under the new minimum delays. Hold repair now fits: it adds 2,744
-buffers in the first attempt and 2,912 in the second at clock tree synthesis, against 25,201 before, and the routed
-layouts have 61,717 and 62,258 cells (64 of them macros, 41.6% and 42.0% of the core). After global routing the
-worst setup slack is +423.7 and +419.1 ps and the worst hold slack +20.0 and +20.1 ps. Detailed routing ends with
-13,461 and 16,972 violations after four passes, and the final report then stops because extraction refuses a layout
-with shorts, so there are no routed slacks and no equivalence run.
+``lh_ab_match`` misses in both of its attempts, made under the first figures of the new minimum delays (34 and 26
+ps). Hold repair now fits: it adds 2,744 buffers in the first attempt and 2,912 in the second at clock tree
+synthesis, against 25,201 before, and the routed layouts have 61,717 and 62,258 cells (64 of them macros, 41.6% and
+42.0% of the core). After global routing the worst setup slack is +423.7 and +419.1 ps and the worst hold slack
++20.0 and +20.1 ps. Detailed routing ends with 13,461 and 16,972 violations after four passes, and the final report
+then stops because extraction refuses a layout with shorts, so there are no routed slacks and no equivalence run.
 
 The router's reports place the violations at the macro pins. In the first attempt the macro placer packed the
 macros with the pin edge of 59 of the 64 within 2 to 5 um of the next macro, and 97% of the violations lay within
