@@ -16,6 +16,14 @@ HALF = 1 << 31
 NS_PER_SEC = 1_000_000_000
 RESYNC = 32  # records the follower looks ahead after an order error
 
+# Age-out on the step-free elapsed count. An entry keeps bits [21:10] of the count, so its install time is
+# known to a slot of 1.024 us and ages up to 4,096 slots are compared exactly.
+SLOT_SHIFT = 10
+SLOT_BITS = 12
+SLOT_MOD = 1 << SLOT_BITS
+AGE_OUT_LIMIT_NS = 2_097_151
+AGE_OUT_DEFAULT_NS = 100_000
+
 EMPTY = 0
 PENDING = 1
 PAIRED = 2
@@ -56,6 +64,7 @@ class ExpRecord:
     sample: tuple = (False, 0, False, 0)  # histogram sample: lat_valid, latency, skew_valid, skew
     line_b_free: bool = False  # RF_LINE_B of a pair is open (the two copies met too close to order them)
     free_flags: int = 0  # other flag bits the specification leaves open
+    installed: tuple = None  # install slot (low, high) of the record's table entry, if known
 
     def key(self):
         return (self.source, self.rtype, self.seq)
@@ -114,33 +123,95 @@ def serial_diff(high, seq):
     return (high - seq) % SEQ_MOD
 
 
-def aged_out(stamp, cutoff_ns):
-    """The scrubber's age test in whole ns. The table keeps 8 bits of the stamp's seconds, so they are compared
-    serially, which is exact for entries younger than 128 s."""
-    cut_sec, cut_ns = divmod(cutoff_ns, NS_PER_SEC)
-    diff = (stamp.sec - cut_sec) % 256
-    if diff == 0:
-        return stamp.ns < cut_ns
-    return diff >= 128
+def age_threshold(age_out_ns):
+    """Threshold in slots: bits [20:10] of the age-out time, held to its largest value."""
+    return min(age_out_ns, AGE_OUT_LIMIT_NS) >> SLOT_SHIFT
+
+
+def elapsed_slot(count_ns):
+    """The slot of an elapsed count, unwrapped (the table keeps its low 12 bits)."""
+    return count_ns >> SLOT_SHIFT
+
+
+def aged_out(installed, now, threshold):
+    """The scrubber's age test on slots: the wait since the install, modulo 2^12, above the threshold."""
+    return (now - installed) % SLOT_MOD > threshold
+
+
+def _span(value):
+    """(low, high) of a value that may be known only to a range."""
+    if isinstance(value, tuple):
+        return value
+    return (value, value)
+
+
+def _slots(count):
+    low, high = _span(count)
+    return (elapsed_slot(low), elapsed_slot(high))
+
+
+def _decide(outcomes):
+    """True or False when every outcome agrees, None when they differ."""
+    outcomes = set(outcomes)
+    return outcomes.pop() if len(outcomes) == 1 else None
+
+
+def aged_range(installed, now, threshold):
+    """The age test where the install slot, the current count and the threshold are known only to ranges:
+    True when every combination ages the entry, False when none does, None otherwise."""
+    inst_low, inst_high = installed
+    now_low, now_high = _slots(now)
+    thr_low, thr_high = _span(threshold)
+    # the visit comes after the install, so a wait below zero is only the ranges overlapping
+    waits = range(max(0, now_low - inst_high), max(0, now_high - inst_low) + 1)
+    if len(waits) > SLOT_MOD:
+        return None
+    return _decide(aged_out(0, wait, thr) for wait in waits for thr in (thr_low, thr_high))
+
+
+def marked(installed, mark):
+    """An entry installed in or before the slot of the mark (a count, or None while no mark is valid) is taken
+    as older than the last step or set. None when the install slot straddles the mark's slot."""
+    if mark is None:
+        return False
+    if installed is None:
+        return None
+    slot = elapsed_slot(mark)
+    low, high = installed
+    if high <= slot:
+        return True
+    if low > slot:
+        return False
+    return None
 
 
 class MatcherModel:
-    """One feed's matcher. ``lookup`` and ``scrub`` return lists of ExpRecord."""
+    """One feed's matcher. ``lookup``, ``visit`` and ``scrub`` return lists of ExpRecord.
 
-    def __init__(self, feed, window=WINDOW):
+    The operations take the bus epoch that an entry is rebuilt with (None: the entry's own), the elapsed count in
+    ns (a number, or a (low, high) range where the caller knows it only that well) and the mark in force (a count,
+    or None while no mark is valid). An entry installed without a count ages only by sequence.
+    """
+
+    def __init__(self, feed, window=WINDOW, age_out_ns=AGE_OUT_DEFAULT_NS):
         self.feed = feed
         self.window = window
+        self.threshold = age_threshold(age_out_ns)
         self.reset()
 
     def reset(self):
         self.state = [EMPTY] * self.window
         self.entry = [None] * self.window  # MatchMsg pending, or the paired sequence
+        self.installed = [None] * self.window  # (low, high) install slot of a pending entry
         self.high = 0
         self.high_valid = False
         self.pending = 0
         self.pointer = 0
         self.counts = dict(lookups=0, installs=0, pairs=0, late=0, dup=0, aged_seq=0, aged=0, flushed=0,
                            stamp_invalid=0)
+
+    def set_age_out(self, age_out_ns):
+        self.threshold = age_threshold(age_out_ns)
 
     # high-water sequence
 
@@ -164,14 +235,15 @@ class MatcherModel:
         self.counts["flushed"] += self.pending
         self.state = [EMPTY] * self.window
         self.entry = [None] * self.window
+        self.installed = [None] * self.window
         self.pending = 0
         if resync:
             self.high_valid = False
 
     # operations
 
-    def lookup(self, msg, bus_epoch=None):
-        """Look up one message. `bus_epoch` is the epoch used to rebuild an entry's seconds (None: the entry's)."""
+    def lookup(self, msg, bus_epoch=None, now=None, mark=None):
+        """Look up one message. `now` is the elapsed count when the lookup resolves, kept if it installs."""
         self.counts["lookups"] += 1
         seq = msg.seq % SEQ_MOD
         slot = seq % self.window
@@ -185,84 +257,93 @@ class MatcherModel:
         state = self.state[slot]
         out = []
         if state == EMPTY:
-            self._install(slot, msg)
+            self._install(slot, msg, now)
         elif state == PENDING:
             entry = self.entry[slot]
+            installed = self.installed[slot]
             if entry.seq % SEQ_MOD == seq:
                 if entry.line != msg.line:
                     self.counts["pairs"] += 1
                     self.state[slot] = PAIRED
                     self.entry[slot] = seq
+                    self.installed[slot] = None
                     self.pending -= 1
-                    out.append(self._pair(entry, msg, bus_epoch))
+                    out.append(self._pair(entry, msg, bus_epoch, mark, installed))
                 else:
                     self.counts["dup"] += 1
                     out.append(self._solo(msg, r.REASON_DUPLICATE, incoming=True, bus_epoch=bus_epoch))
             else:
                 self.counts["aged_seq"] += 1
                 self.pending -= 1
-                rec = self._solo(entry, r.REASON_AGED_SEQ, incoming=False, bus_epoch=bus_epoch)
+                rec = self._solo(entry, r.REASON_AGED_SEQ, incoming=False, bus_epoch=bus_epoch, mark=mark,
+                                 installed=installed)
                 # an entry already out of the window before this lookup may have met the scrubber first
                 if before[1] and serial_diff(before[0], entry.seq) >= self.window:
                     rec.reasons = (r.REASON_AGED_SEQ, r.REASON_AGED)
                 out.append(rec)
-                self._install(slot, msg)
+                self._install(slot, msg, now)
         else:
             if self.entry[slot] == seq:
                 self.counts["dup"] += 1
                 out.append(self._solo(msg, r.REASON_DUPLICATE, incoming=True, bus_epoch=bus_epoch))
             else:
-                self._install(slot, msg)
+                self._install(slot, msg, now)
         return out
 
-    def _install(self, slot, msg):
+    def _install(self, slot, msg, now):
         self.counts["installs"] += 1
         self.state[slot] = PENDING
         self.entry[slot] = msg
+        self.installed[slot] = None if now is None else _slots(now)
         self.pending += 1
 
-    def scrub(self, slot, cutoff_ns=None, bus_epoch=None):
-        """One scrubber visit. `cutoff_ns` is the age-out cutoff in whole ns (None: no time ageing)."""
-        if self.state[slot] != PENDING:
-            return []
-        if not self.retireable(slot, cutoff_ns):
-            return []
-        return [self.retire(slot, bus_epoch)]
-
-    def retireable(self, slot, cutoff_ns=None):
-        """A visit to `slot` with this cutoff would retire its entry."""
+    def retireable(self, slot, now=None, threshold=None, possible=False):
+        """A visit to `slot` at the elapsed count `now` retires its entry. Where the count, the threshold or the
+        install slot is known only to a range, `possible` asks whether some value in them retires it, and
+        otherwise whether every value does."""
         if self.state[slot] != PENDING:
             return False
-        entry = self.entry[slot]
-        if self.out_of_window(entry.seq):
+        if self.out_of_window(self.entry[slot].seq):
             return True
-        return cutoff_ns is not None and entry.stamp is not None and aged_out(entry.stamp, cutoff_ns)
+        installed = self.installed[slot]
+        if now is None or installed is None:
+            return False
+        aged = aged_range(installed, now, self.threshold if threshold is None else threshold)
+        return possible if aged is None else aged
 
-    def visit(self, cutoff_ns=None, bus_epoch=None):
+    def scrub(self, slot, now=None, bus_epoch=None, mark=None, threshold=None):
+        """One scrubber visit to `slot` at the elapsed count `now`."""
+        if not self.retireable(slot, now, threshold):
+            return []
+        return [self.retire(slot, bus_epoch, mark)]
+
+    def visit(self, now=None, bus_epoch=None, mark=None, threshold=None):
         """One scrubber visit at the pointer, which then moves on by one."""
         slot = self.pointer
         self.pointer = (slot + 1) % self.window
-        return self.scrub(slot, cutoff_ns, bus_epoch)
+        return self.scrub(slot, now, bus_epoch, mark, threshold)
 
-    def retire(self, slot, bus_epoch=None):
+    def retire(self, slot, bus_epoch=None, mark=None):
         entry = self.entry[slot]
+        installed = self.installed[slot]
         self.counts["aged"] += 1
         self.state[slot] = EMPTY
         self.entry[slot] = None
+        self.installed[slot] = None
         self.pending -= 1
-        return self._solo(entry, r.REASON_AGED, incoming=False, bus_epoch=bus_epoch)
+        return self._solo(entry, r.REASON_AGED, incoming=False, bus_epoch=bus_epoch, mark=mark, installed=installed)
 
     def pending_entries(self):
         return [(slot, self.entry[slot]) for slot in range(self.window) if self.state[slot] == PENDING]
 
-    def retire_all(self, older_than_ns=None, bus_epoch=None):
-        """Retire every pending entry (older than a time, if given) as the scrubber would, in slot order."""
+    def retire_all(self, older_than_ns=None, bus_epoch=None, mark=None):
+        """Retire every pending entry (stamped before a time, if given) as the scrubber would, in slot order."""
         out = []
         for slot, entry in self.pending_entries():
             if older_than_ns is None or self.out_of_window(entry.seq) or (
                 entry.stamp is not None and entry.ns_total() < older_than_ns
             ):
-                out.append(self.retire(slot, bus_epoch))
+                out.append(self.retire(slot, bus_epoch, mark))
         return out
 
     # records
@@ -274,20 +355,25 @@ class MatcherModel:
         return (msg.stamp.sec if exact else None, msg.stamp.ns, msg.stamp.subns)
 
     @staticmethod
-    def _exact(msg, incoming, bus_epoch):
+    def _exact(msg, incoming, bus_epoch, installed=None, mark=None):
+        """An incoming message keeps its own stamp. A table stamp is exact when the entry's epoch is the bus
+        epoch and the entry was installed after the slot of the mark."""
         if incoming or bus_epoch is None:
             return True
         if msg.epoch is None:
             return None
-        return msg.epoch == bus_epoch
+        if msg.epoch != bus_epoch:
+            return False
+        older = marked(installed, mark)
+        return None if older is None else not older
 
-    def _pair(self, entry, msg, bus_epoch):
+    def _pair(self, entry, msg, bus_epoch, mark=None, installed=None):
         a, b = (entry, msg) if entry.line == LINE_A else (msg, entry)
-        a_exact = self._exact(a, a is msg, bus_epoch)
-        b_exact = self._exact(b, b is msg, bus_epoch)
+        a_exact = self._exact(a, a is msg, bus_epoch, installed, mark)
+        b_exact = self._exact(b, b is msg, bus_epoch, installed, mark)
         same_epoch = None if None in (a.epoch, b.epoch) else a.epoch == b.epoch
-        stamp_valid = _all(a_exact, same_epoch)
-        skew_valid = _all(stamp_valid, b_exact, a.flags == 0 and b.flags == 0)
+        stamp_valid = a_exact
+        skew_valid = _all(a_exact, b_exact, same_epoch, a.flags == 0 and b.flags == 0)
         free = int(stamp_valid is None) << r.RF_STAMP_VALID | int(skew_valid is None) << r.RF_SKEW_VALID
         flags = 0
         flags |= int(bool(stamp_valid)) << r.RF_STAMP_VALID
@@ -302,9 +388,7 @@ class MatcherModel:
         if stamp_valid is False:
             self.counts["stamp_invalid"] += 1
         skew = None
-        if skew_valid and a.stamp is not None and b.stamp is not None:
-            skew = ival_to_rival(b.stamp - a.stamp)
-        elif a.stamp is not None and b.stamp is not None and a_exact and b_exact:
+        if a.stamp is not None and b.stamp is not None and a_exact and b_exact:
             skew = ival_to_rival(b.stamp - a.stamp)
         fields = {
             "epoch": a.epoch,
@@ -322,10 +406,10 @@ class MatcherModel:
             lat_sample = (b.lat_valid, b.latency if b.lat_valid else 0)
         skew_sample = (skew_valid, skew if skew_valid else 0)
         return ExpRecord(r.REC_PAIR, self.feed, a.seq % SEQ_MOD, fields, (), (a, b), lat_sample + skew_sample,
-                         free_flags=free)
+                         free_flags=free, installed=installed)
 
-    def _solo(self, msg, reason, incoming, bus_epoch):
-        exact = self._exact(msg, incoming, bus_epoch)
+    def _solo(self, msg, reason, incoming, bus_epoch, mark=None, installed=None):
+        exact = self._exact(msg, incoming, bus_epoch, installed, mark)
         line_b = msg.line == LINE_B
         flags = int(bool(exact)) << r.RF_STAMP_VALID
         flags |= int(msg.lat_valid) << (r.RF_LAT_B_VALID if line_b else r.RF_LAT_A_VALID)
@@ -348,7 +432,7 @@ class MatcherModel:
         if msg.winner:
             lat_sample = (msg.lat_valid, msg.latency if msg.lat_valid else 0)
         return ExpRecord(r.REC_SOLO, self.feed, msg.seq % SEQ_MOD, fields, reasons, (msg,), lat_sample + (False, 0),
-                         free_flags=int(exact is None) << r.RF_STAMP_VALID)
+                         free_flags=int(exact is None) << r.RF_STAMP_VALID, installed=installed)
 
 
 @dataclass
@@ -410,17 +494,19 @@ class ScrubFollower:
     tells that the pointer reached that slot between them. Everything else is checked against the
     specification. The pointer only moves forward, one slot per visit, so every slot it passed on the way must
     have held nothing it would retire; each visit takes a cycle without a lookup; and an entry retired must be
-    retireable with the cutoff of some cycle in which that visit could have started.
+    old enough at some cycle in which that visit could have started.
 
-    `cutoffs(first, last)` gives the lowest and highest cutoff (whole ns) of visits started in cycles first to
-    last, and `epochs(first, last)` the bus epochs that the records of operations started in those cycles may be
-    rebuilt with. Lookups need `lookup_cycle` on each message.
+    The callbacks describe operations started in cycles first to last. `elapsed(first, last)` gives the lowest and
+    highest elapsed count (ns) that they work with, `thresholds(first, last)` the lowest and highest age-out
+    threshold (slots) of visits, and `views(first, last)` the set of (bus epoch, mark) pairs that their records
+    may be made with, the mark being None while none is valid. Lookups need `lookup_cycle` on each message.
     """
 
-    def __init__(self, model, cutoffs, epochs, limit=40):
+    def __init__(self, model, elapsed, thresholds, views, limit=40):
         self.model = model
-        self.cutoffs = cutoffs
-        self.epochs = epochs
+        self.elapsed = elapsed
+        self.thresholds = thresholds
+        self.views = views
         self.limit = limit
         self.expected = []
         self.errors = []
@@ -430,14 +516,18 @@ class ScrubFollower:
         self.retired = []  # (slot, sequence) of every retirement, in order
         self.retired_between = 0  # retirements placed before the last lookup
         self.ops = 0  # lookups so far
-        self.installed = {}  # slot -> lookups before the one that installed its entry
+        self.installed_op = {}  # slot -> lookups before the one that installed its entry
         self.anchor_ops = 0
         self.anchor_high = (0, False)
-        self.span_low = 0  # lowest cutoff since the last retirement
+        self.span_low = 0  # lowest count since the last retirement
+        self.span_threshold = 0  # highest threshold since the last retirement
 
     def error(self, text):
         if len(self.errors) < self.limit:
             self.errors.append(text)
+
+    def _views(self, first, last):
+        return sorted(self.views(first, last), key=lambda view: (view[0], -1 if view[1] is None else view[1]))
 
     def run(self, msgs, seen, end_cycle):
         """Expected records of `msgs` (in lookup order), with the visits placed by `seen` (this feed's records in
@@ -457,31 +547,37 @@ class ScrubFollower:
                        f"every operation the model placed")
         return self.expected
 
-    def _either(self, rec, msg, epochs, entry=None):
-        """The bus epoch may change while the record is made: the record may be rebuilt with any of `epochs`."""
+    def _either(self, rec, msg, views, entry=None):
+        """The bus epoch and the mark may change while the record is made: the record may be made with any of
+        `views`."""
         model = self.model
         counts = dict(model.counts)
         options = [rec]
-        for epoch in epochs[1:]:
+        for epoch, mark in views[1:]:
             if rec.rtype == r.REC_PAIR:
                 stored = next(m for m in rec.messages if m is not msg)
-                options.append(model._pair(stored, msg, epoch))
+                options.append(model._pair(stored, msg, epoch, mark, rec.installed))
             elif entry is not None:
-                options.append(model._solo(entry, rec.reasons[0], incoming=False, bus_epoch=epoch))
+                options.append(model._solo(entry, rec.reasons[0], incoming=False, bus_epoch=epoch, mark=mark,
+                                           installed=rec.installed))
             else:
-                options.append(model._solo(msg, rec.reasons[0], incoming=rec.messages[0] is msg, bus_epoch=epoch))
+                incoming = rec.messages[0] is msg
+                options.append(model._solo(rec.messages[0], rec.reasons[0], incoming=incoming, bus_epoch=epoch,
+                                           mark=mark, installed=rec.installed))
         model.counts = counts
         return EitherRecord(options)
 
     def _lookup(self, msg, seen, index):
         model = self.model
-        epochs = sorted(self.epochs(msg.lookup_cycle, msg.lookup_cycle))
-        recs = model.lookup(msg, bus_epoch=epochs[0])
-        if len(epochs) > 1:
-            recs = [self._either(rec, msg, epochs) for rec in recs]
+        cycle = msg.lookup_cycle
+        views = self._views(cycle, cycle)
+        epoch, mark = views[0]
+        recs = model.lookup(msg, bus_epoch=epoch, now=self.elapsed(cycle, cycle), mark=mark)
+        if len(views) > 1:
+            recs = [self._either(rec, msg, views) for rec in recs]
         slot = msg.seq % model.window
         if model.state[slot] == PENDING and model.entry[slot] is msg:
-            self.installed[slot] = self.ops
+            self.installed_op[slot] = self.ops
         self.ops += 1
         for rec in recs:
             if r.REASON_AGED_SEQ in rec.reasons:
@@ -491,7 +587,7 @@ class ScrubFollower:
                 index += 1
                 continue
             got = [_key(x) for x in seen[index:index + 4]]
-            self.error(f"lookup of seq {msg.seq:#x} line {msg.line} in cycle {msg.lookup_cycle}: record "
+            self.error(f"lookup of seq {msg.seq:#x} line {msg.line} in cycle {cycle}: record "
                        f"{rec.key()} expected next, {got} seen")
             # take up the order again from the record, if it comes soon
             ahead = [k for k in range(index, min(index + RESYNC, len(seen))) if _key(seen[k]) == rec.key()]
@@ -503,10 +599,13 @@ class ScrubFollower:
         model = self.model
         free = max(0, last - first + 1)
         last = max(first, last)
+        now = self.elapsed(first, last)
+        threshold = self.thresholds(first, last)
         if self.anchored:
             self.budget += free
             if free:
-                self.span_low = min(self.span_low, self.cutoffs(first, last)[0])
+                self.span_low = min(self.span_low, now[0])
+                self.span_threshold = max(self.span_threshold, threshold[1])
         while index < len(seen):
             rec = seen[index]
             if rec.rtype != r.REC_SOLO or rec["hdr"]["reason"] != r.REASON_AGED:
@@ -514,35 +613,36 @@ class ScrubFollower:
             slot = rec["seq"] % model.window
             if model.state[slot] != PENDING or model.entry[slot].seq % SEQ_MOD != rec["seq"]:
                 break
-            low, high = self.cutoffs(first, last)
             if not self.anchored:
                 # the first retirement fixes the pointer, which has moved freely since reset
                 self.anchored = True
                 model.pointer = slot
                 self.budget = free
-                self.span_low = low
+                self.span_low = now[0]
+                self.span_threshold = threshold[1]
             steps = (slot - model.pointer) % model.window + 1
+            old_enough = model.retireable(slot, now, threshold, possible=True)
             # A lookup that makes no record does not show where it fell among the visits. So a visit that needs
-            # more free cycles, or a later cutoff, waits for the next gap, unless that lookup is of its own slot.
+            # more free cycles, or a later count, waits for the next gap, unless that lookup is of its own slot.
             movable = next_msg is not None and next_msg.seq % model.window != slot
-            if movable and (self.budget < steps or not model.retireable(slot, high)):
+            if movable and (self.budget < steps or not old_enough):
                 break
             for k in range(steps - 1):
                 self._check_passed((model.pointer + k) % model.window, slot, first, last)
-            if not model.retireable(slot, high):
-                self.error(f"seq {rec['seq']:#x} retired in cycles {first} to {last}, before the cutoff "
-                           f"{high} ns reached its stamp")
+            if not old_enough:
+                self.error(f"seq {rec['seq']:#x} retired in cycles {first} to {last} at elapsed counts {now[0]} to "
+                           f"{now[1]} ns, installed in slots {model.installed[slot]}, threshold {threshold}")
             self.budget -= steps
             if self.budget < 0:
                 self.error(f"the scrubber made {steps} visits up to slot {slot:#x} with only {steps + self.budget} "
                            f"cycles free of lookups (cycles {first} to {last})")
                 self.budget = 0
-            epochs = sorted(self.epochs(first, last))
+            views = self._views(first, last)
             entry = model.entry[slot]
             model.pointer = (slot + 1) % model.window
-            exp = model.retire(slot, bus_epoch=epochs[0])
-            if len(epochs) > 1:
-                exp = self._either(exp, None, epochs, entry)
+            exp = model.retire(slot, bus_epoch=views[0][0], mark=views[0][1])
+            if len(views) > 1:
+                exp = self._either(exp, None, views, entry)
             self.visits += steps
             self.retired.append((slot, rec["seq"]))
             self.expected.append(exp)
@@ -550,19 +650,21 @@ class ScrubFollower:
             # passes from here on happen after this retirement
             self.anchor_ops = self.ops
             self.anchor_high = (model.high, model.high_valid)
-            self.span_low = low
+            self.span_low = now[0]
+            self.span_threshold = threshold[1]
         return index
 
     def _check_passed(self, passed, slot, first, last):
         """The pointer went past `passed` at some time since the last retirement. An entry that was there and
-        retireable all that time should have been retired."""
+        old enough all that time should have been retired."""
         model = self.model
-        if model.state[passed] != PENDING or self.installed.get(passed, self.ops) >= self.anchor_ops:
+        if model.state[passed] != PENDING or self.installed_op.get(passed, self.ops) >= self.anchor_ops:
             return
         entry = model.entry[passed]
         high, valid = self.anchor_high
         out = valid and serial_diff(high, entry.seq) >= model.window
-        aged = entry.stamp is not None and aged_out(entry.stamp, self.span_low)
+        installed = model.installed[passed]
+        aged = installed is not None and aged_range(installed, self.span_low, self.span_threshold) is True
         if out or aged:
             self.error(f"scrubber passed slot {passed:#x} (seq {entry.seq:#x}, {'out of the window' if out else 'aged'}) "
                        f"on its way to slot {slot:#x} by cycles {first} to {last} without retiring it")

@@ -1,7 +1,8 @@
 """Matcher model: the outcome table, the high-water sequence across wrap, flush, resync and record fields."""
 
 from lh_model import records as r
-from lh_model.matcher import LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, aged_out, compare_records
+from lh_model.matcher import (LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, age_threshold, aged_out,
+                              compare_records)
 from lh_model.tod import Ts
 
 
@@ -104,9 +105,10 @@ def test_flush_counts_pending_and_keeps_high():
 
 def test_scrub_out_of_window_and_age():
     m = MatcherModel(0)
-    m.lookup(msg(1, LINE_A, sec=5, ns=0))
-    assert m.scrub(1, cutoff_ns=5 * 10**9) == []
-    (rec,) = m.scrub(1, cutoff_ns=5 * 10**9 + 1)
+    m.lookup(msg(1, LINE_A, sec=5, ns=0), now=10 * 1024 + 5)
+    # 100,000 ns is 97 slots, so the entry ages at a wait of 98
+    assert m.scrub(1, now=(10 + 97) * 1024 + 1023) == []
+    (rec,) = m.scrub(1, now=(10 + 98) * 1024)
     assert rec.reasons == (r.REASON_AGED,)
     m.lookup(msg(2, LINE_A))
     m.lookup(msg(2 + 5000, LINE_A))
@@ -175,41 +177,142 @@ def test_compare_records_finds_field_errors():
     assert compare_records([exp], []).missing == [exp]
 
 
-def test_age_test_takes_seconds_serially():
-    assert aged_out(Ts(300, 10, 0), 44 * 10**9 + 11)  # 300 and 44 agree in 8 bits
-    assert not aged_out(Ts(300, 10, 0), 44 * 10**9 + 10)
-    assert aged_out(Ts(299, 999_999_999, 0), 300 * 10**9)
-    assert not aged_out(Ts(301, 0, 0), 300 * 10**9 + 999_999_999)
-    assert not aged_out(Ts(0, 5, 0), -100)  # a cutoff below zero after reset retires nothing
+def test_age_threshold_is_bits_20_to_10_of_the_clamped_age_out():
+    assert age_threshold(100_000) == 97
+    assert age_threshold(1023) == 0 and age_threshold(1024) == 1
+    assert age_threshold(2_097_151) == 2047
+    assert age_threshold(2_097_152) == 2047 and age_threshold(0xFFFF_FFFF) == 2047
+
+
+def test_age_test_on_slots_across_the_wrap():
+    assert not aged_out(4090, (4090 + 97) % 4096, 97)
+    assert aged_out(4090, (4090 + 98) % 4096, 97)
+    # every wait below 4,096 slots (4.19 ms) is compared exactly, even at the largest threshold
+    assert not aged_out(100, 100 + 2047, 2047)
+    assert aged_out(100, 100 + 2048, 2047)
+    assert aged_out(100, 100 + 4095, 2047)
 
 
 def test_visit_moves_pointer_and_wraps():
-    m = MatcherModel(0)
-    m.lookup(msg(4095, LINE_A, sec=1, ns=0))
+    m = MatcherModel(0, age_out_ns=1023)
+    m.lookup(msg(4095, LINE_A, sec=1, ns=0), now=1024 * 4095)
     m.pointer = 4094
-    assert m.visit(cutoff_ns=2 * 10**9) == []
-    (rec,) = m.visit(cutoff_ns=2 * 10**9)
+    assert m.visit(now=1024 * 4096) == []
+    (rec,) = m.visit(now=1024 * 4096 + 1024)
     assert rec.seq == 4095 and rec.reasons == (r.REASON_AGED,) and m.pointer == 0
     identities(m)
 
 
-# A line is looked up every third cycle and line B trails by 30 cycles; the other cycles are free for the
-# scrubber. A forward step at cycle 45 ages every entry stamped before it.
+def test_step_neither_ages_nor_holds_back():
+    """Stamps 400 us apart on either side of a step age alike: only the elapsed count matters."""
+    for stamp_ns in (1000, 400_001_000, 999_600_000):
+        m = MatcherModel(0)
+        m.lookup(msg(3, LINE_A, ns=stamp_ns), now=50_000)
+        assert m.scrub(3, now=50_000 + 97 * 1024) == []
+        (rec,) = m.scrub(3, now=50_000 + 99 * 1024)
+        assert rec.reasons == (r.REASON_AGED,)
 
-STEP_CYCLE = 45
+
+def test_no_count_ages_only_by_sequence():
+    m = MatcherModel(0)
+    m.lookup(msg(5, LINE_A))
+    assert m.scrub(5, now=10**9) == []
+    m.lookup(msg(5 + 6000, LINE_A))
+    (rec,) = m.scrub(5)
+    assert rec.seq == 5
+
+
+def flags_of(rec):
+    return rec.fields["flags"] & 3
+
+
+def test_a_first_pair_across_a_step():
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=2), now=5000)
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=3, ns=1400), bus_epoch=3, now=9000, mark=8000)
+    assert flags_of(rec) == 0 and rec.free_flags == 0
+    assert rec.fields["stamp_a"] == (None, 1000, 0x10) and rec.fields["skew"] is None
+    assert rec.sample[2] is False
+    assert m.counts["stamp_invalid"] == 1
+
+
+def test_b_first_pair_across_a_step_keeps_a_exact():
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_B, epoch=2, ns=1400), now=5000)
+    (rec,) = m.lookup(msg(9, LINE_A, epoch=3), bus_epoch=3, now=9000, mark=8000)
+    assert flags_of(rec) == 1 << r.RF_STAMP_VALID and rec.free_flags == 0
+    assert rec.fields["stamp_a"] == (5, 1000, 0x10) and rec.fields["epoch"] == 3
+    assert rec.sample[2] is False
+    assert m.counts["stamp_invalid"] == 0
+
+
+def test_entry_installed_in_the_slot_of_the_mark_is_not_exact():
+    mark = 20 * 1024 + 700
+    for installed, exact in ((19 * 1024 + 5, False), (20 * 1024, False), (20 * 1024 + 1023, False),
+                             (21 * 1024, True)):
+        for entry_line in (LINE_A, LINE_B):
+            m = MatcherModel(0)
+            m.lookup(msg(9, entry_line, epoch=4), now=installed)
+            (rec,) = m.lookup(msg(9, 1 - entry_line, epoch=4), bus_epoch=4, now=30 * 1024, mark=mark)
+            if entry_line == LINE_A:
+                assert flags_of(rec) == (3 if exact else 0)
+            else:
+                assert flags_of(rec) == (3 if exact else 1)
+            assert (rec.fields["skew"] is not None) == exact
+
+
+def test_install_slot_straddling_the_mark_leaves_the_flags_open():
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=4), now=(20 * 1024 - 3, 20 * 1024 + 3))
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=4), bus_epoch=4, now=30 * 1024, mark=20 * 1024 - 1)
+    assert rec.free_flags == 1 << r.RF_STAMP_VALID | 1 << r.RF_SKEW_VALID
+    m.lookup(msg(10, LINE_B, epoch=4), now=(20 * 1024 - 3, 20 * 1024 + 3))
+    (rec,) = m.lookup(msg(10, LINE_A, epoch=4), bus_epoch=4, now=30 * 1024, mark=20 * 1024 - 1)
+    assert rec.free_flags == 1 << r.RF_SKEW_VALID and flags_of(rec) == 1
+
+
+def test_pair_of_two_exact_stamps_from_two_epochs_has_no_skew_sample():
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=5, ns=1000), now=40 * 1024)
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=4, ns=1300), bus_epoch=5, now=41 * 1024, mark=30 * 1024)
+    assert flags_of(rec) == 1 << r.RF_STAMP_VALID
+    assert rec.fields["skew"] == (300 << 16) >> 8 and rec.sample[2] is False
+
+
+def test_sixteen_sets_bring_the_epoch_back_but_the_mark_does_not():
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=3), now=1000)
+    (solo,) = m.retire_all(bus_epoch=3, mark=90_000)
+    assert not solo.fields["flags"] & 1 and solo.fields["stamp"][0] is None
+    m.lookup(msg(10, LINE_A, epoch=3), now=100_000)
+    (solo,) = m.retire_all(bus_epoch=3, mark=90_000)
+    assert solo.fields["flags"] & 1 and solo.fields["stamp"][0] == 5
+
+
+# Line A is looked up every third cycle and line B trails by 31 cycles; the other cycles are free for the
+# scrubber. The elapsed count enters a new slot in cycle 45, which ages every entry installed before it at an
+# age-out below one slot, and the bus steps in cycle 60, which marks every entry installed in that slot.
+
+SLOT_CYCLE = 45
+STEP_CYCLE = 60
 STEP_NS = 1_000_000
+AGE_OUT = 1000
 
 
 def step_time(cycle):
     return 5 * 10**9 + 3 * cycle + (STEP_NS if cycle >= STEP_CYCLE else 0)
 
 
-def step_cutoff(cycle):
-    return step_time(cycle) - 100_000
+def step_count(cycle):
+    return 5 * 1024 + 3 * (cycle - SLOT_CYCLE)
 
 
 def step_epoch(cycle):
     return int(cycle >= STEP_CYCLE)
+
+
+def step_mark(cycle):
+    return step_count(STEP_CYCLE) if cycle >= STEP_CYCLE else None
 
 
 def step_lookups(count=40):
@@ -225,15 +328,16 @@ def step_lookups(count=40):
 
 def cycle_by_cycle(lookups, pointer, end=200):
     """The matcher one cycle at a time: a lookup when there is one, else a visit."""
-    m = MatcherModel(0)
+    m = MatcherModel(0, age_out_ns=AGE_OUT)
     m.pointer = pointer
     by_cycle = {msg.lookup_cycle: msg for msg in lookups}
     out = []
     for cycle in range(end):
+        view = dict(bus_epoch=step_epoch(cycle), mark=step_mark(cycle))
         if cycle in by_cycle:
-            out += m.lookup(by_cycle[cycle], bus_epoch=step_epoch(cycle))
+            out += m.lookup(by_cycle[cycle], now=step_count(cycle), **view)
         else:
-            out += m.visit(step_cutoff(cycle), bus_epoch=step_epoch(cycle))
+            out += m.visit(now=step_count(cycle), **view)
     return out, m
 
 
@@ -245,29 +349,35 @@ class Seen(dict):
         self.rtype = exp.rtype
 
 
-def follow(lookups, seen, end=200):
+def span(function):
+    return lambda first, last: (min(map(function, range(first, last + 1))), max(map(function, range(first, last + 1))))
+
+
+def follow(lookups, seen, end=200, count=step_count):
     follower = ScrubFollower(
-        MatcherModel(0),
-        lambda first, last: (min(map(step_cutoff, range(first, last + 1))),
-                             max(map(step_cutoff, range(first, last + 1)))),
-        lambda first, last: {step_epoch(c) for c in range(first, last + 1)})
+        MatcherModel(0, age_out_ns=AGE_OUT), span(count), lambda first, last: (0, 0),
+        lambda first, last: {(step_epoch(c), step_mark(c)) for c in range(first, last + 1)})
     expected = follower.run(lookups, seen, end)
     return follower, expected
 
 
-def test_follower_places_retirements_after_a_step():
+def test_follower_places_retirements_by_the_elapsed_count():
     lookups = step_lookups()
     ref, ref_model = cycle_by_cycle(lookups, pointer=83)
     aged = [e.seq for e in ref if e.reasons == (r.REASON_AGED,)]
-    assert aged == list(range(108, 115))  # 106 and 107 met their B copies first, 115 came after the step
+    # 106 and 107 met their B copies first, 115 was installed in the new slot
+    assert aged == list(range(108, 115))
     follower, expected = follow(lookups, [Seen(e) for e in ref])
     assert follower.errors == []
     assert [e.key() + (e.reasons,) for e in expected] == [e.key() + (e.reasons,) for e in ref]
     assert [e.fields for e in expected] == [e.fields for e in ref]
     assert follower.model.counts == ref_model.counts
     assert follower.retired == [(seq, seq) for seq in range(108, 115)]
-    pairs = [e for e in expected if e.rtype == r.REC_PAIR and e.seq in (106, 107)]
-    assert pairs and all(not e.fields["flags"] & 1 for e in pairs)  # A from before the step is not exact
+    pairs = {e.seq: e.fields["flags"] & 3 for e in expected if e.rtype == r.REC_PAIR}
+    assert pairs[100] == 3 and pairs[106] == 3  # paired before the step
+    assert pairs[115] == 0  # A from before the step
+    # A installed in the slot of the mark, after the step, in the bus epoch
+    assert next(m for m in lookups if m.seq == 121).epoch == 1 and pairs[121] == 0
 
 
 def test_follower_finds_retirements_out_of_order():
@@ -293,7 +403,7 @@ def test_follower_finds_an_early_retirement():
     lookups = step_lookups()
     ref, _ = cycle_by_cycle(lookups, pointer=83)
     seen = [Seen(e) for e in ref]
-    # an aged record for 106 before the step
+    # an aged record for 106 before its slot was old enough
     early = MatcherModel(0)
     early.lookup(next(m for m in lookups if m.seq == 106))
     (fake,) = early.retire_all()
@@ -309,13 +419,12 @@ def test_follower_finds_visits_without_free_cycles():
         m = MatchMsg(0, LINE_A, seq, Ts(sec, ns, 0), 1, 50, True, True, 0)
         m.lookup_cycle = 50 + k
         lookups.append(m)
-    seen = [Seen(e) for e in cycle_by_cycle(lookups[:2], pointer=200, end=52)[0]]
-    assert [s["seq"] for s in seen] == []
     aged = MatcherModel(0)
     aged.lookup(lookups[0])
     aged.lookup(lookups[1])
     retired = aged.retire_all()
-    follower, _ = follow(lookups, [Seen(e) for e in retired], end=71)
+    # a new slot in every cycle, so that only the free cycles limit the visits
+    follower, _ = follow(lookups, [Seen(e) for e in retired], end=71, count=lambda cycle: 1024 * cycle)
     assert any("cycles free of lookups" in text for text in follower.errors)
 
 
@@ -335,33 +444,33 @@ def test_record_made_while_the_epoch_changes_may_take_either():
         seen.append(r.unpack_record(r.pack_pair(0, 1, Ts(5, 1000, 0x10), as_exact.fields["skew"], 100, 100,
                                                 flags=flags)))
     for rec, good in zip(seen, (True, True, False)):
-        follower = ScrubFollower(MatcherModel(0), lambda first, last: (0, 0),
-                                 lambda first, last: {0, 1} if last >= 10 else {0})
+        follower = ScrubFollower(MatcherModel(0), lambda first, last: (0, 0), lambda first, last: (0, 0),
+                                 lambda first, last: {(0, None), (1, None)} if last >= 10 else {(0, None)})
         expected = follower.run(lookups, [rec], 20)
         assert follower.errors == []
         assert (compare_records(expected, [rec]).errors == []) == good
 
 
 def test_follower_places_a_visit_after_a_lookup_without_record():
-    # an old entry that the cutoff reaches only from cycle 6, visited in cycle 6 after a lookup in cycle 5
+    # old entries that the count reaches only from cycle 6, visited in cycle 6 after a lookup in cycle 5
     lookups = []
     for seq, cycle in ((1, 0), (2, 5), (3, 8)):
         m = msg(seq, LINE_A, sec=5, ns=1000 * seq)
         m.lookup_cycle = cycle
         lookups.append(m)
 
-    def cutoff(cycle):
-        return 5 * 10**9 + (10**6 if cycle >= 6 else 0)
+    def count(cycle):
+        return 1024 * cycle if cycle >= 6 else 0
 
-    ref = MatcherModel(0)
+    ref = MatcherModel(0, age_out_ns=AGE_OUT)
     ref.pointer = 4093
     out = []
     for cycle in range(10):
         here = [m for m in lookups if m.lookup_cycle == cycle]
-        out += ref.lookup(here[0]) if here else ref.visit(cutoff(cycle))
+        out += ref.lookup(here[0], now=count(cycle)) if here else ref.visit(now=count(cycle))
     assert [e.seq for e in out] == [1, 2, 3]
-    follower = ScrubFollower(MatcherModel(0),
-                             lambda first, last: (cutoff(first), cutoff(last)), lambda first, last: {0})
+    follower = ScrubFollower(MatcherModel(0, age_out_ns=AGE_OUT), span(count), lambda first, last: (0, 0),
+                             lambda first, last: {(0, None)})
     follower.run(lookups, [Seen(e) for e in out], 9)
     assert follower.errors == []
     assert [seq for _, seq in follower.retired] == [1, 2, 3]

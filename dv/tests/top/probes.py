@@ -35,6 +35,7 @@ SERVO_CMD = Packed([("own", 1, False), ("addend_wr", 1, False), ("addend", 40, F
 MEAS = Packed([("coarse", 1, False), ("ms", 64, True), ("sm", 64, True), ("sm_fresh", 1, False),
                ("seq_id", 16, False), ("sm_seq_id", 16, False), ("log_interval", 8, True), ("epoch", 4, False),
                ("coarse_sec", 48, True), ("coarse_ns", 32, False), ("coarse_subns", 16, False)])
+ELAPSED = Packed([("count", 64, False), ("mark_valid", 1, False), ("mark", 64, False)])
 TOD_STS = Packed([
     ("addend", 40, False), ("utc_offset", 16, True), ("utc_sec", 48, False), ("utc_pending", 1, False),
     ("slew_active", 1, False), ("slew_remain", 64, True), ("snap_sec", 48, False), ("snap_ns", 32, False),
