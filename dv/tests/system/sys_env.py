@@ -6,6 +6,7 @@ import bisect
 import json
 import os
 import sys
+from array import array
 from collections import deque
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "top"))
@@ -13,12 +14,12 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "rec"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "ptp"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from lh_model.matcher import MatcherModel, ScrubFollower  # noqa: E402
+from lh_model.matcher import MatcherModel, ScrubFollower, age_threshold  # noqa: E402
 from lh_model.servo import Meas, Servo, ServoCfg  # noqa: E402
 from lh_model.tod import Ts  # noqa: E402
 
 from env import TestbenchError  # noqa: E402
-from probes import MEAS, SERVO_CMD, TOD_BUS, TOD_STS, read_int  # noqa: E402
+from probes import ELAPSED, MEAS, SERVO_CMD, TOD_BUS, TOD_STS, read_int  # noqa: E402
 from rec_env import NS_PER_CYCLE, RecBench  # noqa: E402
 
 # the counter shows a step taken in cycle k on the bus from k + 7
@@ -33,6 +34,20 @@ EPOCH_MASK = (1 << EPOCH_BITS) - 1
 BUS_TIME = TOD_BUS.slices["subns"][0]
 BUS_NS, NS_BITS, _ = TOD_BUS.slices["ns"]
 NS_MASK = (1 << NS_BITS) - 1
+COUNT_LOW = ELAPSED.slices["count"][0]
+MARK_VALID = ELAPSED.slices["mark_valid"][0]
+COUNT_MASK = (1 << ELAPSED.slices["count"][1]) - 1
+FRAC_BITS = 32
+
+# Cycles around an operation in which the matcher may take the elapsed count: the lookup cycles of the record
+# bench's router model can be a few cycles off under load, and the matcher registers the count.
+ELAPSED_MARGIN = 6
+# cycles over which the count is compared with the sum of the addends
+ELAPSED_SPAN = 1024
+# The addend is taken from the time model three cycles back, because a servo command of this cycle still has to
+# reach the model, and it may reach the count up to a dozen cycles apart from the counter's own use of it.
+ADDEND_BACK = 3
+ADDEND_LAG = 12
 
 
 _int = read_int
@@ -220,11 +235,116 @@ class TimingWatch:
         return {kind: (len(self.cmd_seen[kind]), len(self.cmd_model[kind])) for kind in self.cmd_seen}
 
 
+class ElapsedWatch:
+    """Reads the counter's step-free elapsed count (``u_tod.o_elapsed``) in every cycle and checks it.
+
+    * The count is 0 in the first cycle out of a reset that the watch saw, and then goes up in every cycle by the addend in use, to the
+      ns: by its whole ns or one more, and within 4 ns of the addends' sum over every 1,024 cycles. Steps and sets
+      do not move it.
+    * ``mark_valid`` is low until the bus first shows a step or set. In every cycle that shows one, the mark is the
+      count of that cycle, and it holds until the next.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.sig = env.dut.dut.u_tod.o_elapsed
+        if len(self.sig) != ELAPSED.width:
+            raise AssertionError(f"o_elapsed is {len(self.sig)} bits, the package layout gives {ELAPSED.width}")
+        self.armed = False
+        self.first = None
+        self.counts = array("q")
+        self.marks = []  # (first cycle, mark or None) at every change
+        self.errors = []
+        self.prev = None
+        self.span_start = None
+        self.addend_sum = 0
+        env.cycle_hooks.append(self._on_cycle)
+
+    def error(self, text):
+        if len(self.errors) < 40:
+            self.env.dut._log.error(text)
+        self.errors.append(text)
+
+    def _on_cycle(self, edge):
+        env = self.env
+        cycle = edge - 1
+        if env.rst_low(cycle):
+            self.armed = True
+            self.prev = None
+            self.first = None
+            return
+        if not self.armed:
+            return
+        raw = _int(self.sig)
+        if raw is None:
+            self.error(f"o_elapsed has X bits in cycle {cycle}")
+            return
+        count = raw >> COUNT_LOW & COUNT_MASK
+        mark = raw & COUNT_MASK if raw >> MARK_VALID & 1 else None
+        if self.first is None:
+            self.first = cycle
+            self.counts = array("q")
+            self.marks = [(cycle, mark)]
+            if count or mark is not None:
+                self.error(f"elapsed count {count}, mark {mark} in cycle {cycle}, the first out of reset")
+            self.span_start = (cycle, count)
+            self.addend_sum = 0
+        else:
+            self._advance(cycle, count)
+            self._mark(cycle, count, mark)
+        self.counts.append(count)
+        self.prev = (count, mark)
+
+    def _advance(self, cycle, count):
+        tod = self.env.tod
+        addend = tod.addend_in_use(cycle - ADDEND_BACK)
+        self.addend_sum += addend
+        step = count - self.prev[0]
+        if step != 3:
+            earlier = tod.addend_in_use(cycle - ADDEND_BACK - ADDEND_LAG)
+            low, high = min(addend, earlier) >> FRAC_BITS, (max(addend, earlier) >> FRAC_BITS) + 1
+            if not low <= step <= high:
+                self.error(f"elapsed count goes from {self.prev[0]} to {count} in cycle {cycle}, with addends "
+                           f"{earlier / 2**FRAC_BITS:.6f} to {addend / 2**FRAC_BITS:.6f} ns")
+        start, start_count = self.span_start
+        if cycle - start >= ELAPSED_SPAN:
+            drift = ((count - start_count) << FRAC_BITS) - self.addend_sum
+            if abs(drift) > 4 << FRAC_BITS:
+                self.error(f"elapsed count moved {count - start_count} ns in cycles {start} to {cycle}, the "
+                           f"addends add up to {self.addend_sum / 2**FRAC_BITS:.3f} ns")
+            self.span_start = (cycle, count)
+            self.addend_sum = 0
+
+    def _mark(self, cycle, count, mark):
+        if self.env.tod.now(cycle).stepped:
+            if mark != count:
+                self.error(f"the bus shows a step or set in cycle {cycle} with the count at {count}, mark {mark}")
+        elif mark != self.prev[1]:
+            self.error(f"the mark changes from {self.prev[1]} to {mark} in cycle {cycle} without a step or set")
+        if mark != self.marks[-1][1]:
+            self.marks.append((cycle, mark))
+
+    def count_at(self, cycle):
+        """The count of a cycle, held at the ends of what has been read."""
+        if self.first is None or not self.counts:
+            raise TestbenchError("no elapsed count has been read")
+        index = min(max(cycle - self.first, 0), len(self.counts) - 1)
+        return self.counts[index]
+
+    def marks_between(self, first, last):
+        """Every mark in force in some cycle from first to last."""
+        starts = [start for start, _ in self.marks]
+        low = max(bisect.bisect_right(starts, first) - 1, 0)
+        high = bisect.bisect_right(starts, last)
+        return {mark for _, mark in self.marks[low:max(high, low + 1)]}
+
+
 class StepRecBench(RecBench):
     """The record bench with a matcher model that follows the scrubber's pointer, for traffic across steps.
 
     The bus is kept for every cycle in which its epoch changes, on top of the record bench's log of every 16th
-    cycle, so that the cutoff and the rebuild epoch of any cycle can be found after the run.
+    cycle, so that the rebuild epoch of any cycle can be found after the run. The matcher model ages entries on
+    the elapsed count, which the bench reads from the reset on.
     """
 
     def __init__(self, *args, **kwargs):
@@ -235,7 +355,14 @@ class StepRecBench(RecBench):
         self.age_writes = [[], []]  # per feed: (first cycle, last cycle, old value, new value)
         self.age_setting = list(self.age_out_ns)
         self.followers = []
+        self.elapsed = ElapsedWatch(self.env)
         self.env.cycle_hooks.append(self._note_epoch)
+
+    async def set_age_out(self, value):
+        """AGE_OUT_NS of both matchers, kept as the setting that the end-of-test drain restores."""
+        for feed in range(2):
+            await self.write(self.match_reg(feed, "AGE_OUT_NS"), value)
+            self.age_out_ns[feed] = value
 
     def _note_epoch(self, edge):
         if self.env.rst_low(edge):
@@ -285,23 +412,29 @@ class StepRecBench(RecBench):
         values.add(current)
         return values
 
-    def cutoffs(self, feed, first, last):
-        """Lowest and highest cutoff of visits started in cycles first to last: the bus two cycles earlier minus
-        the setting three cycles earlier, with two cycles of margin for the model's cycle numbering."""
-        times = [self.bus_at(c)[0] for c in self._points(first - 4, last)]
-        ages = self.age_values(feed, first - 5, last - 1)
-        return min(times) - max(ages), max(times) - min(ages)
+    def elapsed_span(self, first, last):
+        """Lowest and highest elapsed count that operations started in cycles first to last may take."""
+        watch = self.elapsed
+        return watch.count_at(first - ELAPSED_MARGIN), watch.count_at(last + ELAPSED_MARGIN)
 
-    def epochs(self, first, last):
-        """Bus epochs a record of an operation started in cycles first to last may be rebuilt with (the bus two
-        cycles later), with a cycle of margin."""
-        return {self.bus_at(c)[1] for c in self._points(first + 1, last + 3)}
+    def thresholds(self, feed, first, last):
+        """Lowest and highest threshold of visits started in cycles first to last, from the setting three cycles
+        earlier, with two cycles of margin."""
+        values = [age_threshold(age) for age in self.age_values(feed, first - 5, last - 1)]
+        return min(values), max(values)
+
+    def views(self, first, last):
+        """(bus epoch, mark) that a record of an operation started in cycles first to last may be made with (the
+        bus two cycles later), with a cycle of margin, and the marks of a few cycles more."""
+        epochs = {self.bus_at(c)[1] for c in self._points(first + 1, last + 3)}
+        marks = self.elapsed.marks_between(first - 2, last + ELAPSED_MARGIN)
+        return {(epoch, mark) for epoch in epochs for mark in marks}
 
     def model_feed(self, feed, msgs, allow_missing=0, **kwargs):
         if any(c.feed == feed for c in self.commands):
             raise TestbenchError("the step bench does not place matcher commands")
-        follower = ScrubFollower(MatcherModel(feed), lambda first, last: self.cutoffs(feed, first, last),
-                                 self.epochs)
+        follower = ScrubFollower(MatcherModel(feed, age_out_ns=self.age_out_ns[feed]), self.elapsed_span,
+                                 lambda first, last: self.thresholds(feed, first, last), self.views)
         expected = follower.run(msgs, self.delivered(feed), self.cycle())
         self.followers.append(follower)
         for text in follower.errors:

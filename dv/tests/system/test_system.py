@@ -21,11 +21,12 @@ from sys_env import StepRecBench, TimingWatch  # first: it puts the other benche
 
 from hist_snap import SnapTimes  # noqa: I001
 from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, PtpBench, TxConfig
-from rec_env import RecBench, conclude
+from rec_env import NS_PER_CYCLE, RecBench, conclude
 
 from lh_model import records as r
 from lh_model.matcher import LINE_A, LINE_B
 from lh_model.ptp import EngineConfig
+from lh_model.tod import Ts
 
 MEM_LATENCY = 334  # cycles, 1.002 us
 LOG_INTERVAL = -16
@@ -52,11 +53,13 @@ def seed_setup(seed):
 
 
 class Traffic:
-    """Frames of 32 messages on all four ports at line rate, line B of each feed trailing line A by a few frames."""
+    """Frames of 32 messages on all four ports at line rate, the trailing line of each feed (B unless `trailing`
+    says otherwise) starting a few frames after the other."""
 
-    def __init__(self, bench, skew=(100, 300), catch_up=False):
+    def __init__(self, bench, skew=(100, 300), catch_up=False, trailing=(LINE_B, LINE_B)):
         self.bench = bench
         self.catch_up = catch_up
+        self.trailing = trailing
         self.base = [0x1000_0000, 0xFFFF_0000]
         self.sent = [0] * 4
         self.stop = False
@@ -71,22 +74,23 @@ class Traffic:
         while True:
             busy = False
             for feed, line, port in ports:
-                if line == LINE_B and bench.cycle() < start + self.skew[feed]:
+                trails = line == self.trailing[feed]
+                if trails and bench.cycle() < start + self.skew[feed]:
                     busy = True
                     continue
-                partner = bench.port_of(feed, LINE_A)
+                partner = bench.port_of(feed, 1 - line)
                 while len(bench.env.feeds[port].pending) < 3:
-                    if line == LINE_A and self.stop:
+                    if not trails and self.stop:
                         break
-                    if line == LINE_B and self.stop and self.sent[port] >= self.sent[partner]:
+                    if trails and self.stop and self.sent[port] >= self.sent[partner]:
                         break
                     k = self.sent[port]
                     first = self.base[feed] + 32 * k
                     bench.send(feed, line, [(first + i) % (1 << 32) for i in range(32)], lanes=LANES)
                     self.sent[port] += 1
                     busy = True
-                # with catch_up, line B goes on after the stop until it has sent every frame of line A
-                if self.catch_up and line == LINE_B and self.sent[port] < self.sent[partner]:
+                # with catch_up, the trailing line goes on after the stop until it has sent every frame of the other
+                if self.catch_up and trails and self.sent[port] < self.sent[partner]:
                     busy = True
             if self.stop and not busy:
                 return
@@ -281,21 +285,26 @@ def _int_irq(dut):
         return None
 
 
-# Servo steps under traffic. The grandmaster's time jumps once the servo tracks, and the servo steps after it. A
-# forward step of more than the age-out (100 us) ages every pending matcher entry at once, so the scrubber retires
-# each one it reaches before the other line's copy arrives; a backward step leaves every entry stamped in the
-# future of the bus, and those entries pair with records that are not exact.
+# Steps under traffic. Line B of feed 0 trails line A by about 40 us and line A of feed 1 trails line B by as
+# much, so that pairs of both orders straddle every step. Both lines run on through the step for the lag, the
+# age-out and a full scrubber round, and the trailing lines then catch up, so that every message has its partner.
 
 JUMP_US = 400
 STEP_SETTLE = 6  # Sync intervals after the first step before the feeds start
 STEP_TRAFFIC = 4  # intervals of traffic before the jump
-# Line B starts this many cycles after line A and so trails it by about 3,000 messages, which keeps three
-# quarters of the pairing table pending. The scrubber then meets pending entries after the step wherever its
-# pointer is, although lookups leave it few cycles.
-STEP_LINE_B_LAG = (12_000, 13_000)
+STEP_LAG = (13_000, 13_400)  # cycles by which the trailing line starts later, 39.0 to 40.2 us
+TRAILING = (LINE_B, LINE_A)
+# A threshold of 58 slots retires an entry once it has waited 59.4 us, well past the lag. The default 100 us
+# would only lengthen the run.
+STEP_AGE_OUT_NS = 60_000
+# cycles from the cycle the bus shows a step to the end of the run-on: the lag (40.2 us), the age-out (up to
+# 61.4 us with the slot) and a scrubber round at line rate, which the test measures
+STEP_RUN_ON = 56_000
 STEP_WAIT = 12  # intervals allowed for the servo to step after the jump
-STEP_TAIL = 1_500  # cycles of traffic on all four ports after the step
-STEP_AFTER = 2  # intervals of the servo after that, while line B catches up
+STEP_AFTER = 2  # intervals of the servo after the run-on, while the trailing lines catch up
+SCRUB_ROUND = 4096
+SLOT_CYCLES = 342  # cycles in one slot of 1.024 us, rounded up
+REGISTER_FILL = 2_000  # cycles of traffic on all four ports before the first register command
 
 
 def step_value(fields):
@@ -303,13 +312,122 @@ def step_value(fields):
     return (sec * 10**9 + ns) * 65536 + subns
 
 
+async def read_pauses(bench):
+    return [await bench.read(bench.match_reg(feed, "CNT_SCRUB_PAUSE")) for feed in range(2)]
+
+
+def check_scrub_round(bench, msgs, shown, end, pauses):
+    """A full scrubber round must fit after the lag and the age-out of the step shown in cycle `shown`, before the
+    run-on ends in cycle `end`: the cycles without a lookup there, less every paused cycle since the step."""
+    after = shown + (STEP_LAG[1] + STEP_AGE_OUT_NS // NS_PER_CYCLE) + 2 * SLOT_CYCLES
+    rounds = []
+    for feed in range(2):
+        lookups = sum(1 for m in msgs[feed] if after <= m.lookup_cycle < end)
+        paused = (pauses[1][feed] - pauses[0][feed]) % (1 << 32)
+        visits = (end - after) - lookups - paused
+        rounds.append(visits)
+        if visits < SCRUB_ROUND:
+            bench.problem(f"test set-up: feed {feed} has room for {visits} scrubber visits after the step shown in "
+                          f"cycle {shown} has aged out ({lookups} lookups and {paused} paused cycles in cycles "
+                          f"{after} to {end}), less than a round")
+    return rounds
+
+
+def check_every_partner_paired(bench, out):
+    """Every message whose copy on the other line was accepted too is reported by a pair record."""
+    unpaired = 0
+    for feed in range(2):
+        lines = [set(), set()]
+        for m in out[feed][2]:
+            lines[m.line].add(m.seq % (1 << 32))
+        partnered = lines[0] & lines[1]
+        paired = {rec["seq"] for rec in bench.delivered(feed) if rec.rtype == r.REC_PAIR}
+        missing = sorted(partnered - paired)
+        solo = [rec for rec in bench.delivered(feed) if rec.rtype == r.REC_SOLO]
+        if missing or solo:
+            bench.problem(f"feed {feed}: {len(missing)} of {len(partnered)} partnered sequences without a pair "
+                          f"record (first {[hex(q) for q in missing[:6]]}), {len(solo)} one-sided records")
+        unpaired += len(missing)
+    return unpaired
+
+
+def check_straddling(bench, out):
+    """Pairs whose two messages carry different epochs: when A was pending its stamp is not exact and the skew is
+    invalid, and when B was pending A's own stamp is kept with its seconds and the skew is invalid. Returns the
+    count per (later epoch, A first)."""
+    found = {}
+    for feed in range(2):
+        for rec, exp in out[feed][1].pairs:
+            a, b = sorted(exp.messages, key=lambda m: m.line)
+            if a.epoch is None or b.epoch is None or a.epoch == b.epoch:
+                continue
+            flags = rec["hdr"]["flags"]
+            a_first = bool(flags >> r.RF_LINE_B & 1)
+            valid = flags & (1 << r.RF_STAMP_VALID | 1 << r.RF_SKEW_VALID)
+            key = (max(a.epoch, b.epoch), a_first)
+            found[key] = found.get(key, 0) + 1
+            if a_first and valid:
+                bench.problem(f"feed {feed} seq {rec['seq']:#x}: A-first pair across a step with flags {flags:#06x}")
+            if not a_first:
+                stamp = rec["stamp_a"]
+                if valid != 1 << r.RF_STAMP_VALID or (stamp.sec, stamp.ns, stamp.subns) != \
+                        (a.stamp.sec, a.stamp.ns, a.stamp.subns):
+                    bench.problem(f"feed {feed} seq {rec['seq']:#x}: B-first pair across a step with flags "
+                                  f"{flags:#06x} and A's stamp {stamp}, A was stamped {a.stamp}")
+    return found
+
+
+def check_skew_samples(bench):
+    """The skew histograms hold exactly the pair records with a valid skew."""
+    for feed in range(2):
+        valid = sum(1 for rec in bench.delivered(feed)
+                    if rec.rtype == r.REC_PAIR and rec["hdr"]["flags"] >> r.RF_SKEW_VALID & 1)
+        total = sum(dump["skew_total"] for dump in bench.hist_dumps(feed))
+        if total != valid:
+            bench.problem(f"histogram {feed}: {total} skew samples in the dumps, {valid} pair records with the "
+                          f"skew valid")
+
+
+def check_straddling_seen(bench, found, epochs):
+    """Test set-up: pairs of both orders straddle each step or set that leads into `epochs`."""
+    for epoch in epochs:
+        for a_first in (True, False):
+            if not found.get((epoch, a_first)):
+                bench.problem(f"test set-up: no {'A' if a_first else 'B'}-first pair straddles the step into epoch "
+                              f"{epoch}")
+
+
+def check_records(bench, out, counts, snaps):
+    """The checks that every step case makes on the records, after conclude."""
+    for feed in range(2):
+        samples = [exp.sample for _, exp in out[feed][1].pairs]
+        bench.check_hist(feed, samples)
+        problems, _ = snaps.check(feed)
+        for text in problems:
+            bench.problem(text)
+    check_skew_samples(bench)
+    reported = check_one_record_per_message(bench)
+    if any(counts["drop"]) or any(counts["lost"]) or counts["CNT_LOSS_RECORDS"]:
+        bench.problem(f"records dropped {counts['drop']} or lost {counts['lost']}")
+    unpaired = check_every_partner_paired(bench, out)
+    retired = sum(len(follower.retired) for follower in bench.followers)
+    if retired:
+        bench.problem(f"the scrubber retired {retired} entries whose partners came within the lag")
+    inexact = sum(1 for feed in range(2) for rec in bench.delivered(feed)
+                  if not rec["hdr"]["flags"] >> r.RF_STAMP_VALID & 1)
+    if not inexact:
+        bench.problem("test set-up: no record with a stamp that is not exact")
+    return reported, unpaired, inexact
+
+
 async def servo_step_case(dut, direction):
     seed = int(cocotb.RANDOM_SEED or 1)
     bench = StepRecBench(dut, 72 + (direction < 0), write_latency=MEM_LATENCY, read_latency=MEM_LATENCY)
     interval = round(10**9 * 2.0**LOG_INTERVAL / 3)
-    await bench.start((STEP_SETTLE + STEP_TRAFFIC + STEP_WAIT + STEP_AFTER + 40) * interval)
+    await bench.start((STEP_SETTLE + STEP_TRAFFIC + STEP_WAIT + STEP_AFTER + 40) * interval + STEP_RUN_ON)
     env = bench.env
     watch = TimingWatch(env)
+    elapsed = bench.elapsed
     snaps = SnapTimes(bench)
     tx_cfg = TxConfig(clock_id=OWN_CLOCK, port_number=OWN_PORT_NUMBER)
     engine_cfg = EngineConfig(learn=True, dreq_every=1, own_port=tx_cfg.own_port)
@@ -320,6 +438,7 @@ async def servo_step_case(dut, direction):
     ptp.gm.start()
     await ptp.program()
     await bench.setup_ring(log2=6, buf_len=4096, buf_timeout=4000, poll=60)
+    await bench.set_age_out(STEP_AGE_OUT_NS)
     await bench.wait_cycles(3 * MEM_LATENCY)
     regs = bench.csr.r
     await bench.write("LH_SERVO_CTRL", regs.LH_SERVO_CTRL_ENABLE_MASK)
@@ -333,10 +452,10 @@ async def servo_step_case(dut, direction):
     await bench.wait_cycles(STEP_SETTLE * interval)
     if not watch.steps:
         bench.problem("test set-up: the servo made no first step")
-    traffic = Traffic(bench, skew=STEP_LINE_B_LAG, catch_up=True)
+    traffic = Traffic(bench, skew=STEP_LAG, catch_up=True, trailing=TRAILING)
     await bench.wait_cycles(STEP_TRAFFIC * interval)
 
-    # the jump, and the servo's steps after it
+    # the jump, the servo's step after it, and both lines on through the lag, the age-out and a scrubber round
     before = len(watch.steps)
     jump_cycle = bench.cycle()
     ptp.gm.offset += direction * JUMP_US * 1_000 * 65536
@@ -346,10 +465,11 @@ async def servo_step_case(dut, direction):
             break
     else:
         bench.problem(f"no servo step within {STEP_WAIT} Sync intervals of the master's jump")
-    # Line A stops soon after the step, before it reaches the slots of entries that line B installs after the
-    # scrubber retired their partners. Evicting those would double the record rate of both feeds at once, beyond
-    # the record writer's bandwidth.
-    await bench.wait_cycles(STEP_TAIL)
+    shown = watch.steps[-1][0] + STEP_TO_BUS
+    pauses = [await read_pauses(bench)]
+    await bench.wait_cycles(max(0, shown + STEP_RUN_ON - bench.cycle()))
+    pauses.append(await read_pauses(bench))
+    run_on_end = bench.cycle()
     traffic.stop = True
     await bench.hist_snapshot()
     await bench.wait_cycles(STEP_AFTER * interval)
@@ -373,45 +493,90 @@ async def servo_step_case(dut, direction):
 
     # every record against the model that follows the scrubber, then the invariants
     out, counts = await conclude(bench, snapshot=True)
-    for feed in range(2):
-        samples = [exp.sample for _, exp in out[feed][1].pairs]
-        bench.check_hist(feed, samples)
-        problems, _ = snaps.check(feed)
-        for text in problems:
-            bench.problem(text)
-    reported = check_one_record_per_message(bench)
-    if any(counts["drop"]) or any(counts["lost"]) or counts["CNT_LOSS_RECORDS"]:
-        bench.problem(f"records dropped {counts['drop']} or lost {counts['lost']}")
+    reported, unpaired, inexact = check_records(bench, out, counts, snaps)
+    rounds = check_scrub_round(bench, [o[2] for o in out], shown, run_on_end, pauses)
+    found = check_straddling(bench, out)
+    check_straddling_seen(bench, found, [bench.bus_at(shown + 20)[1]])
     pending = watch.pending_commands()
     if any(seen or model for seen, model in pending.values()):
         bench.problem(f"servo commands left unmatched (seen, model): {pending}")
-    retired = sum(len(follower.retired) for follower in bench.followers)
-    inexact = sum(1 for feed in range(2) for rec in bench.delivered(feed)
-                  if not rec["hdr"]["flags"] >> r.RF_STAMP_VALID & 1)
-    # retirements among the lookups, before the drain at the end
-    among_lookups = sum(follower.retired_between for follower in bench.followers)
-    if direction > 0 and not among_lookups:
-        bench.problem("test set-up: the scrubber retired no entry before the last lookup")
-    if not inexact:
-        bench.problem("test set-up: no record with a stamp that is not exact")
-    extra = watch.errors + ptp.errors
+    extra = watch.errors + elapsed.errors + ptp.errors
     messages = sum(len(o[2]) for o in out)
     line = (f"system step {'forward' if direction > 0 else 'backward'}: steps {[round(v / 65536) for _, v in steps]} "
-            f"ns, {watch.bus_checked} bus cycles checked, {env.checker.checked} stamps, {messages} messages in "
-            f"{reported} record slots, {retired} scrubber retirements followed "
-            f"({among_lookups} among the lookups), {inexact} records not exact, servo commands compared "
-            f"{watch.cmd_compared}, {decoded} Delay_Reqs decoded by tshark, drops {counts['drop']}, lost "
-            f"{counts['lost']}, {len(extra)} problems")
+            f"ns, {watch.bus_checked} bus cycles checked, {len(elapsed.counts)} elapsed counts, {env.checker.checked} "
+            f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
+            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, scrubber visits possible "
+            f"after the age-out {rounds}, servo commands compared {watch.cmd_compared}, {decoded} Delay_Reqs "
+            f"decoded by tshark, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
     dut._log.info(line)
     print(line)
     bench.finish(extra)
 
 
 @cocotb.test()
-async def test_servo_step_forward_under_line_rate(dut):
+async def test_servo_step_forward_keeps_pairs_under_line_rate(dut):
     await servo_step_case(dut, +1)
 
 
 @cocotb.test()
-async def test_servo_step_backward_under_line_rate(dut):
+async def test_servo_step_backward_keeps_pairs_under_line_rate(dut):
     await servo_step_case(dut, -1)
+
+
+@cocotb.test()
+async def test_register_steps_and_set_keep_pairs_under_line_rate(dut):
+    """A register phase step forward, one backward and an absolute set, one after another under the same traffic,
+    each followed by the lag, the age-out and a scrubber round."""
+    bench = StepRecBench(dut, 74, write_latency=MEM_LATENCY, read_latency=MEM_LATENCY)
+    await bench.start(3 * STEP_RUN_ON + 200_000)
+    env = bench.env
+    watch = TimingWatch(env)
+    elapsed = bench.elapsed
+    snaps = SnapTimes(bench)
+    await bench.setup_ring(log2=6, buf_len=4096, buf_timeout=4000, poll=60)
+    await bench.set_age_out(STEP_AGE_OUT_NS)
+    await bench.wait_cycles(3 * MEM_LATENCY)
+    traffic = Traffic(bench, skew=STEP_LAG, catch_up=True, trailing=TRAILING)
+    await bench.wait_cycles(STEP_LAG[1] + REGISTER_FILL)
+
+    rng = bench.rng
+    commands = [("step", ((JUMP_US * 1_000 + rng.randint(-5_000, 5_000)) << 16) + rng.randrange(1 << 16)),
+                ("step", -((JUMP_US * 1_000 + rng.randint(-5_000, 5_000)) << 16) - rng.randrange(1 << 16)),
+                ("set", Ts(1_767_225_600, 250_000_000 + rng.randint(0, 10**6), rng.randrange(1 << 16)))]
+    windows = []
+    for kind, value in commands:
+        pauses = [await read_pauses(bench)]
+        marks = len(elapsed.marks)
+        if kind == "step":
+            await env.step(value)
+        else:
+            await env.set_time(value)
+        await bench.wait_cycles(20)
+        if len(elapsed.marks) == marks:
+            bench.problem(f"the mark did not move with the register {kind}")
+        shown = elapsed.marks[-1][0]
+        await bench.wait_cycles(max(0, shown + STEP_RUN_ON - bench.cycle()))
+        pauses.append(await read_pauses(bench))
+        windows.append((shown, bench.cycle(), pauses))
+    traffic.stop = True
+    await traffic.task
+    await bench.wait_traffic(limit=400_000)
+
+    out, counts = await conclude(bench, snapshot=True)
+    reported, unpaired, inexact = check_records(bench, out, counts, snaps)
+    msgs = [o[2] for o in out]
+    rounds = [check_scrub_round(bench, msgs, shown, end, pauses) for shown, end, pauses in windows]
+    found = check_straddling(bench, out)
+    check_straddling_seen(bench, found, [bench.bus_at(shown + 20)[1] for shown, _, _ in windows])
+    if env.tod.cnt_step != 2 or env.tod.cnt_set != 1:
+        bench.problem(f"test set-up: {env.tod.cnt_step} steps and {env.tod.cnt_set} sets taken, 2 and 1 commanded")
+    extra = watch.errors + elapsed.errors
+    messages = sum(len(m) for m in msgs)
+    line = (f"system register steps and set: {[(kind, value if kind == 'set' else round(value / 65536)) for kind, value in commands]}, "
+            f"{watch.bus_checked} bus cycles checked, {len(elapsed.counts)} elapsed counts, {env.checker.checked} "
+            f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
+            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, scrubber visits possible "
+            f"after each age-out {rounds}, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
+    dut._log.info(line)
+    print(line)
+    bench.finish(extra)
