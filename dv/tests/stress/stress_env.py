@@ -25,6 +25,9 @@ DMA_ERROR = 3
 ID_VALUE = 0x4C48_5453
 # records whose rebuild epoch lies this close to a step are compared without the exactness bits
 EPOCH_MARGIN = 12
+# The matcher marks an entry installed in the 1.024 us slot of a step as not exact even after the step, so a
+# record is loose when a step came up to one slot before its first message.
+MARK_SLOT_CYCLES = 342
 
 COUNTER_NAMES = {
     "rx": ("CNT_FRAMES", "CNT_NO_SIDEBAND", "CNT_STRAY_SIDEBAND", "CNT_MAC_ERR"),
@@ -245,8 +248,8 @@ class StressBench(RecBench):
     # checks
 
     def loosen(self, expected, end_cycle):
-        """Mark the records whose rebuild epoch is uncertain (a step near the lookup, or an entry retired at a
-        time the test does not know with a step in between)."""
+        """Mark the records whose rebuild epoch or mark is uncertain (a step near the lookup or up to a slot
+        before it, or an entry retired at a time the test does not know with a step in between)."""
         loose = 0
         for exp in expected:
             msgs = exp.messages
@@ -255,7 +258,7 @@ class StressBench(RecBench):
             aged = exp.rtype == r.REC_SOLO and (r.REASON_AGED in exp.reasons or r.REASON_AGED_SEQ in exp.reasons)
             if aged:
                 last = end_cycle
-            if self.epoch_changed(first - EPOCH_MARGIN, last + EPOCH_MARGIN):
+            if self.epoch_changed(first - EPOCH_MARGIN - MARK_SLOT_CYCLES, last + EPOCH_MARGIN):
                 exp.__class__ = LooseRecord
                 loose += 1
         return loose
