@@ -91,10 +91,47 @@ Cases
    * - the whole block: the servo locks from 50 ppm while all four feed ports run at line rate with 1 us memory
        latency, with the invariants checked
      - ``system:test_system.test_servo_lock_under_line_rate``
+   * - a servo step of about 400 us forward and one backward while all four feed ports run at line rate, with
+       the trailing line 40 us behind, both lines running on through the step for the lag, the age-out and a
+       scrubber round (see below)
+     - ``system:test_system.test_servo_step_forward_keeps_pairs_under_line_rate``,
+       ``system:test_system.test_servo_step_backward_keeps_pairs_under_line_rate``
+   * - a register step of about 400 us forward, one backward and an absolute set, one after another under the
+       same traffic, each followed by the lag, the age-out and a scrubber round
+     - ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate``
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
      - the last column of the design review table
+
+Steps under line-rate traffic
+-----------------------------
+
+The three step cases of the ``system`` suite drive worst-case frames (32 messages in a 1,024-byte payload) on all
+four feed ports at line rate. Line B of feed 0 trails line A by 39.0 to 40.2 us, and line A of feed 1 trails line
+B by as much, so that pairs of both orders straddle every step. ``AGE_OUT_NS`` is programmed to 60,000, which
+retires an entry only after 59.4 us. Both lines keep running for 56,000 cycles after the bus shows each step, and
+then the trailing lines catch up, so every message has a partner. Each case checks the following:
+
+* every record against the matcher model, which ages entries on the elapsed count read from the counter,
+* every partnered message is reported by a pair record, and there is no one-sided record and no scrubber
+  retirement,
+* no record is dropped and no loss record is written,
+* a pair across a step that was made by B's lookup has ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` clear, and one made
+  by A's lookup has A's own stamp, full seconds included, with ``RF_STAMP_VALID`` set and ``RF_SKEW_VALID`` clear.
+  Pairs of both kinds must occur at every step,
+* the skew histograms hold exactly the pair records with a valid skew,
+* a full scrubber round fitted after the lag and the age-out, counted as the cycles without a lookup less the
+  paused cycles that ``CNT_SCRUB_PAUSE`` reports,
+* the elapsed count is 0 after reset, goes up by the addend in use and is not moved by steps or sets, and the mark
+  becomes valid with the first step or set and holds the count of the cycle in which the bus shows it.
+
+The elapsed count is not visible at the block's ports, so the bench reads ``u_tod.o_elapsed`` in every cycle, the
+same way as the time bus. The matcher takes the count a few cycles after the lookup, at a point that the record
+bench's router model knows only to about six cycles. A message installed within six cycles of a slot boundary
+therefore has two possible install slots. Where that decides whether an entry was installed in the slot of a
+step's mark, the test leaves ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` of its record open, and it does the same
+where it decides whether a scrubber visit could have retired the entry.
 
 The record writer's memory side
 -------------------------------
