@@ -358,6 +358,8 @@ def check_straddling(bench, out):
     found = {}
     for feed in range(2):
         for rec, exp in out[feed][1].pairs:
+            if rec.rtype != r.REC_PAIR:
+                continue
             a, b = sorted(exp.messages, key=lambda m: m.line)
             if a.epoch is None or b.epoch is None or a.epoch == b.epoch:
                 continue
