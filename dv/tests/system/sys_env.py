@@ -37,17 +37,10 @@ NS_MASK = (1 << NS_BITS) - 1
 COUNT_LOW = ELAPSED.slices["count"][0]
 MARK_VALID = ELAPSED.slices["mark_valid"][0]
 COUNT_MASK = (1 << ELAPSED.slices["count"][1]) - 1
-FRAC_BITS = 32
 
 # Cycles around an operation in which the matcher may take the elapsed count: the lookup cycles of the record
 # bench's router model can be a few cycles off under load, and the matcher registers the count.
 ELAPSED_MARGIN = 6
-# cycles over which the count is compared with the sum of the addends
-ELAPSED_SPAN = 1024
-# The addend is taken from the time model three cycles back, because a servo command of this cycle still has to
-# reach the model, and it may reach the count up to a dozen cycles apart from the counter's own use of it.
-ADDEND_BACK = 3
-ADDEND_LAG = 12
 
 
 _int = read_int
@@ -236,14 +229,9 @@ class TimingWatch:
 
 
 class ElapsedWatch:
-    """Reads the counter's step-free elapsed count (``u_tod.o_elapsed``) in every cycle and checks it.
-
-    * The count is 0 in the first cycle out of a reset that the watch saw, and then goes up in every cycle by the addend in use, to the
-      ns: by its whole ns or one more, and within 4 ns of the addends' sum over every 1,024 cycles. Steps and sets
-      do not move it.
-    * ``mark_valid`` is low until the bus first shows a step or set. In every cycle that shows one, the mark is the
-      count of that cycle, and it holds until the next.
-    """
+    """Reads the counter's step-free elapsed count (``u_tod.o_elapsed``) in every cycle from a reset on and compares
+    it with the time model, which follows the addend in use and the steps and sets on the bus. Steps and sets must
+    not move the count, and the mark must take the count of the cycle that shows each of them."""
 
     def __init__(self, env):
         self.env = env
@@ -255,9 +243,7 @@ class ElapsedWatch:
         self.counts = array("q")
         self.marks = []  # (first cycle, mark or None) at every change
         self.errors = []
-        self.prev = None
-        self.span_start = None
-        self.addend_sum = 0
+        self.checked = 0
         env.cycle_hooks.append(self._on_cycle)
 
     def error(self, text):
@@ -270,7 +256,6 @@ class ElapsedWatch:
         cycle = edge - 1
         if env.rst_low(cycle):
             self.armed = True
-            self.prev = None
             self.first = None
             return
         if not self.armed:
@@ -280,49 +265,21 @@ class ElapsedWatch:
             self.error(f"o_elapsed has X bits in cycle {cycle}")
             return
         count = raw >> COUNT_LOW & COUNT_MASK
-        mark = raw & COUNT_MASK if raw >> MARK_VALID & 1 else None
+        mark_valid = raw >> MARK_VALID & 1
+        mark_raw = raw & COUNT_MASK
+        want = env.tod.elapsed(cycle)
+        self.checked += 1
+        if (count, mark_valid, mark_raw) != (want.count, int(want.mark_valid), want.mark):
+            self.error(f"elapsed in cycle {cycle}: count {count} mark {mark_raw} valid {mark_valid}, model count "
+                       f"{want.count} mark {want.mark} valid {int(want.mark_valid)}")
+        mark = mark_raw if mark_valid else None
         if self.first is None:
             self.first = cycle
             self.counts = array("q")
             self.marks = [(cycle, mark)]
-            if count or mark is not None:
-                self.error(f"elapsed count {count}, mark {mark} in cycle {cycle}, the first out of reset")
-            self.span_start = (cycle, count)
-            self.addend_sum = 0
-        else:
-            self._advance(cycle, count)
-            self._mark(cycle, count, mark)
-        self.counts.append(count)
-        self.prev = (count, mark)
-
-    def _advance(self, cycle, count):
-        tod = self.env.tod
-        addend = tod.addend_in_use(cycle - ADDEND_BACK)
-        self.addend_sum += addend
-        step = count - self.prev[0]
-        if step != 3:
-            earlier = tod.addend_in_use(cycle - ADDEND_BACK - ADDEND_LAG)
-            low, high = min(addend, earlier) >> FRAC_BITS, (max(addend, earlier) >> FRAC_BITS) + 1
-            if not low <= step <= high:
-                self.error(f"elapsed count goes from {self.prev[0]} to {count} in cycle {cycle}, with addends "
-                           f"{earlier / 2**FRAC_BITS:.6f} to {addend / 2**FRAC_BITS:.6f} ns")
-        start, start_count = self.span_start
-        if cycle - start >= ELAPSED_SPAN:
-            drift = ((count - start_count) << FRAC_BITS) - self.addend_sum
-            if abs(drift) > 4 << FRAC_BITS:
-                self.error(f"elapsed count moved {count - start_count} ns in cycles {start} to {cycle}, the "
-                           f"addends add up to {self.addend_sum / 2**FRAC_BITS:.3f} ns")
-            self.span_start = (cycle, count)
-            self.addend_sum = 0
-
-    def _mark(self, cycle, count, mark):
-        if self.env.tod.now(cycle).stepped:
-            if mark != count:
-                self.error(f"the bus shows a step or set in cycle {cycle} with the count at {count}, mark {mark}")
-        elif mark != self.prev[1]:
-            self.error(f"the mark changes from {self.prev[1]} to {mark} in cycle {cycle} without a step or set")
-        if mark != self.marks[-1][1]:
+        elif mark != self.marks[-1][1]:
             self.marks.append((cycle, mark))
+        self.counts.append(count)
 
     def count_at(self, cycle):
         """The count of a cycle, held at the ends of what has been read."""

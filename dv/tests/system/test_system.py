@@ -505,7 +505,7 @@ async def servo_step_case(dut, direction):
     extra = watch.errors + elapsed.errors + ptp.errors
     messages = sum(len(o[2]) for o in out)
     line = (f"system step {'forward' if direction > 0 else 'backward'}: steps {[round(v / 65536) for _, v in steps]} "
-            f"ns, {watch.bus_checked} bus cycles checked, {len(elapsed.counts)} elapsed counts, {env.checker.checked} "
+            f"ns, {watch.bus_checked} bus cycles checked, {elapsed.checked} elapsed counts checked, {env.checker.checked} "
             f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
             f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, scrubber visits possible "
             f"after the age-out {rounds}, servo commands compared {watch.cmd_compared}, {decoded} Delay_Reqs "
@@ -575,7 +575,7 @@ async def test_register_steps_and_set_keep_pairs_under_line_rate(dut):
     extra = watch.errors + elapsed.errors
     messages = sum(len(m) for m in msgs)
     line = (f"system register steps and set: {[(kind, value if kind == 'set' else round(value / 65536)) for kind, value in commands]}, "
-            f"{watch.bus_checked} bus cycles checked, {len(elapsed.counts)} elapsed counts, {env.checker.checked} "
+            f"{watch.bus_checked} bus cycles checked, {elapsed.checked} elapsed counts checked, {env.checker.checked} "
             f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
             f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, scrubber visits possible "
             f"after each age-out {rounds}, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
