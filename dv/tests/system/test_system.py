@@ -17,7 +17,7 @@ no record dropped or lost."""
 
 import cocotb
 from cocotb.triggers import ClockCycles
-from sys_env import StepRecBench, TimingWatch  # first: it puts the other benches on the path
+from sys_env import STEP_TO_BUS, StepRecBench, TimingWatch  # first: it puts the other benches on the path
 
 from hist_snap import SnapTimes  # noqa: I001
 from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, PtpBench, TxConfig
@@ -399,10 +399,25 @@ def check_straddling_seen(bench, found, epochs):
                               f"{epoch}")
 
 
+def sample_of(rec, exp):
+    """The histogram sample of a record. Where the model leaves the skew's validity open, the record decides."""
+    lat_valid, latency, skew_valid, skew = exp.sample
+    if skew_valid is None:
+        skew_valid = bool(rec["hdr"]["flags"] >> r.RF_SKEW_VALID & 1)
+        skew = rec["skew"] if skew_valid else 0
+    return lat_valid, latency, skew_valid, skew
+
+
+def open_flags(out):
+    """Records whose stamp or skew validity the model leaves open."""
+    return sum(1 for feed in range(2) for _, exp in out[feed][1].pairs if exp.sample[2] is None or
+               getattr(exp, "free_flags", 0) or any(getattr(o, "free_flags", 0) for o in getattr(exp, "options", ())))
+
+
 def check_records(bench, out, counts, snaps):
     """The checks that every step case makes on the records, after conclude."""
     for feed in range(2):
-        samples = [exp.sample for _, exp in out[feed][1].pairs]
+        samples = [sample_of(rec, exp) for rec, exp in out[feed][1].pairs]
         bench.check_hist(feed, samples)
         problems, _ = snaps.check(feed)
         for text in problems:
@@ -507,8 +522,8 @@ async def servo_step_case(dut, direction):
     line = (f"system step {'forward' if direction > 0 else 'backward'}: steps {[round(v / 65536) for _, v in steps]} "
             f"ns, {watch.bus_checked} bus cycles checked, {elapsed.checked} elapsed counts checked, {env.checker.checked} "
             f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
-            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, scrubber visits possible "
-            f"after the age-out {rounds}, servo commands compared {watch.cmd_compared}, {decoded} Delay_Reqs "
+            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, {open_flags(out)} with the "
+            f"validity left open, scrubber visits possible after the age-out {rounds}, servo commands compared {watch.cmd_compared}, {decoded} Delay_Reqs "
             f"decoded by tshark, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
     dut._log.info(line)
     print(line)
@@ -577,8 +592,8 @@ async def test_register_steps_and_set_keep_pairs_under_line_rate(dut):
     line = (f"system register steps and set: {[(kind, value if kind == 'set' else round(value / 65536)) for kind, value in commands]}, "
             f"{watch.bus_checked} bus cycles checked, {elapsed.checked} elapsed counts checked, {env.checker.checked} "
             f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
-            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, scrubber visits possible "
-            f"after each age-out {rounds}, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
+            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, {open_flags(out)} with the "
+            f"validity left open, scrubber visits possible after each age-out {rounds}, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
     dut._log.info(line)
     print(line)
     bench.finish(extra)
