@@ -110,7 +110,7 @@ Steps under line-rate traffic
 The three step cases of the ``system`` suite drive worst-case frames (32 messages in a 1,024-byte payload) on all
 four feed ports at line rate. Line B of feed 0 trails line A by 39.0 to 40.2 us, and line A of feed 1 trails line
 B by as much, so that pairs of both orders straddle every step. ``AGE_OUT_NS`` is programmed to 60,000, which
-retires an entry only after 59.4 us. Both lines keep running for 56,000 cycles after the bus shows each step, and
+retires an entry only after 59.4 us. Both lines keep running for 46,000 cycles after the bus shows each step, and
 then the trailing lines catch up, so every message has a partner. Each case checks the following:
 
 * every record against the matcher model, which ages entries on the elapsed count read from the counter,

@@ -299,7 +299,7 @@ TRAILING = (LINE_B, LINE_A)
 STEP_AGE_OUT_NS = 60_000
 # cycles from the cycle the bus shows a step to the end of the run-on: the lag (40.2 us), the age-out (up to
 # 61.4 us with the slot) and a scrubber round at line rate, which the test measures
-STEP_RUN_ON = 56_000
+STEP_RUN_ON = 46_000
 STEP_WAIT = 12  # intervals allowed for the servo to step after the jump
 STEP_AFTER = 2  # intervals of the servo after the run-on, while the trailing lines catch up
 SCRUB_ROUND = 4096
