@@ -21,7 +21,7 @@ from sys_env import STEP_TO_BUS, StepRecBench, TimingWatch  # first: it puts the
 
 from hist_snap import SnapTimes  # noqa: I001
 from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, PtpBench, TxConfig
-from rec_env import NS_PER_CYCLE, RecBench, conclude
+from rec_env import NS_PER_CYCLE, conclude
 
 from lh_model import records as r
 from lh_model.matcher import LINE_A, LINE_B
@@ -129,7 +129,7 @@ def check_one_record_per_message(bench):
 @cocotb.test()
 async def test_servo_lock_under_line_rate(dut):
     setup = seed_setup(int(cocotb.RANDOM_SEED or 1))
-    bench = RecBench(dut, 71, write_latency=MEM_LATENCY, read_latency=MEM_LATENCY)
+    bench = StepRecBench(dut, 71, write_latency=MEM_LATENCY, read_latency=MEM_LATENCY)
     interval = round(10**9 * 2.0**LOG_INTERVAL / 3)
     await bench.start((LOCK_LIMIT + AFTER_LOCK + 30) * interval)
     env = bench.env
@@ -157,9 +157,8 @@ async def test_servo_lock_under_line_rate(dut):
     ptp.gm.offset = 0
     ptp.gm.offset = int(setup["master_ns"] * 65536) - ptp.gm.master_time_at_cycle(first_sync)
     ptp.gm.start_syncs(first_cycle=first_sync)
-    # The feeds start once the servo's first step (from the first measurement) is on the bus. A step ages every
-    # pending matcher entry at once and the scrubber then retires each one when it next visits its slot, which the
-    # record bench's matcher model does not follow, so no pairing straddles that step.
+    # The feeds start once the servo's first step (from the first measurement) is on the bus, so that the first
+    # entries are installed in the slot of its mark. The step bench's model reads the mark and the elapsed count.
     for _ in range(interval // 10):
         await bench.wait_cycles(10)
         if watch.steps and bench.cycle() > watch.steps[0][0] + 20:
@@ -224,7 +223,7 @@ async def test_servo_lock_under_line_rate(dut):
     # records: everything read back and compared, then the invariants
     out, counts = await conclude(bench, snapshot=True)
     for feed in range(2):
-        samples = [exp.sample for _, exp in out[feed][1].pairs]
+        samples = [sample_of(rec, exp) for rec, exp in out[feed][1].pairs]
         bench.check_hist(feed, samples)
         problems, _ = snaps.check(feed)
         for text in problems:
@@ -235,7 +234,7 @@ async def test_servo_lock_under_line_rate(dut):
     pending = watch.pending_commands()
     if any(seen or model for seen, model in pending.values()):
         bench.problem(f"servo commands left unmatched (seen, model): {pending}")
-    extra = watch.errors + ptp.errors
+    extra = watch.errors + bench.elapsed.errors + ptp.errors
     messages = sum(len(o[2]) for o in out)
     line = (f"system: lock after {None if locked_at is None else locked_at + 1} intervals of 2^{LOG_INTERVAL} s "
             f"({setup['freq_ppb'] / 1000:+.0f} ppm), true offset after lock {min(offsets, default=0):.3f} to "
