@@ -666,7 +666,8 @@ class ScrubFollower:
         installed = model.installed[passed]
         aged = installed is not None and aged_range(installed, self.span_low, self.span_threshold) is True
         if out or aged:
-            self.error(f"scrubber passed slot {passed:#x} (seq {entry.seq:#x}, {'out of the window' if out else 'aged'}) "
+            why = "out of the window" if out else "aged"
+            self.error(f"scrubber passed slot {passed:#x} (seq {entry.seq:#x}, {why}) "
                        f"on its way to slot {slot:#x} by cycles {first} to {last} without retiring it")
 
 

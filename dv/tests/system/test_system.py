@@ -519,11 +519,12 @@ async def servo_step_case(dut, direction):
     extra = watch.errors + elapsed.errors + ptp.errors
     messages = sum(len(o[2]) for o in out)
     line = (f"system step {'forward' if direction > 0 else 'backward'}: steps {[round(v / 65536) for _, v in steps]} "
-            f"ns, {watch.bus_checked} bus cycles checked, {elapsed.checked} elapsed counts checked, {env.checker.checked} "
-            f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
-            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, {open_flags(out)} with the "
-            f"validity left open, scrubber visits possible after the age-out {rounds}, servo commands compared {watch.cmd_compared}, {decoded} Delay_Reqs "
-            f"decoded by tshark, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
+            f"ns, {watch.bus_checked} bus cycles checked, {elapsed.checked} elapsed counts checked, "
+            f"{env.checker.checked} stamps, {messages} messages in {reported} record slots, {unpaired} partnered "
+            f"messages unpaired, straddling pairs (epoch, A first) {found}, {inexact} records not exact, "
+            f"{open_flags(out)} with the validity left open, scrubber visits possible after the age-out {rounds}, "
+            f"servo commands compared {watch.cmd_compared}, {decoded} Delay_Reqs decoded by tshark, drops "
+            f"{counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
     dut._log.info(line)
     print(line)
     bench.finish(extra)
@@ -588,11 +589,13 @@ async def test_register_steps_and_set_keep_pairs_under_line_rate(dut):
         bench.problem(f"test set-up: {env.tod.cnt_step} steps and {env.tod.cnt_set} sets taken, 2 and 1 commanded")
     extra = watch.errors + elapsed.errors
     messages = sum(len(m) for m in msgs)
-    line = (f"system register steps and set: {[(kind, value if kind == 'set' else round(value / 65536)) for kind, value in commands]}, "
-            f"{watch.bus_checked} bus cycles checked, {elapsed.checked} elapsed counts checked, {env.checker.checked} "
-            f"stamps, {messages} messages in {reported} record slots, {unpaired} partnered messages unpaired, "
-            f"straddling pairs (epoch, A first) {found}, {inexact} records not exact, {open_flags(out)} with the "
-            f"validity left open, scrubber visits possible after each age-out {rounds}, drops {counts['drop']}, lost {counts['lost']}, {len(extra)} problems")
+    shown_commands = [(kind, value if kind == "set" else round(value / 65536)) for kind, value in commands]
+    line = (f"system register steps and set: {shown_commands}, {watch.bus_checked} bus cycles checked, "
+            f"{elapsed.checked} elapsed counts checked, {env.checker.checked} stamps, {messages} messages in "
+            f"{reported} record slots, {unpaired} partnered messages unpaired, straddling pairs (epoch, A first) "
+            f"{found}, {inexact} records not exact, {open_flags(out)} with the validity left open, scrubber visits "
+            f"possible after each age-out {rounds}, drops {counts['drop']}, lost {counts['lost']}, "
+            f"{len(extra)} problems")
     dut._log.info(line)
     print(line)
     bench.finish(extra)
