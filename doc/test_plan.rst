@@ -131,7 +131,11 @@ same way as the time bus. The matcher takes the count a few cycles after the loo
 bench's router model knows only to about six cycles. A message installed within six cycles of a slot boundary
 therefore has two possible install slots. Where that decides whether an entry was installed in the slot of a
 step's mark, the test leaves ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` of its record open, and it does the same
-where it decides whether a scrubber visit could have retired the entry.
+where it decides whether a scrubber visit could have retired the entry. At seed 1 that leaves 11 records open in
+each servo case and 13 in the register case. The lock case runs on the same bench, so its first entries, which
+are installed in the slot of the servo's first step, are judged by the mark as well. The ``stress`` suite does
+not read the count. It leaves both flags open for every record whose first message came up to one slot (342
+cycles) after a step.
 
 The record writer's memory side
 -------------------------------
