@@ -79,6 +79,8 @@ class RecBench:
         self.age_out_ns = [100_000, 100_000]
         self.era_first_cycle = 0  # first cycle after the last hard reset
         self.bus_log = {}  # cycle -> (bus time in whole ns, epoch), every 16 cycles
+        self.count_log = {}  # cycle -> elapsed count of the time model, every 16 cycles
+        self.mark_log = [(0, None)]  # (first cycle, mark or None) of the time model's elapsed mark
         self.bus_history = BusHistory()
         self.bvalid_rises = []
         self.csr_bvalid_prev = 0
@@ -337,7 +339,8 @@ class RecBench:
                     continue
                 if entry.stamp is not None and now_ns - entry.ns_total() > age + sweep_ns:
                     order.popleft()
-                    out.append(model.retire(slot, bus_epoch=self._bus(msg.accept_cycle)[1]))
+                    out.append(model.retire(slot, bus_epoch=self._bus(msg.accept_cycle)[1],
+                                            mark=self.mark_at(msg.accept_cycle)))
                     continue
                 break
             slot = msg.seq % 4096
@@ -345,14 +348,15 @@ class RecBench:
                 entry_age = now_ns - model.entry[slot].ns_total()
                 if age - 50 <= entry_age <= age + sweep_ns:
                     ambiguous += 1
-            recs = model.lookup(msg, bus_epoch=self._bus(msg.lookup_cycle)[1])
+            recs = model.lookup(msg, bus_epoch=self._bus(msg.lookup_cycle)[1],
+                                now=self.elapsed_span(msg.lookup_cycle + 1), mark=self.mark_at(msg.lookup_cycle + 2))
             out.extend(recs)
             if model.state[slot] == 1 and model.entry[slot] is msg:
                 order.append((slot, msg))
         for cmd in cmd_at.get(len(msgs), []):
             model.flush(resync=cmd.kind == "resync")
         if final_retire:
-            out.extend(model.retire_all(bus_epoch=self._bus(self.cycle() - 32)[1]))
+            out.extend(model.retire_all(bus_epoch=self._bus(self.cycle() - 32)[1], mark=self.mark_at(self.cycle() - 32)))
         return out, model, ambiguous
 
     def _note_time(self, edge):
@@ -361,6 +365,15 @@ class RecBench:
             self.bus_history.add(edge, time, epoch)
             if edge % 16 == 0:
                 self.bus_log[edge] = (time.sec * 1_000_000_000 + time.ns, epoch)
+            # the counter's elapsed count and mark of the cycle before, as the matcher's registered copy
+            elapsed = self.env.tod.elapsed(edge - 1)
+            if edge % 16 == 0:
+                self.count_log[edge] = elapsed.count
+            mark = elapsed.mark if elapsed.mark_valid else None
+            if mark != self.mark_log[-1][1]:
+                self.mark_log.append((edge, mark))
+        elif self.mark_log[-1][1] is not None:
+            self.mark_log.append((edge, None))
             if self.csr_bvalid_prev == 0 and _value(self.dut.csr_bvalid) == 1:
                 self.bvalid_rises.append(edge - 1)
         self.csr_bvalid_prev = _value(self.dut.csr_bvalid)
@@ -381,6 +394,27 @@ class RecBench:
 
     def _bus_ns(self, cycle):
         return self._bus(cycle)[0]
+
+    def elapsed_span(self, cycle, margin=6):
+        """Lowest and highest elapsed count that the install of a lookup in `cycle` may take, from the log of every
+        16th cycle at no more than 4 ns per cycle."""
+        counts = []
+        for end in (cycle - margin, cycle + margin):
+            base = end - end % 16
+            while base not in self.count_log and base > end - 4096:
+                base -= 16
+            counts.append(self.count_log.get(base, 0))
+            counts.append(counts[-1] + 4 * (end - base))
+        return counts[0], counts[3]
+
+    def mark_at(self, cycle):
+        """The mark in force in `cycle` (None while no mark is valid)."""
+        mark = None
+        for start, value in self.mark_log:
+            if start > cycle:
+                break
+            mark = value
+        return mark
 
     async def set_time(self, sec, ns=0):
         """Set the time of day; the environment follows the write into the time model. Keep the feeds quiet."""
@@ -499,6 +533,20 @@ class RecBench:
             problems.append(str(err))
         if problems:
             raise TestbenchError(f"{len(problems)} problems; first: " + " | ".join(problems[:25]))
+
+
+def sample_of(rec, exp):
+    """The histogram sample of a record. Where the model leaves the skew's validity open, the record decides."""
+    lat_valid, latency, skew_valid, skew = exp.sample
+    if skew_valid is None:
+        skew_valid = bool(rec["hdr"]["flags"] >> r.RF_SKEW_VALID & 1)
+        skew = rec["skew"] if skew_valid else 0
+    return lat_valid, latency, skew_valid, skew
+
+
+def samples_of(result):
+    """The histogram samples of a feed's records in the order they left, from a Comparison."""
+    return [sample_of(rec, exp) for rec, exp in result.pairs]
 
 
 async def conclude(bench, drain=True, hist_records=None, allow_lost=False, since_cycle=None, check_stalls=True,

@@ -3,7 +3,7 @@ ready on the memory's address and data channels. Every dump must hold
 exactly the samples of a contiguous run of its feed's records, binned as the model bins them."""
 
 import cocotb
-from rec_env import RecBench, conclude
+from rec_env import RecBench, conclude, samples_of
 
 from lh_model.hist import HistConfig
 from lh_model.matcher import LINE_A, LINE_B
@@ -46,7 +46,7 @@ async def test_hist_snapshots_through_traffic(dut):
     await bench.wait_traffic()
     out, counts = await conclude(bench, snapshot=True)
     for feed in range(2):
-        samples = [exp.sample for _, exp in out[feed][1].pairs]
+        samples = samples_of(out[feed][1])
         dumps, rest = bench.check_hist(feed, samples, configs[feed])
         if rest:
             bench.problem(f"histogram {feed}: {len(rest)} samples in no dump")

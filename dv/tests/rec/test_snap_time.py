@@ -3,7 +3,7 @@ idle unit, a period request at a second boundary, requests that meet a running d
 
 import cocotb
 from hist_snap import SnapTimes
-from rec_env import RecBench, conclude
+from rec_env import RecBench, conclude, samples_of
 
 from lh_model.matcher import LINE_A, LINE_B
 
@@ -58,7 +58,7 @@ async def test_snapshot_times(dut):
     await bench.wait_traffic()
     out, _ = await conclude(bench, snapshot=True)
     for feed in range(2):
-        samples = [exp.sample for _, exp in out[feed][1].pairs]
+        samples = samples_of(out[feed][1])
         bench.check_hist(feed, samples)
     exact_total = 0
     periods = 0

@@ -1,7 +1,7 @@
 """Target 1: all four feed ports at line rate with worst-case frames, 1 us memory latency and 4 KB buffers."""
 
 import cocotb
-from rec_env import RecBench, conclude
+from rec_env import RecBench, conclude, samples_of
 
 from lh_model import records as r
 from lh_model.hist import DUMP_RECORDS
@@ -57,7 +57,7 @@ async def test_target1_line_rate(dut):
     # histograms: each dump holds a contiguous run of the records' samples
     dumps = []
     for feed in range(2):
-        samples = [exp.sample for _, exp in out[feed][1].pairs]
+        samples = samples_of(out[feed][1])
         dumps.append(bench.check_hist(feed, samples)[0])
     messages = sum(len(o[2]) for o in out)
     pairs = sum(1 for o in out for e in o[0] if e.rtype == r.REC_PAIR)

@@ -21,7 +21,7 @@ from sys_env import STEP_TO_BUS, StepRecBench, TimingWatch  # first: it puts the
 
 from hist_snap import SnapTimes  # noqa: I001
 from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, PtpBench, TxConfig
-from rec_env import NS_PER_CYCLE, conclude
+from rec_env import NS_PER_CYCLE, conclude, sample_of
 
 from lh_model import records as r
 from lh_model.matcher import LINE_A, LINE_B
@@ -396,15 +396,6 @@ def check_straddling_seen(bench, found, epochs):
             if not found.get((epoch, a_first)):
                 bench.problem(f"test set-up: no {'A' if a_first else 'B'}-first pair straddles the step into epoch "
                               f"{epoch}")
-
-
-def sample_of(rec, exp):
-    """The histogram sample of a record. Where the model leaves the skew's validity open, the record decides."""
-    lat_valid, latency, skew_valid, skew = exp.sample
-    if skew_valid is None:
-        skew_valid = bool(rec["hdr"]["flags"] >> r.RF_SKEW_VALID & 1)
-        skew = rec["skew"] if skew_valid else 0
-    return lat_valid, latency, skew_valid, skew
 
 
 def open_flags(out):
