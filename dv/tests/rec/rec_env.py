@@ -372,10 +372,10 @@ class RecBench:
             mark = elapsed.mark if elapsed.mark_valid else None
             if mark != self.mark_log[-1][1]:
                 self.mark_log.append((edge, mark))
-        elif self.mark_log[-1][1] is not None:
-            self.mark_log.append((edge, None))
             if self.csr_bvalid_prev == 0 and _value(self.dut.csr_bvalid) == 1:
                 self.bvalid_rises.append(edge - 1)
+        elif self.mark_log[-1][1] is not None:
+            self.mark_log.append((edge, None))
         self.csr_bvalid_prev = _value(self.dut.csr_bvalid)
         for lane in range(4):
             if not self.env.rst_low(edge - 1) and not self.env.rst_low(edge - 2) and \
