@@ -133,8 +133,9 @@ therefore has two possible install slots. Where that decides whether an entry wa
 step's mark, the test leaves ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` of its record open, and it does the same
 where it decides whether a scrubber visit could have retired the entry. At seed 1 that leaves 11 records open in
 each servo case and 13 in the register case. The lock case runs on the same bench, so its first entries, which
-are installed in the slot of the servo's first step, are judged by the mark as well. The ``stress`` suite does
-not read the count. It leaves both flags open for every record whose first message came up to one slot (342
+are installed in the slot of the servo's first step, are judged by the mark as well. The record bench of the
+``rec`` and ``rec_long`` suites takes the count and the mark from the time model instead, to the same six cycles.
+The ``stress`` suite does not use the count. It leaves both flags open for every record whose first message came up to one slot (342
 cycles) after a step.
 
 The record writer's memory side
