@@ -3,16 +3,17 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 --out DIR [--jobs N] [--timeout S] proof.." >&2
+  echo "usage: $0 --out DIR [--jobs N] [--timeout S] [--skip 'proof:task ..'] proof.." >&2
   exit 2
 }
 
-out="" jobs=2 wall=1800
+out="" jobs=2 wall=1800 skip=""
 while [[ $# -gt 0 ]]; do
   case "$1" in
     --out) out=$2; shift 2 ;;
     --jobs) jobs=$2; shift 2 ;;
     --timeout) wall=$2; shift 2 ;;
+    --skip) skip=" $2 "; shift 2 ;;
     -*) usage ;;
     *) break ;;
   esac
@@ -42,13 +43,24 @@ if grep -q '\$isunknown' "$models"/*.sv; then
   exit 1
 fi
 
+# Tasks of a proof less those named in --skip
+run_tasks() {
+  local task
+  for task in $(cd "$here" && sby --dumptasks "$1.sby"); do
+    [[ $skip == *" $1:$task "* ]] || echo "$task"
+  done
+}
+
 # One sby run per proof, all tasks of a proof in it, proofs side by side
 pids=()
 for proof in "$@"; do
   rm -rf "$out/$proof"_*
+  tasks=$(run_tasks "$proof")
+  [[ -n $tasks ]] || continue
   (
     cd "$here"
-    timeout --kill-after=30 "$wall" sby -f -j "$jobs" --prefix "$out/$proof" "$proof.sby" \
+    # shellcheck disable=SC2086
+    timeout --kill-after=30 "$wall" sby -f -j "$jobs" --prefix "$out/$proof" "$proof.sby" $tasks \
       > "$out/$proof.log" 2>&1 || true
   ) &
   pids+=($!)
@@ -60,6 +72,7 @@ done
 # One line per task
 passed=0
 failed=0
+skipped=0
 summary="$out/summary.txt"
 printf '%-20s %-12s %-8s %s\n' proof task result seconds > "$summary"
 for proof in "$@"; do
@@ -67,6 +80,11 @@ for proof in "$@"; do
     dir="$out/${proof}_$task"
     result=MISSING
     seconds=-
+    if [[ $skip == *" $proof:$task "* ]]; then
+      skipped=$((skipped + 1))
+      printf '%-20s %-12s %-8s %s\n' "$proof" "$task" SKIPPED - >> "$summary"
+      continue
+    fi
     if [[ -f $dir/status ]]; then
       result=$(awk '{print $1; exit}' "$dir/status")
     fi
@@ -82,5 +100,5 @@ for proof in "$@"; do
   done
 done
 cat "$summary"
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed passed, $failed failed, $skipped skipped"
 [[ $failed -eq 0 ]]

@@ -169,20 +169,34 @@ def aged_range(installed, now, threshold):
     return _decide(aged_out(0, wait, thr) for wait in waits for thr in (thr_low, thr_high))
 
 
+def next_mark(previous, count):
+    """The mark in force after the counter marks `count` (None: no mark is valid), as (count, crowded). Crowded
+    means the mark before it fell in the same slot, so an entry installed in that slot may have seen 16 steps."""
+    if count is None:
+        return None
+    crowded = previous is not None and elapsed_slot(previous[0]) == elapsed_slot(count)
+    return (count, crowded)
+
+
 def marked(installed, mark):
-    """An entry installed in or before the slot of the mark (a count, or None while no mark is valid) is taken
-    as older than the last step or set. None when the install slot straddles the mark's slot."""
+    """An entry installed before the slot of the mark (None while no mark is valid), or in that slot when the mark
+    is crowded, is taken as older than the last step or set. None when the install slot is known only to a range
+    whose slots disagree. A mark given as a bare count is not crowded."""
     if mark is None:
         return False
     if installed is None:
         return None
-    slot = elapsed_slot(mark)
+    count, crowded = mark if isinstance(mark, tuple) else (mark, False)
+    slot = elapsed_slot(count)
     low, high = installed
-    if high <= slot:
-        return True
-    if low > slot:
-        return False
-    return None
+    outcomes = set()
+    if low < slot:
+        outcomes.add(True)
+    if low <= slot <= high:
+        outcomes.add(crowded)
+    if high > slot:
+        outcomes.add(False)
+    return _decide(outcomes)
 
 
 class MatcherModel:
@@ -357,7 +371,7 @@ class MatcherModel:
     @staticmethod
     def _exact(msg, incoming, bus_epoch, installed=None, mark=None):
         """An incoming message keeps its own stamp. A table stamp is exact when the entry's epoch is the bus
-        epoch and the entry was installed after the slot of the mark."""
+        epoch and the entry was installed after the slot of the mark, or in it when the mark is not crowded."""
         if incoming or bus_epoch is None:
             return True
         if msg.epoch is None:

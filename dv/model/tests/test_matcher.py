@@ -2,7 +2,7 @@
 
 from lh_model import records as r
 from lh_model.matcher import (LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, age_threshold, aged_out,
-                              compare_records)
+                              compare_records, next_mark)
 from lh_model.tod import Ts
 
 
@@ -246,29 +246,43 @@ def test_b_first_pair_across_a_step_keeps_a_exact():
     assert m.counts["stamp_invalid"] == 0
 
 
-def test_entry_installed_in_the_slot_of_the_mark_is_not_exact():
-    mark = 20 * 1024 + 700
-    for installed, exact in ((19 * 1024 + 5, False), (20 * 1024, False), (20 * 1024 + 1023, False),
-                             (21 * 1024, True)):
-        for entry_line in (LINE_A, LINE_B):
-            m = MatcherModel(0)
-            m.lookup(msg(9, entry_line, epoch=4), now=installed)
-            (rec,) = m.lookup(msg(9, 1 - entry_line, epoch=4), bus_epoch=4, now=30 * 1024, mark=mark)
-            if entry_line == LINE_A:
-                assert flags_of(rec) == (3 if exact else 0)
-            else:
-                assert flags_of(rec) == (3 if exact else 1)
-            assert (rec.fields["skew"] is not None) == exact
+def test_entry_installed_in_the_slot_of_a_crowded_mark_is_not_exact():
+    count = 20 * 1024 + 700
+    for crowded in (False, True):
+        mark = next_mark((20 * 1024 + 3, False), count) if crowded else next_mark(None, count)
+        assert mark == (count, crowded)
+        for installed, exact in ((19 * 1024 + 5, False), (20 * 1024, not crowded), (20 * 1024 + 1023, not crowded),
+                                 (21 * 1024, True)):
+            for entry_line in (LINE_A, LINE_B):
+                m = MatcherModel(0)
+                m.lookup(msg(9, entry_line, epoch=4), now=installed)
+                (rec,) = m.lookup(msg(9, 1 - entry_line, epoch=4), bus_epoch=4, now=30 * 1024, mark=mark)
+                if entry_line == LINE_A:
+                    assert flags_of(rec) == (3 if exact else 0)
+                else:
+                    assert flags_of(rec) == (3 if exact else 1)
+                assert (rec.fields["skew"] is not None) == exact
+
+
+def test_a_mark_in_another_slot_than_the_one_before_is_not_crowded():
+    assert next_mark((19 * 1024 + 1023, True), 20 * 1024) == (20 * 1024, False)
+    assert next_mark((20 * 1024, False), 20 * 1024 + 1023) == (20 * 1024 + 1023, True)
+    assert next_mark((20 * 1024, False), None) is None
 
 
 def test_install_slot_straddling_the_mark_leaves_the_flags_open():
     m = MatcherModel(0)
     m.lookup(msg(9, LINE_A, epoch=4), now=(20 * 1024 - 3, 20 * 1024 + 3))
-    (rec,) = m.lookup(msg(9, LINE_B, epoch=4), bus_epoch=4, now=30 * 1024, mark=20 * 1024 - 1)
+    crowded = (20 * 1024 - 1, True)
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=4), bus_epoch=4, now=30 * 1024, mark=crowded)
     assert rec.free_flags == 1 << r.RF_STAMP_VALID | 1 << r.RF_SKEW_VALID
     m.lookup(msg(10, LINE_B, epoch=4), now=(20 * 1024 - 3, 20 * 1024 + 3))
-    (rec,) = m.lookup(msg(10, LINE_A, epoch=4), bus_epoch=4, now=30 * 1024, mark=20 * 1024 - 1)
+    (rec,) = m.lookup(msg(10, LINE_A, epoch=4), bus_epoch=4, now=30 * 1024, mark=crowded)
     assert rec.free_flags == 1 << r.RF_SKEW_VALID and flags_of(rec) == 1
+    # the same install range beside a mark alone in its slot is exact either way
+    m.lookup(msg(11, LINE_A, epoch=4), now=(20 * 1024 - 3, 20 * 1024 + 3))
+    (rec,) = m.lookup(msg(11, LINE_B, epoch=4), bus_epoch=4, now=30 * 1024, mark=(20 * 1024 - 1, False))
+    assert rec.free_flags == 0 and flags_of(rec) == 3
 
 
 def test_pair_of_two_exact_stamps_from_two_epochs_has_no_skew_sample():
@@ -376,8 +390,8 @@ def test_follower_places_retirements_by_the_elapsed_count():
     pairs = {e.seq: e.fields["flags"] & 3 for e in expected if e.rtype == r.REC_PAIR}
     assert pairs[100] == 3 and pairs[106] == 3  # paired before the step
     assert pairs[115] == 0  # A from before the step
-    # A installed in the slot of the mark, after the step, in the bus epoch
-    assert next(m for m in lookups if m.seq == 121).epoch == 1 and pairs[121] == 0
+    # A installed in the slot of the mark, after the step, in the bus epoch: the mark is alone in its slot
+    assert next(m for m in lookups if m.seq == 121).epoch == 1 and pairs[121] == 3
 
 
 def test_follower_finds_retirements_out_of_order():

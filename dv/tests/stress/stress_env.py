@@ -25,8 +25,9 @@ DMA_ERROR = 3
 ID_VALUE = 0x4C48_5453
 # records whose rebuild epoch lies this close to a step are compared without the exactness bits
 EPOCH_MARGIN = 12
-# The matcher marks an entry installed in the 1.024 us slot of a step as not exact even after the step, so a
-# record is loose when a step came up to one slot before its first message.
+# The matcher marks an entry installed in the 1.024 us slot of a step as not exact even after the step when the
+# step before it fell in the same slot, and this bench does not read the elapsed count, so a record is loose when
+# a step came up to one slot before its first message.
 MARK_SLOT_CYCLES = 342
 
 COUNTER_NAMES = {
