@@ -167,6 +167,10 @@ FORMAL_PROOFS := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_srcq lh_rec_dma_intake
 FORMAL_PROOFS += lh_rec_dma lh_rec_dma_ramq lh_rec_dma_e2e
 FORMAL_PROOFS += lh_ptp_parse lh_ts_tx
 FORMAL_JOBS ?= 1
+# Tasks that CI leaves to make formal, to keep its run within 90 minutes on two cores: cover tasks whose
+# properties CI still proves, each over two minutes of CPU (known issues page)
+FORMAL_SKIP ?=
+FORMAL_CI_SKIP := lh_rec_dma_e2e:cover_records lh_rec_dma_e2e:cover_ring lh_rec_dma_e2e:cover_ring4 lh_ts_tx:cover
 FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f rtl/ptp/engine.f rtl/ptp/parse.f rtl/ptp/tstx.f rtl/tod/tod.f \
   rtl/hist/hist.f $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) dv/formal/tb_lh_formal_sva.sv
 FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route lh_ab_match lh_ptp_engine_dreq lh_tod lh_msg_stamp lh_hist \
@@ -175,7 +179,7 @@ FORMAL_SIM_DUT += lh_rec_dma
 FORMAL_SIM_DUT += lh_ptp_parse lh_ts_tx
 FORMAL_SIM_SEEDS := 1 2
 
-.PHONY: formal formal-proofs formal-sim formal-planted
+.PHONY: formal formal-ci formal-proofs formal-sim formal-planted
 
 formal:
 	@status=0; \
@@ -183,14 +187,18 @@ formal:
 	$(MAKE) --no-print-directory formal-sim || status=1; \
 	exit $$status
 
+formal-ci:
+	@$(MAKE) --no-print-directory formal FORMAL_SKIP="$(FORMAL_CI_SKIP)"
+
 # Each proof is a job of its own, with its tasks one after another, so the proofs take their slots from -j
 $(FORMAL_OUT)/proofs/%/summary.txt: FORCE
 	@echo "prove $*"
 	@rm -rf $(FORMAL_OUT)/proofs/$* && mkdir -p $(FORMAL_OUT)/proofs
-	@dv/formal/run.sh --out $(FORMAL_OUT)/proofs/$* --jobs $(FORMAL_JOBS) $* > $(FORMAL_OUT)/proofs/$*.log 2>&1 || true
+	@dv/formal/run.sh --out $(FORMAL_OUT)/proofs/$* --jobs $(FORMAL_JOBS) --skip "$(FORMAL_SKIP)" $* \
+	  > $(FORMAL_OUT)/proofs/$*.log 2>&1 || true
 
 formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_OUT)/proofs/$(proof)/summary.txt)
-	@passed=0; failed=0; all=$(FORMAL_OUT)/summary.txt; \
+	@passed=0; failed=0; skipped=0; all=$(FORMAL_OUT)/summary.txt; \
 	printf '%-20s %-12s %-8s %s\n' proof task result seconds > $$all; \
 	for proof in $(FORMAL_PROOFS); do \
 	  summary=$(FORMAL_OUT)/proofs/$$proof/summary.txt; \
@@ -200,10 +208,12 @@ formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_OUT)/proofs/$(proof)/su
 	  fi; \
 	  tail -n +2 $$summary >> $$all; \
 	  passed=$$((passed + $$(tail -n +2 $$summary | awk '$$3 == "PASS"' | wc -l))); \
-	  failed=$$((failed + $$(tail -n +2 $$summary | awk '$$3 != "PASS"' | wc -l))); \
+	  skipped=$$((skipped + $$(tail -n +2 $$summary | awk '$$3 == "SKIPPED"' | wc -l))); \
+	  failed=$$((failed + $$(tail -n +2 $$summary | awk '$$3 != "PASS" && $$3 != "SKIPPED"' | wc -l))); \
 	done; \
 	cat $$all; \
-	echo "formal: $$passed passed, $$failed failed"; \
+	echo "formal: $$passed passed, $$failed failed, $$skipped skipped"; \
+	[[ -z "$(FORMAL_SKIP)" ]] || echo "formal: skipped by request, make formal runs them: $(FORMAL_SKIP)"; \
 	[[ $$failed -eq 0 ]]
 
 # Deliberate test bugs against the newer proofs, each on its own copy of the RTL (outside CI)

@@ -2,7 +2,7 @@
 # simulations, builds and proofs run at once over all the steps together.
 
 SHELL := bash
-STEPS := test coverage mutants-ci formal
+STEPS := test coverage mutants-ci formal-ci
 LOG := build/ci
 
 .PHONY: all $(STEPS)

@@ -51,6 +51,13 @@ Targets
        page. Suites with the same harness and files share one build.
    * - ``make formal``
      - the SymbiYosys proofs and a simulation of the same properties, see the formal page
+   * - ``make formal-ci``
+     - ``make formal`` less the tasks in ``FORMAL_CI_SKIP``, which its summary lists as ``SKIPPED``. These are the
+       cover tasks of the record writer's end-to-end proof and of the Delay_Req transmitter proof, each more than
+       two minutes of CPU. Their proof tasks still run, and ``make formal`` runs every task.
+   * - ``make formal-planted``
+     - the deliberate test bugs of ``dv/formal/planted.tsv`` against the newer proofs, each on its own copy of the
+       RTL (outside CI)
    * - ``make pnr``
      - place and route of each unit on ASAP7 at the slow and the fast corner, the equivalence check of each
        routed netlist, the table of results and then ``make gls``, see below
@@ -61,7 +68,7 @@ Targets
      - prints the versions of the four tools in ``tools/``
 
 CI runs ``.ci/run``, which installs its packages, then runs ``make lint`` and ``make elab``, and then ``make test``,
-``make coverage``, ``make mutants-ci`` and ``make formal`` side by side, each into its own log under ``build/ci``.
+``make coverage``, ``make mutants-ci`` and ``make formal-ci`` side by side, each into its own log under ``build/ci``.
 It prints the end of each log and fails if any of them fails. ``make synth``, ``make pnr`` and ``make gls`` run
 outside CI.
 
