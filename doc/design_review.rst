@@ -3,6 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked
 concrete cases through it and reported the faults they could show. A second reading of the plan added DR-15 to DR-18.
+A later change moved the matchers' age-out from the disciplined time to a step-free elapsed count, and a review of
+that change against the requirements and the plan added DR-19 to DR-22.
 Each row gives the failing case, its severity, the fix, and the test that covers it. Test names are
 ``suite:module.test`` as ``make test`` reports them.
 
@@ -123,4 +125,40 @@ Each row gives the failing case, its severity, the fix, and the test that covers
        enough when the memory side falls behind, so the record writer also reports every matcher queue as full
        while its main FIFO holds 16 records or more.
      - ``match:test_lh_ab_match.test_scrub_pause``, ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups``,
-       ``system:test_system.test_servo_step_forward_under_line_rate``
+       ``system:test_system.test_servo_step_forward_keeps_pairs_under_line_rate``
+   * - DR-19
+     - A forward step larger than the age-out retired every pending entry at once. Their partners then installed as
+       new entries and aged out later, so each message in the skew window gave two one-sided records instead of a
+       pair, and at line rate the record rate doubled past the AXI budget. A backward step held age-out back.
+     - serious
+     - Entries keep their install time on a step-free elapsed count from the counter, and age-out compares that
+       count, never the disciplined time.
+     - ``system:test_system.test_servo_step_forward_keeps_pairs_under_line_rate``,
+       ``system:test_system.test_servo_step_backward_keeps_pairs_under_line_rate``,
+       ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate``,
+       ``match:test_lh_ab_match.test_forward_step_keeps_pairs``, ``tod:test_lh_tod.test_elapsed_step_free``
+   * - DR-20
+     - An install count at full resolution needed 37 bits to cover the largest age-out plus a scrubber round, which
+       widened the payload into a third macro column in both matchers.
+     - minor
+     - The install time is kept in 12 bits at 1.024 us resolution, the age-out time is clamped to 2,097,151 ns, and
+       the stamp's ns field is kept in 30 bits, so the payload stays at 128 bits in two macro columns and every
+       wait below 4.19 ms compares exactly.
+     - ``match:test_lh_ab_match.test_age_out_clamp_and_wrap``, ``match:test_lh_ab_match.test_age_out_boundary``
+   * - DR-21
+     - With entries outliving steps, 16 sets in a row bring the 4-bit epoch back to a pending entry's value, so its
+       seconds were rebuilt from a bus that had moved by decades and the record claimed an exact stamp.
+     - minor
+     - The counter gives the elapsed count at the last step or set, and an entry installed before that 1.024 us
+       slot is treated as from an older epoch, as is one installed in it when the step or set before the last one
+       fell in the same slot.
+     - ``match:test_lh_ab_match.test_sixteen_sets``, ``match:test_lh_ab_match.test_sixteen_sets_in_sixteen_slots``,
+       ``match:test_lh_ab_match.test_two_changes_in_one_slot``, ``tod:test_lh_tod.test_elapsed_step_free``
+   * - DR-22
+     - A B-first pair across a step could have lost A's correct stamp if the cross-epoch rule had marked the whole
+       record's stamp invalid.
+     - minor
+     - Only a stamp that comes from the table and crosses an epoch is marked not exact. An incoming message keeps
+       its own stamp, and the skew is invalid across epochs.
+     - ``match:test_lh_ab_match.test_pairs_across_step``, and the flag checks of the three step tests of the
+       system suite under DR-19

@@ -35,6 +35,31 @@ Weaknesses
 
 * While the record writer's main FIFO holds 16 records or more, both scrubbers pause, also while the ring has no
   free buffer. Pending entries then wait, and their age-out takes effect only when the backlog has drained.
+* The matchers age entries on the elapsed count in 1.024 us slots and compare every wait below 4.19 ms exactly. An
+  entry whose wait passes 4.19 ms (behind a long scrubber pause, or with the scrubber off and no later message in
+  its slot) reads young again and is retired up to 4.19 ms late. The mark-age part of the exactness rule likewise
+  holds only while the last step or set is less than 4,096 slots back.
+* Two or more steps or sets within one 1.024 us slot mark every table entry installed in that slot not exact, with
+  its skew invalid. This is the safe side of the exactness rule. Exactness also judges an entry by its install
+  slot, not by the time of its stamp, so a message stamped before 16 steps or sets and installed after the last of
+  them (in a later slot, or in that change's slot when it is alone there) would keep an exact stamp in the wrong
+  epoch. The lane FIFOs hold a message for far less than 16 steps take.
+* The matcher sees a new step or set by a change of the mark. With a rate addend below 1 ns per cycle, two changes
+  shown at the same count would be seen as one.
+* The elapsed count's carry from its low to its high 32 bits (after about 4.3 s) and its wrap at 2^64 ns are reached
+  by no simulation. Only the counter proof's induction covers them.
+* In the formal simulation the matcher's scrub visits find a pending entry only a few times a seed and retire none
+  by age. The matcher's unit tests check both outcomes.
+* The record writer's ring-size register loads from ``RING_LOG2`` during a hard reset instead of a constant, so a
+  size held through reset never changes. After a one-cycle reset it holds the size from before the reset (unknown
+  at power-up) for one cycle, while the ring is unused and the indices it masks are zero.
+* The top-level ring-size tests reach register writes at most every three cycles, as the register bus allows, so
+  the section's case of a tail write in the cycle right after a new size arrives is checked only in the record
+  writer's unit tests. A hard reset after a tail write with a new size waiting in the register, a ``RING_LOG2`` write
+  in the cycle a ring reset ends, and bad descriptors mixed with a size change are not tested at the top.
+* After a ring reset the top-level harvester can read completions of leftover descriptors of the old ring. They are
+  marked not written back and are not counted, but the harvester's own completion count then runs above
+  ``CNT_COMPLETIONS``.
 * The record writer's memory-side tests check ``evt_done`` only at an ``IRQ_COUNT`` of 1 with ``IRQ_TIME`` off.
   They take the error state to stop new data bursts and descriptor reads within two cycles, a latency the
   specification does not give, and they wrap the ring only at sizes up to 16.
@@ -73,26 +98,40 @@ Weaknesses
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
-* The formal proofs cover the counter, the stampers, the histograms, the Delay_Req scheduler, and every unit of the
-  record writer except its main FIFO, each on its own with the assumptions the formal page lists. The other
-  timing-path units have no proof. The stamper proof checks when each stamp leaves and whose it is, not its time
-  or flags. The histogram proof runs at 8 bins and 3-bit counts and follows bin counts, not the header's totals,
-  flags or time. The counter proof checks the slew bound on each cycle's increment, not the slew rate register,
-  the addend clamp or the UTC offset.
+* The formal proofs cover the counter (with its elapsed count), the stampers, the histograms, the Delay_Req
+  scheduler, the PTP parser, the Delay_Req transmitter, the matcher, and every unit of the record writer with its
+  main FIFO at depths 4 and 8, each on its own with the assumptions the formal page lists. The engine past its
+  Delay_Req scheduler, the servo and the pulse per second have no proof. The stamper proof checks when each stamp
+  leaves and whose it is, not its time or flags. The histogram proof runs at 8 bins and 3-bit counts and follows
+  bin counts, not the header's totals, flags or time. The counter proof checks the slew bound on each cycle's
+  increment, not the slew rate register, the addend clamp or the UTC offset.
+* The parser proof checks that every frame gives exactly one outcome and one count, not which outcome a frame gets
+  (beyond a MAC error), the descriptor's fields or its SOF time. It does not assert that ``CNT_FRAMES`` equals the
+  sum of the outcome counters: that follows from the proved counting steps, but as an assertion of its own neither
+  solver answered (Bitwuzla was stopped after 10 minutes, Yices after 3). The transmitter proof checks one frame and
+  one report per request within the stated bound, not the frame's contents, checksums or t3.
+* The transmitter's bound of T + 22 counted cycles from a request holds only while the frame registers stay still.
+  Register writes more often than every 15 cycles hold the first beat back without limit, and the transmitter
+  stays busy meanwhile.
+* The matcher proof covers the age rule, the install slot and the flag for two steps or sets in one slot. The epoch
+  and mark-age parts of the exactness rule are checked by the matcher's assertions in simulation only.
 * The record writer's completion unit is proved with a 5-entry write log (3 data bursts and 2 write-backs in
   flight) instead of the built 36. Its proof assumes that the burst writer logs its writes in issue order, which
-  no proof covers, and it leaves out the interrupt moderation and the counters.
+  no proof covers, and it leaves out the interrupt moderation and the counters. It also assumes that the ring size
+  changes only with a clear, while the record writer takes a new size in the cycle after a clear and while the
+  ring is unused. So the formal simulation holds the whole record writer's ``RING_LOG2`` at 3 (eight entries)
+  through resets, and the record writer's ring-size rule is checked by its assertions in simulation, not proved.
 * The record writer's top is proved for its loss counters and the writes outstanding at the AXI ports, with the
-  intake, main FIFO, descriptor fetch and completion unit cut. It is not proved that a record reaches W from the
-  top's inputs, or that ``RING_HEAD`` stays behind the fetch index and the tail. Two of its assumptions rest on
-  no proof: the main FIFO's count and valid (``lh_rec_dma_ramq`` has no proof) and the completion unit's
-  decoding of B responses as the top uses it.
-* The descriptor fetch proof assumes that the ring size changes only with a clear. The top changes it one cycle
-  after a hard reset and on any ``RING_LOG2`` write while the ring is stopped, and nothing stops such a write
-  after a tail write. The formal simulation therefore runs the whole record writer with a two-entry ring.
-* The burst writer's ``records`` proof task takes about 213 s of CPU, and the completion unit's ``prove`` task
-  about 145 s, more than the two minutes we allow a proof task in CI. Two other engines, an induction depth of 1
-  and another way of summing the write commands did not bring the first one down.
+  intake, main FIFO, descriptor fetch and completion unit cut. Each assumption it makes on a cut unit is proved by
+  that unit's proof, the B decoding under the completion proof's issue-order assumption.
+* The record path from the record writer's inputs to W, and ``RING_HEAD`` against the fetch index and the tail, are
+  checked only by bounded proofs (11 and 20 cycles from reset) on rings of 2 and 4 with ``RING_LOG2`` fixed and
+  the queues at their built depths. A record first reaches W at cycle 8, so the bound covers the first few records
+  only. No induction was tried.
+* Proof tasks over the two minutes of CPU we allow one in CI (measured under load by the formal page's runs): the
+  matcher's ``prove`` (348 s) and ``cover`` (105 s), the burst writer's ``records`` (about 213 s), the matcher queue
+  proof's ``d4`` (126 s), the end-to-end ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
+  ``cover_ring4`` (150 s), and the transmitter's ``cover`` (247 s).
 * The mutant equivalence proofs of M40 and M42 take about four minutes of CPU each.
 * ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
   measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
