@@ -102,6 +102,24 @@ Cases
    * - a register step of about 400 us forward, one backward and an absolute set, one after another under the
        same traffic, each followed by the lag, the age-out and a scrubber round
      - ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate``
+   * - the matcher's age-out on the elapsed count: a step or set in the cycle of a lookup, an install or a scrub
+       visit, a flush, resync or reset with entries pending, steps far beyond the age-out of both signs, the
+       largest age-out and the wrap of the 12-bit slot count
+     - ``match:test_lh_ab_match.test_step_meets_operations``, ``match:test_lh_ab_match.test_clear_meets_pending``,
+       ``match:test_lh_ab_match.test_forward_step_keeps_pairs``,
+       ``match:test_lh_ab_match.test_age_out_clamp_and_wrap``, ``match:test_lh_ab_match.test_age_out_boundary``
+   * - exactness of table stamps across steps: B-first and A-first pairs across a step, sixteen sets while an entry
+       waits (in one slot and over sixteen), one set alone in its slot, two changes in one slot
+     - ``match:test_lh_ab_match.test_pairs_across_step``, ``match:test_lh_ab_match.test_sixteen_sets``,
+       ``match:test_lh_ab_match.test_sixteen_sets_in_sixteen_slots``,
+       ``match:test_lh_ab_match.test_one_set_keeps_slot_exact``, ``match:test_lh_ab_match.test_two_changes_in_one_slot``
+   * - the elapsed count through addend changes, steps, sets, slews and resets, and its mark
+     - ``tod:test_lh_tod.test_elapsed_from_reset``, ``tod:test_lh_tod.test_elapsed_follows_addend``,
+       ``tod:test_lh_tod.test_elapsed_step_free``, ``tod:test_lh_tod.test_elapsed_reset``,
+       ``tod:test_lh_tod.test_elapsed_random_mix``, and every cycle of the counter's unit tests against its model
+   * - the record writer's ring size rule in each ring state, cycle by cycle
+     - ``dma:test_lh_rec_dma_axi.test_ring_size_before_use``,
+       ``dma:test_lh_rec_dma_axi.test_ring_size_held_after_tail_write``
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
