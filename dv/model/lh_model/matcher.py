@@ -178,6 +178,13 @@ def next_mark(previous, count):
     return (count, crowded)
 
 
+def _mark_key(mark):
+    """A sort key for a mark given as None, a bare count or (count, crowded)."""
+    if mark is None:
+        return (-1, False)
+    return mark if isinstance(mark, tuple) else (mark, False)
+
+
 def marked(installed, mark):
     """An entry installed before the slot of the mark (None while no mark is valid), or in that slot when the mark
     is crowded, is taken as older than the last step or set. None when the install slot is known only to a range
@@ -541,7 +548,7 @@ class ScrubFollower:
             self.errors.append(text)
 
     def _views(self, first, last):
-        return sorted(self.views(first, last), key=lambda view: (view[0], -1 if view[1] is None else view[1]))
+        return sorted(self.views(first, last), key=lambda view: (view[0], _mark_key(view[1])))
 
     def run(self, msgs, seen, end_cycle):
         """Expected records of `msgs` (in lookup order), with the visits placed by `seen` (this feed's records in

@@ -2,7 +2,7 @@
 
 from lh_model import records as r
 from lh_model.matcher import (LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, age_threshold, aged_out,
-                              compare_records, next_mark)
+                              _mark_key, compare_records, next_mark)
 from lh_model.tod import Ts
 
 
@@ -488,3 +488,9 @@ def test_follower_places_a_visit_after_a_lookup_without_record():
     follower.run(lookups, [Seen(e) for e in out], 9)
     assert follower.errors == []
     assert [seq for _, seq in follower.retired] == [1, 2, 3]
+
+
+def test_views_sort_with_and_without_a_mark():
+    views = [(3, (20 * 1024, True)), (3, None), (3, (20 * 1024, False)), (2, 5)]
+    ordered = sorted(views, key=lambda view: (view[0], _mark_key(view[1])))
+    assert ordered == [(2, 5), (3, None), (3, (20 * 1024, False)), (3, (20 * 1024, True))]
