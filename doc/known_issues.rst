@@ -22,11 +22,11 @@ Checks not run
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
-  unit's own text did not change. The PTP parser kept 34.2 ps in one earlier run, under the 150 ps margin the
-  README's timing row asks for, and 438.3 ps and 265.3 ps in the last two runs, with its own text unchanged
-  throughout. The README gives the last run, on the current RTL. The synthesis tool's own layout estimate is not
-  the figure we hold the reset-to-ready path to. In the routed register block that path keeps 144.1 ps at the
-  slow corner.
+  unit's own text did not change. The PTP parser kept 34.2 ps in one earlier run, then 438.3 ps, 265.3 ps and, in
+  the last run on the current RTL, 148.4 ps, which misses the 150 ps margin the README's timing row asks for by
+  1.6 ps. Its own text has not changed throughout. Its routed layout keeps positive setup slack at both corners.
+  The synthesis tool's own layout estimate is not the figure we hold the reset-to-ready path to. In the routed
+  register block that path keeps 376.1 ps at the slow corner.
 * Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``, and the checks in the README's results table
   have not all run on one commit.
 
