@@ -521,18 +521,7 @@ async def servo_step_case(dut, direction):
     bench.finish(extra)
 
 
-@cocotb.test()
-async def test_servo_step_forward_keeps_pairs_under_line_rate(dut):
-    await servo_step_case(dut, +1)
-
-
-@cocotb.test()
-async def test_servo_step_backward_keeps_pairs_under_line_rate(dut):
-    await servo_step_case(dut, -1)
-
-
-@cocotb.test()
-async def test_register_steps_and_set_keep_pairs_under_line_rate(dut):
+async def register_steps_case(dut):
     """A register phase step forward, one backward and an absolute set, one after another under the same traffic,
     each followed by the lag, the age-out and a scrubber round."""
     bench = StepRecBench(dut, 74, write_latency=MEM_LATENCY, read_latency=MEM_LATENCY)
