@@ -210,6 +210,17 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
      - 4,425 s (73.8 min)
      - 8,729 s (145.5 core-min)
      - test 4,392 s, 5,597 s; coverage 1,753 s, 1,726 s; mutants-ci 177 s, 176 s; formal 1,201 s, 1,200 s
+   * - with the elapsed count, the matchers' new age-out and its step cases, the ring-size rule and tests, and the
+       new proofs, ``formal-ci`` in place of ``formal``, both runs side by side on disjoint cores
+     - 6
+     - 1,974 s (32.9 min)
+     - 10,482 s (174.7 core-min)
+     - test 1,941 s, 6,540 s; coverage 1,381 s, 1,714 s; mutants-ci 220 s, 209 s; formal-ci 1,511 s, 1,987 s
+   * - the same commit
+     - 2
+     - 4,970 s (82.8 min)
+     - 9,824 s (163.7 core-min)
+     - test 4,937 s, 6,102 s; coverage 1,757 s, 1,738 s; mutants-ci 143 s, 142 s; formal-ci 1,828 s, 1,812 s
 
 The first of those runs failed on the stress suite, which the record writer change had broken. The second and
 third passed. The eight-core run failed only in ``make mutants-ci``, on three mutant rows whose lines a proof-size
@@ -218,6 +229,16 @@ killed again, and the equivalent one was proved again. Every other step of that 
 The two-core run then passed every step (802 tests passed and none failed) in 73.8 minutes, under the
 90-minute limit, and the eight-core run took 25.0 minutes, under the 30-minute one. The same work took less CPU
 on two cores than on eight.
+
+The last two rows ran at once, one pinned to two cores and the other to the remaining six, so no eight-core run of
+that commit was made. Both failed only on ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate``
+(852 passed, 1 failed), at its final comparison, on a sort in the matcher model that the mark's new slot flag had
+broken. The model was mended, and that test then passed alone (374 s of CPU at seed 1). The two-core run took 82.8
+minutes, under the 90-minute limit. The six-core run took 32.9 minutes, above the 30 minutes we allow on eight
+cores, because one job, the ``system`` suite with the lock case and the three step cases in one simulation (1,646 s
+of wall time), set its length. The step cases were then moved into a suite of their own, ``system_steps``, so that
+the two halves run side by side. No full run has been made since that move, so the eight-core figure is not
+measured.
 
 Layout
 ------
@@ -337,8 +358,8 @@ finds x constants in ``lh_ab_match``, ``lh_csr``, ``lh_pps``, ``lh_ptp_engine``,
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr-units`` on the current RTL and constraints, every unit laid out again, with
-``lh_ab_match`` left out of the run after its two attempts. Seventeen of the 18 layouts meet every check, and
+The figures below come from ``make pnr`` on the current RTL and constraints, in a clean tree, every unit laid out
+again. ``lh_ab_match`` was laid out in the same run, on its final RTL, after its two attempts (see below). Seventeen of the 18 layouts meet every check, and
 ``lh_ab_match`` does not route (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
 layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
 adds. Against the earlier 50 ps minimum delays, 16 of the 17 units have 3% to 30% fewer cells (8,666 fewer in
@@ -466,14 +487,14 @@ with 1,759 hold buffers added at clock tree synthesis, which has not been looked
      - yes
      - met
    * - ``lh_tod``
-     - 10,812
+     - 11,999
      - 0
-     - 1,405
-     - 48.9
-     - 928.3
-     - 16.4
-     - 1363.9
-     - 39.9
+     - 1,561
+     - 49.2
+     - 925.0
+     - 16.1
+     - 1360.0
+     - 38.6
      - 0
      - 0
      - yes
@@ -608,3 +629,8 @@ flops are not where routing fails. The remedy lies with the payload's macro, eit
 29,353 um2 against 17,612 um2) or a corrected 128x64 view. Neither has been tried, because both are outside the
 matcher's table and the layout settings. The stacked placement did not help, so its script and die were taken out
 again, and ``make pnr`` lays the matcher out as in the first attempt.
+
+The ``make pnr`` run behind the table above laid the matcher out once more, on its final RTL (the elapsed-count
+age-out, 128-bit payload) and the final minimum delays, with no other change. Global routing left +445.6 ps of
+setup slack, detailed routing ended with 8,150 violations after three rounds, again at the macro pins, and the final
+report stopped at extraction as before.

@@ -124,8 +124,8 @@ Each row gives the failing case, its severity, the fix, and the test that covers
        below half full, and pauses otherwise. A servo step under line-rate traffic later showed that this is not
        enough when the memory side falls behind, so the record writer also reports every matcher queue as full
        while its main FIFO holds 16 records or more.
-     - ``match:test_lh_ab_match.test_scrub_pause``, ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups``,
-       ``system:test_system.test_servo_step_forward_keeps_pairs_under_line_rate``
+     - ``match:test_lh_ab_match.test_scrub_pause``, ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups``. Since
+       steps no longer age the table, no top-level case reaches the second part.
    * - DR-19
      - A forward step larger than the age-out retired every pending entry at once. Their partners then installed as
        new entries and aged out later, so each message in the skew window gave two one-sided records instead of a
@@ -133,9 +133,9 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - serious
      - Entries keep their install time on a step-free elapsed count from the counter, and age-out compares that
        count, never the disciplined time.
-     - ``system:test_system.test_servo_step_forward_keeps_pairs_under_line_rate``,
-       ``system:test_system.test_servo_step_backward_keeps_pairs_under_line_rate``,
-       ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate``,
+     - ``system_steps:test_system_steps.test_servo_step_forward_keeps_pairs_under_line_rate``,
+       ``system_steps:test_system_steps.test_servo_step_backward_keeps_pairs_under_line_rate``,
+       ``system_steps:test_system_steps.test_register_steps_and_set_keep_pairs_under_line_rate``,
        ``match:test_lh_ab_match.test_forward_step_keeps_pairs``, ``tod:test_lh_tod.test_elapsed_step_free``
    * - DR-20
      - An install count at full resolution needed 37 bits to cover the largest age-out plus a scrubber round, which

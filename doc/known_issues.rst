@@ -14,11 +14,17 @@ egress correction, dual timing ports, best-master selection, 100GbE ports) is ou
 Checks not run
 --------------
 
-* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen meet every check.
-  ``lh_ab_match`` did not finish detailed routing in two attempts: the second was stopped after eight passes and 21
-  minutes with about 6,000 router violations left, after hold repair had added 25,201 buffers. Its best figures,
-  after global routing, are +28.3 ps setup and +20.0 ps hold. The other 17 were laid out again on the current RTL,
-  and ``lh_ab_match`` was not.
+* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen meet every check on the
+  current RTL. ``lh_ab_match`` does not route: in two attempts with the port minimum delays taken from the clock
+  tree, detailed routing left 13,461 and 16,972 violations (best figures after global routing +423.7 ps setup and
+  +20.0 ps hold), and the release run on the final RTL left 8,150. 97% of them lie at the pins of its 128x64
+  register file macros, whose LEF view puts the M4 supply bars 0.024 um past the signal pins, below M4's 0.04 um
+  end-to-end spacing. Building the payload from 64x64 macros, or a corrected 128x64 view, has not been tried.
+* Port minimum delays are referenced to one flop's clock pin of each unit, so skew inside the unit (8 to 26 ps in
+  four units) is not covered. Where an input feeds a macro pin directly, as the matcher's sequence input feeds the
+  payload's read address, the sending unit's output check is 21 ps short of the macro's 50 ps hold time. Hold
+  uncertainty stays at 20 ps: at 50 ps, ``lh_rec_dma_intake`` added 16,693 hold buffers and still missed hold by
+  7.4 ps at BC.
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
@@ -27,8 +33,12 @@ Checks not run
   1.6 ps. Its own text has not changed throughout. Its routed layout keeps positive setup slack at both corners.
   The synthesis tool's own layout estimate is not the figure we hold the reset-to-ready path to. In the routed
   register block that path keeps 376.1 ps at the slow corner.
-* Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``, and the checks in the README's results table
-  have not all run on one commit.
+* Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``. The checks in the README's results table ran on
+  the same RTL, but not all on one commit: the full ``make test``, coverage, ``mutants-ci`` and ``formal-ci`` ran on
+  a commit whose matcher model had a sort fault, mended afterwards with its one failing test run again alone, and
+  the step cases were then moved into ``system_steps``. ``dv/scripts/coverage_gain.py`` was not run again.
+* The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
+  ``lh_hist`` is laid out at ``CNT_W = 20``.
 
 Weaknesses
 ----------
@@ -78,10 +88,20 @@ Weaknesses
   their age-out, and only the matcher testbench checks the scrubber cycle by cycle.
 * The rule for when ``o_evt_ready`` falls (every event in flight holds a lane FIFO entry) is checked in the stamper's
   testbench, not at the top, because the FIFO pops cannot be seen from the ports.
-* The system suite compares every record across a forward and a backward servo step of about 387 us under
+* The step cases of ``system_steps`` compare every record across servo and register steps and a set under
   line-rate traffic. The scrubber's pointer cannot be seen from the ports, so the matcher model places its visits
-  by the aged records. It checks the pointer's order, the free cycles and the cutoff, but it does not model the
-  scrubber's pause.
+  by the aged records, and the scrubber round after each step is inferred from the free and paused cycles (about
+  22% above what a round needs at seed 1). A seed with fewer free cycles fails that set-up check rather than
+  passing.
+* The step cases leave the stamp-valid and skew-valid flags open for the few records (11 per servo case and 13 in
+  the register case at seed 1, before the slot rule for a lone step) whose install the bench cannot place on one
+  side of a slot boundary beside a step's mark, because it knows lookup cycles only to about six cycles. For those
+  records the histogram check takes the skew from the record. The ``stress`` suite does not read the elapsed count
+  and leaves both flags open for every record whose first message came up to one slot after a step.
+* The step cases run at seed 1 only. The wrap of the 12-bit slot count, the age-out clamp and 16 steps or sets
+  while an entry waits are tested in the matcher's testbench and the model's own tests, not at the top.
+* Since steps no longer age the table, no top-level case makes both scrubbers retire behind line-rate lookups while
+  the memory side is behind. That case (DR-18) is covered by the matcher's and the record writer's testbenches.
 * In the system lock test, line B can stop up to three frames short when line A stops. Those messages are then
   reported one-sided at the drain, as the model expects.
 * Lock gating of the pulse per second while lock is held is checked only in the system test, on one boundary.
@@ -153,10 +173,6 @@ Weaknesses
   cannot show them unknown.
 * Where the reference of a layout's equivalence check holds an x constant, the routed netlist may take any value
   there. Eight units have such places, listed per run in ``build/pnr/NAME/equiv_dont_care.txt``.
-* The layouts use a 50 ps minimum input delay, shorter than the clock tree's insertion delay, so hold repair buffers
-  most input paths. Hold uncertainty is 20 ps against 50 ps for setup, because at 50 ps hold repair ran out of
-  buffers on the fast corner. The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those
-  of their neighbours, and ``lh_hist`` is laid out at ``CNT_W = 20``.
 * The shared adder ``lh_ts_add`` builds its seconds plus and minus one as 48-bit ripple chains. They set the worst
   path of the stampers and the timing receive unit, which still keep more than 150 ps by the synthesis report.
 * CI uses the simulator, the synthesis tool, Verilator, slang and the formal tools preinstalled on the build machine.

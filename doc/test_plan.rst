@@ -97,11 +97,11 @@ Cases
    * - a servo step of about 400 us forward and one backward while all four feed ports run at line rate, with
        the trailing line 40 us behind, both lines running on through the step for the lag, the age-out and a
        scrubber round (see below)
-     - ``system:test_system.test_servo_step_forward_keeps_pairs_under_line_rate``,
-       ``system:test_system.test_servo_step_backward_keeps_pairs_under_line_rate``
+     - ``system_steps:test_system_steps.test_servo_step_forward_keeps_pairs_under_line_rate``,
+       ``system_steps:test_system_steps.test_servo_step_backward_keeps_pairs_under_line_rate``
    * - a register step of about 400 us forward, one backward and an absolute set, one after another under the
        same traffic, each followed by the lag, the age-out and a scrubber round
-     - ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate``
+     - ``system_steps:test_system_steps.test_register_steps_and_set_keep_pairs_under_line_rate``
    * - the matcher's age-out on the elapsed count: a step or set in the cycle of a lookup, an install or a scrub
        visit, a flush, resync or reset with entries pending, steps far beyond the age-out of both signs, the
        largest age-out and the wrap of the 12-bit slot count
@@ -128,7 +128,7 @@ Cases
 Steps under line-rate traffic
 -----------------------------
 
-The three step cases of the ``system`` suite drive worst-case frames (32 messages in a 1,024-byte payload) on all
+The three step cases of the ``system_steps`` suite drive worst-case frames (32 messages in a 1,024-byte payload) on all
 four feed ports at line rate. Line B of feed 0 trails line A by 39.0 to 40.2 us, and line A of feed 1 trails line
 B by as much, so that pairs of both orders straddle every step. ``AGE_OUT_NS`` is programmed to 60,000, which
 retires an entry only after 59.4 us. Both lines keep running for 46,000 cycles after the bus shows each step, and
