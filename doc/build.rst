@@ -237,8 +237,9 @@ broken. The model was mended, and that test then passed alone (374 s of CPU at s
 minutes, under the 90-minute limit. The six-core run took 32.9 minutes, above the 30 minutes we allow on eight
 cores, because one job, the ``system`` suite with the lock case and the three step cases in one simulation (1,646 s
 of wall time), set its length. The step cases were then moved into a suite of their own, ``system_steps``, so that
-the two halves run side by side. No full run has been made since that move, so the eight-core figure is not
-measured.
+the two halves run side by side. Run alone after the move, ``system_steps`` took 832 s of wall time at seed 1 and
+the lock case about 813 s in the runs above, so neither sets a floor near 30 minutes. No full run has been made
+since that move, so the eight-core figure is not measured.
 
 Layout
 ------
