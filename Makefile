@@ -172,7 +172,8 @@ FORMAL_JOBS ?= 1
 FORMAL_SKIP ?=
 FORMAL_CI_SKIP := lh_rec_dma_e2e:cover_records lh_rec_dma_e2e:cover_ring lh_rec_dma_e2e:cover_ring4 lh_ts_tx:cover
 FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f rtl/ptp/engine.f rtl/ptp/parse.f rtl/ptp/tstx.f rtl/tod/tod.f \
-  rtl/hist/hist.f $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) dv/formal/tb_lh_formal_sva.sv
+  rtl/hist/hist.f dv/formal/lh_follow_sva.sv $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) \
+  dv/formal/tb_lh_formal_sva.sv
 FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route lh_ab_match lh_ptp_engine_dreq lh_tod lh_msg_stamp lh_hist \
   lh_rec_dma_burst lh_rec_dma_fetch lh_rec_dma_cpl
 FORMAL_SIM_DUT += lh_rec_dma

@@ -861,8 +861,10 @@ Simulation
 
 Each checker is also written as concurrent assertions in ``dv/formal/<proof>_sva.sv``, bound into the same
 unit with the same auxiliary registers. In simulation the followed item is picked by an LFSR and picked
-again once it has left. The payload SRAM assumption of the matcher proof is an assertion there, checked
-against the real RAM, and so is the scheduler's assumption on ``i_resp_accept``. The harness
+again once it has left. The FIFO and main FIFO checkers take their followed entry from one shared
+module, ``lh_follow_sva``, each with an LFSR seed of its own. The payload SRAM assumption of the matcher
+proof is an assertion there, checked against the real RAM, and so is the scheduler's assumption on
+``i_resp_accept``. The harness
 ``tb_lh_formal_sva`` holds three FIFOs (depths 5 and 16, and a late-push FIFO of depth 5), a four-way
 arbiter, a flop RAM and a macro RAM, the record intake, the lane router, a matcher, a Delay_Req scheduler
 with a model of the transmitter, a time-of-day counter, a stamper, a histogram unit, a burst writer behind

@@ -24,7 +24,6 @@ module lh_fifo_sva #(
   logic push;
   logic pop;
   logic [OCC_W-1:0] occ_r;
-  logic [15:0] lfsr_r;
   logic track_r;
   logic [WIDTH-1:0] track_data_r;
   logic [OCC_W-1:0] ahead_r;
@@ -43,34 +42,23 @@ module lh_fifo_sva #(
     end
   end
 
-  // Followed entry, picked by an LFSR and picked again once it leaves
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lfsr_r  <= 16'hACE1;
-      track_r <= 1'b0;
-    end else begin
-      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
-      if (!track_r && push && lfsr_r[0]) begin
-        track_r      <= 1'b1;
-        track_data_r <= i_data;
-        ahead_r      <= occ_r - OCC_W'(pop);
-      end else if (track_r && pop) begin
-        if (ahead_r == '0) begin
-          track_r <= 1'b0;
-        end else begin
-          ahead_r <= ahead_r - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Followed entries seen leaving, for the testbench
-  initial tracked_count = 0;
-  always @(posedge i_clk) begin
-    if (i_rst_n && track_r && pop && ahead_r == '0) begin
-      tracked_count <= tracked_count + 1;
-    end
-  end
+  // Followed entry
+  lh_follow_sva #(
+      .WIDTH(WIDTH),
+      .OCC_W(OCC_W),
+      .SEED (16'hACE1)
+  ) u_follow (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (push),
+      .i_pop          (pop),
+      .i_data         (i_data),
+      .i_occ          (occ_r),
+      .o_track        (track_r),
+      .o_track_data   (track_data_r),
+      .o_ahead        (ahead_r),
+      .o_tracked_count(tracked_count)
+  );
 
   assign track_slot = PTR_W'((OCC_W'(rd_ptr_r) + ahead_r) % OCC_W'(DEPTH));
 

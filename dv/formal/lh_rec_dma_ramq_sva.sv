@@ -30,7 +30,6 @@ module lh_rec_dma_ramq_sva #(
   logic pop;
   logic [OCC_W-1:0] occ_r;
   logic [OCC_W-1:0] near;
-  logic [15:0] lfsr_r;
   logic track_r;
   logic [WIDTH-1:0] track_data_r;
   logic [OCC_W-1:0] ahead_r;
@@ -48,34 +47,23 @@ module lh_rec_dma_ramq_sva #(
     end
   end
 
-  // Followed entry, picked by an LFSR and picked again once it leaves
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lfsr_r  <= 16'h5A3C;
-      track_r <= 1'b0;
-    end else begin
-      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
-      if (!track_r && i_push && lfsr_r[0]) begin
-        track_r      <= 1'b1;
-        track_data_r <= i_data;
-        ahead_r      <= occ_r - OCC_W'(pop);
-      end else if (track_r && pop) begin
-        if (ahead_r == '0) begin
-          track_r <= 1'b0;
-        end else begin
-          ahead_r <= ahead_r - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Followed entries seen leaving, for the testbench
-  initial tracked_count = 0;
-  always @(posedge i_clk) begin
-    if (i_rst_n && track_r && pop && ahead_r == '0) begin
-      tracked_count <= tracked_count + 1;
-    end
-  end
+  // Followed entry
+  lh_follow_sva #(
+      .WIDTH(WIDTH),
+      .OCC_W(OCC_W),
+      .SEED (16'h5A3C)
+  ) u_follow (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push         (i_push),
+      .i_pop          (pop),
+      .i_data         (i_data),
+      .i_occ          (occ_r),
+      .o_track        (track_r),
+      .o_track_data   (track_data_r),
+      .o_ahead        (ahead_r),
+      .o_tracked_count(tracked_count)
+  );
 
   assign near = OCC_W'(pf_count) + OCC_W'(inflight_r);
   assign pf_slot = 2'((3'(pf_rd_ptr) + 3'(ahead_r)) % 3'(PREFETCH));
