@@ -178,6 +178,15 @@ def next_mark(previous, count):
     return (count, crowded)
 
 
+def note_mark(marks, cycle, count):
+    """Follow the counter's mark into `marks`, a list of (first cycle, mark in force). A new entry is added in
+    `cycle` when the raw mark `count` (None while no mark is valid) differs from the mark in force, or when the
+    list is empty."""
+    current = marks[-1][1] if marks else None
+    if not marks or count != (current[0] if current else None):
+        marks.append((cycle, next_mark(current, count)))
+
+
 def _mark_key(mark):
     """A sort key for a mark given as None, a bare count or (count, crowded)."""
     if mark is None:

@@ -2,7 +2,7 @@
 
 from lh_model import records as r
 from lh_model.matcher import (LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, age_threshold, aged_out,
-                              _mark_key, compare_records, next_mark)
+                              _mark_key, compare_records, next_mark, note_mark)
 from lh_model.tod import Ts
 
 
@@ -268,6 +268,22 @@ def test_a_mark_in_another_slot_than_the_one_before_is_not_crowded():
     assert next_mark((19 * 1024 + 1023, True), 20 * 1024) == (20 * 1024, False)
     assert next_mark((20 * 1024, False), 20 * 1024 + 1023) == (20 * 1024 + 1023, True)
     assert next_mark((20 * 1024, False), None) is None
+
+
+def test_note_mark_adds_an_entry_only_when_the_raw_mark_changes():
+    marks = []
+    note_mark(marks, 5, None)
+    note_mark(marks, 6, None)
+    assert marks == [(5, None)]
+    for cycle, count in ((7, 20 * 1024 + 3), (8, 20 * 1024 + 3), (9, 20 * 1024 + 700), (10, 21 * 1024)):
+        note_mark(marks, cycle, count)
+    note_mark(marks, 11, None)
+    note_mark(marks, 12, None)
+    assert marks == [(5, None), (7, (20 * 1024 + 3, False)), (9, (20 * 1024 + 700, True)), (10, (21 * 1024, False)),
+                     (11, None)]
+    first = []
+    note_mark(first, 3, 20 * 1024)
+    assert first == [(3, (20 * 1024, False))]
 
 
 def test_install_slot_straddling_the_mark_leaves_the_flags_open():

@@ -22,7 +22,7 @@ from lh_model import records as r  # noqa: E402
 from lh_model.axi_mem import AxiMemory  # noqa: E402
 from lh_model.frames import build_frame  # noqa: E402
 from lh_model.hist import DUMP_RECORDS, HistConfig, HistModel, parse_dump  # noqa: E402
-from lh_model.matcher import LINE_A, LINE_B, MatcherModel, MatchMsg, compare_records, next_mark  # noqa: E402
+from lh_model.matcher import LINE_A, LINE_B, MatcherModel, MatchMsg, compare_records, note_mark  # noqa: E402
 from lh_model.recwriter import Accounting, BusHistory, RingModel, check_completion  # noqa: E402
 from lh_model.tod import Ts  # noqa: E402
 
@@ -373,13 +373,11 @@ class RecBench:
             elapsed = self.env.tod.elapsed(edge - 1)
             if edge % 16 == 0:
                 self.count_log[edge] = elapsed.count
-            raw = elapsed.mark if elapsed.mark_valid else None
-            if raw != (self.mark_log[-1][1] or (None,))[0]:
-                self.mark_log.append((edge, next_mark(self.mark_log[-1][1], raw)))
+            note_mark(self.mark_log, edge, elapsed.mark if elapsed.mark_valid else None)
             if self.csr_bvalid_prev == 0 and _value(self.dut.csr_bvalid) == 1:
                 self.bvalid_rises.append(edge - 1)
-        elif self.mark_log[-1][1] is not None:
-            self.mark_log.append((edge, None))
+        else:
+            note_mark(self.mark_log, edge, None)
         self.csr_bvalid_prev = _value(self.dut.csr_bvalid)
         for lane in range(4):
             if not self.env.rst_low(edge - 1) and not self.env.rst_low(edge - 2) and \

@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "rec"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "ptp"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from lh_model.matcher import MatcherModel, ScrubFollower, age_threshold, next_mark  # noqa: E402
+from lh_model.matcher import MatcherModel, ScrubFollower, age_threshold, note_mark  # noqa: E402
 from lh_model.servo import Meas, Servo, ServoCfg  # noqa: E402
 from lh_model.tod import Ts  # noqa: E402
 
@@ -272,13 +272,11 @@ class ElapsedWatch:
         if (count, mark_valid, mark_raw) != (want.count, int(want.mark_valid), want.mark):
             self.error(f"elapsed in cycle {cycle}: count {count} mark {mark_raw} valid {mark_valid}, model count "
                        f"{want.count} mark {want.mark} valid {int(want.mark_valid)}")
-        raw = mark_raw if mark_valid else None
         if self.first is None:
             self.first = cycle
             self.counts = array("q")
-            self.marks = [(cycle, next_mark(None, raw))]
-        elif raw != (self.marks[-1][1] or (None,))[0]:
-            self.marks.append((cycle, next_mark(self.marks[-1][1], raw)))
+            self.marks = []
+        note_mark(self.marks, cycle, mark_raw if mark_valid else None)
         self.counts.append(count)
 
     def count_at(self, cycle):
