@@ -98,6 +98,11 @@ Weaknesses
   side of a slot boundary beside a step's mark, because it knows lookup cycles only to about six cycles. For those
   records the histogram check takes the skew from the record. The ``stress`` suite does not read the elapsed count
   and leaves both flags open for every record whose first message came up to one slot after a step.
+* The record bench of the ``rec`` and ``rec_long`` suites follows the counter's mark, but none of its tests that
+  were tried depends on it. ``rec:test_match.test_set_while_pending`` still passes on a copy of the tree whose model
+  never takes a valid mark, because the epoch alone marks its pending entries not exact. At the top, the records
+  judged by the mark are those of the system bench (its step cases and its lock case), and the matcher's testbench
+  and the model's own tests check the mark too.
 * The step cases run at seed 1 only. The wrap of the 12-bit slot count, the age-out clamp and 16 steps or sets
   while an entry waits are tested in the matcher's testbench and the model's own tests, not at the top.
 * Since steps no longer age the table, no top-level case makes both scrubbers retire behind line-rate lookups while
