@@ -489,6 +489,19 @@ class RecBench:
                 self.problem(f"histogram {feed} dump {k // DUMP_RECORDS}: {err}")
         return dumps
 
+    def check_samples_in_dumps(self, feed, expected):
+        """Every sample of the expected records lands in one of the feed's dumps, whatever happened to the records.
+        Returns the dumps."""
+        model = HistModel(feed)
+        for exp in expected:
+            model.sample(*exp.sample)
+        dumps = self.hist_dumps(feed)
+        lat = [sum(d["lat"][b] for d in dumps) for b in range(64)]
+        skew = [sum(d["skew"][b] for d in dumps) for b in range(64)]
+        if lat != model.lat.counts or skew != model.skew.counts:
+            self.problem(f"feed {feed}: histogram dumps differ from the model's samples")
+        return dumps
+
     def check_hist(self, feed, samples, config=None, first_index=0):
         """Every dump must hold exactly the samples of a contiguous run of the feed's records, in order, and
         all dumps together every sample. `samples` lists the histogram samples in the order the records left."""

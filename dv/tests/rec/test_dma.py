@@ -5,7 +5,6 @@ delivered plus records reported lost equal records produced."""
 import cocotb
 from rec_env import RecBench, conclude, ring_reset, traffic
 
-from lh_model.hist import HistModel
 from lh_model.matcher import LINE_A, LINE_B
 from lh_model.recwriter import ST_BAD, ST_DONE, ST_ERROR, ST_LOSS, ST_RESET, ST_TIMEOUT, RingModel
 
@@ -71,15 +70,7 @@ async def test_full_ring_with_snapshot(dut):
     for feed in range(2):
         if counts["drop"][feed] != bench.acc.reported[feed]:
             bench.problem(f"feed {feed}: cnt_drop {counts['drop'][feed]} != reported {bench.acc.reported[feed]}")
-        # every sample lands in one of the dumps, whatever happened to the records
-        model = HistModel(feed)
-        for exp in out[feed][0]:
-            model.sample(*exp.sample)
-        dumps = bench.hist_dumps(feed)
-        lat = [sum(d["lat"][b] for d in dumps) for b in range(64)]
-        skew = [sum(d["skew"][b] for d in dumps) for b in range(64)]
-        if lat != model.lat.counts or skew != model.skew.counts:
-            bench.problem(f"feed {feed}: histogram dumps differ from the model's samples")
+        dumps = bench.check_samples_in_dumps(feed, out[feed][0])
         if len(dumps) != 3:
             bench.problem(f"feed {feed}: {len(dumps)} dumps, expected 3")
     with_loss = [c for c in bench.completions if c.status & ST_LOSS]

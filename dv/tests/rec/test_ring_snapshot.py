@@ -17,7 +17,7 @@ from hist_snap import CSR_PULSE, SnapTimes
 from rec_env import RecBench, _value, conclude
 
 from lh_model import records as r
-from lh_model.hist import DUMP_RECORDS, HistModel
+from lh_model.hist import DUMP_RECORDS
 from lh_model.matcher import LINE_A, LINE_B
 from lh_model.recwriter import MATCH_SOURCES
 
@@ -143,14 +143,7 @@ async def run(dut, offset=None):
         if len(hist) != requests * DUMP_RECORDS or counts["lost"][r.SRC_HIST0 + feed]:
             bench.problem(f"histogram {feed}: {len(hist)} records for {requests} snapshots, "
                           f"{counts['lost'][r.SRC_HIST0 + feed]} lost")
-        model = HistModel(feed)
-        for exp in out[feed][0]:
-            model.sample(*exp.sample)
-        dumps = bench.hist_dumps(feed)
-        lat = [sum(d["lat"][b] for d in dumps) for b in range(64)]
-        skew = [sum(d["skew"][b] for d in dumps) for b in range(64)]
-        if lat != model.lat.counts or skew != model.skew.counts:
-            bench.problem(f"feed {feed}: histogram dumps differ from the model's samples")
+        bench.check_samples_in_dumps(feed, out[feed][0])
     dut._log.info(f"run with offset {offset}: first drop {None if drop is None else drop - start}, snapshot "
                   f"{None if snap is None else snap - start}, interrupt {irq_rise[:1]}, drops {counts['drop']}, "
                   f"lost {counts['lost']}, loss records {counts['CNT_LOSS_RECORDS']}")
