@@ -181,6 +181,10 @@ class AxiMem:
         self.r_drive = None
         if self.r_q and self.r_q[0][0] <= cycle:
             self.r_drive = self.r_q[0]
+        self.drive_r(dut)
+
+    def drive_r(self, dut):
+        """R from r_drive, with random data and response while RVALID is low."""
         dut.axi_rvalid.value = int(self.r_drive is not None)
         dut.axi_rid.value = 0
         if self.r_drive:
@@ -627,3 +631,9 @@ class Env:
                 if s >= 2 and strict_gaps and gap:
                     raise TbError(f"histogram source {s} lost {gap} records")
                 prev = seq
+
+
+async def enable(env, buffers):
+    env.ring.post(buffers)
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")

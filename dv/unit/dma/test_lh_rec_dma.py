@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from dma_env import (ERROR, RESETTING, RUNNING, ST_BAD, ST_DONE, ST_ERROR, ST_RESET, ST_TIMEOUT,
-                     STOPPED, RESP_OKAY, RESP_SLVERR, Env, MatcherSource, TbError)
+                     STOPPED, RESP_OKAY, RESP_SLVERR, Env, MatcherSource, TbError, enable)
 
 
 def seed_of(dut, salt):
@@ -24,12 +24,6 @@ async def start(dut, salt, **kw):
     cocotb.start_soon(env.run())
     await env.hard_reset(10)
     return env
-
-
-async def enable(env, buffers):
-    env.ring.post(buffers)
-    env.set_cfg(enable=1)
-    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
 
 
 async def ring_reset_and_wait(env, limit=20000):

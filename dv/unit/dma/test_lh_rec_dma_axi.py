@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from dma_env import (DESC_BYTES, ERROR, N_SRC, REC_LOSS, RESP_OKAY, RESP_SLVERR, RUNNING, RESETTING, ST_BAD,
-                     ST_DONE, ST_ERROR, STOPPED, AxiMem, Env, Ring, TbError)
+                     ST_DONE, ST_ERROR, STOPPED, AxiMem, Env, Ring, TbError, enable)
 
 RESP_DECERR = 3
 STRB_DATA = (1 << 32) - 1
@@ -140,15 +140,7 @@ class StressMem(AxiMem):
         self.r_drive = None
         if self.r_q and self.r_q[0][0] <= cycle and not r_hold and (force or self.r_valid.next()):
             self.r_drive = self.r_q[0]
-        dut.axi_rvalid.value = int(self.r_drive is not None)
-        dut.axi_rid.value = 0
-        if self.r_drive:
-            dut.axi_rdata.value = self.r_drive[1]
-            dut.axi_rresp.value = self.r_drive[2]
-        else:
-            dut.axi_rdata.value = self.rng.getrandbits(256)
-            dut.axi_rresp.value = self.rng.getrandbits(2)
-        dut.axi_rlast.value = 1
+        self.drive_r(dut)
 
     # sample
     def sample(self, dut, cycle):
@@ -452,12 +444,6 @@ async def start(dut, salt, log2=3, cfg_log2=None, watchdog=60000, tail_noise=Fal
     cocotb.start_soon(env.run())
     await env.hard_reset(10)
     return env
-
-
-async def enable(env, buffers):
-    env.ring.post(buffers)
-    env.set_cfg(enable=1)
-    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
 
 
 def pulse_ring_reset(env):
