@@ -19,18 +19,9 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 mkdir -p "$root/$out"
 out=$(cd "$root/$out" && pwd)
-# Macro models with their unknown-value checks taken as false, as run.sh writes them
+# Macro models for the prover, copied into each copy below
 models=$root/build/formal/models
-mkdir -p "$models"
-for model in "$root"/dv/models/fakeregfile_*.sv; do
-  temporary=$(mktemp "$models/.model.XXXXXX")
-  sed 's/\$isunknown([A-Za-z_]*)/1'"'"'b0/g' "$model" > "$temporary"
-  mv "$temporary" "$models/$(basename "$model")"
-done
-if grep -q '\$isunknown' "$models"/*.sv; then
-  echo "planted: a macro model kept an unknown-value check the prover cannot read" >&2
-  exit 1
-fi
+"$here/prover_models.sh" "$models"
 
 caught=0
 missed=0

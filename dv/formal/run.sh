@@ -29,19 +29,8 @@ for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found" >&2; exit 1; }
 done
 
-# The prover is two-valued, so the macro models are read with their unknown-value checks taken as false.
-# They go where the .sby files name them, written through a temporary file, because proofs run side by side.
-models=$root/build/formal/models
-mkdir -p "$models"
-for model in "$root"/dv/models/fakeregfile_*.sv; do
-  temporary=$(mktemp "$models/.model.XXXXXX")
-  sed 's/\$isunknown([A-Za-z_]*)/1'"'"'b0/g' "$model" > "$temporary"
-  mv "$temporary" "$models/$(basename "$model")"
-done
-if grep -q '\$isunknown' "$models"/*.sv; then
-  echo "formal: a macro model kept an unknown-value check the prover cannot read" >&2
-  exit 1
-fi
+# Macro models for the prover, where the .sby files name them
+"$here/prover_models.sh" "$root/build/formal/models"
 
 # Tasks of a proof less those named in --skip
 run_tasks() {
