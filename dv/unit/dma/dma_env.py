@@ -330,8 +330,15 @@ class Ring:
     def free_slots(self):
         return self.size - 1 - len(self.posted)
 
+    def write_desc(self, baddr, blen, irq):
+        """One descriptor at the tail, which moves on; the tail register is left to the caller."""
+        raw = (baddr.to_bytes(8, "little") + blen.to_bytes(4, "little")
+               + int(irq).to_bytes(4, "little") + bytes(16))
+        self.env.mem.write_bytes(self.desc_addr(self.tail), raw)
+        self.posted[self.tail] = (baddr, blen, int(irq))
+        self.tail = (self.tail + 1) % self.size
+
     def post(self, n, addr=None, length=None, irq=False):
-        mem = self.env.mem
         for _ in range(n):
             assert self.free_slots() > 0
             if addr is None:
@@ -340,11 +347,7 @@ class Ring:
                 self.next_buf += (blen + 0xFFF) & ~0xFFF
             else:
                 baddr, blen = addr, length
-            raw = (baddr.to_bytes(8, "little") + blen.to_bytes(4, "little")
-                   + int(irq).to_bytes(4, "little") + bytes(16))
-            mem.write_bytes(self.desc_addr(self.tail), raw)
-            self.posted[self.tail] = (baddr, blen, int(irq))
-            self.tail = (self.tail + 1) % self.size
+            self.write_desc(baddr, blen, irq)
         self.env.tail_write(self.tail)
 
     def reap(self):

@@ -402,7 +402,6 @@ class RaggedRing(Ring):
 
     def post(self, n, addr=None, length=None, irq=False):
         rng = self.env.rng
-        mem = self.env.mem
         for _ in range(n):
             assert self.free_slots() > 0
             if addr is None:
@@ -411,11 +410,7 @@ class RaggedRing(Ring):
                 self.next_buf = (baddr + blen + 0xFFF) & ~0xFFF
             else:
                 baddr, blen = addr, length
-            raw = (baddr.to_bytes(8, "little") + blen.to_bytes(4, "little")
-                   + int(irq).to_bytes(4, "little") + bytes(16))
-            mem.write_bytes(self.desc_addr(self.tail), raw)
-            self.posted[self.tail] = (baddr, blen, int(irq))
-            self.tail = (self.tail + 1) % self.size
+            self.write_desc(baddr, blen, irq)
         noise = rng.getrandbits(16) << self.log2 if self.tail_noise else 0
         self.env.tail_write((self.tail | noise) & 0xFFFF)
 
