@@ -875,12 +875,12 @@ its checker moves to another bin and histogram at every reset, and half of the s
 followed bin so that it sees updates back to back. The test keeps its own scoreboards of the FIFOs and the
 lane router, and at the end checks that each checker followed at least ten items through, so that no
 assertion passed only for want of traffic. The matcher's age rule is the exception. Its traffic is flushed or
-resynced every few hundred cycles, so scrub visits find a pending entry only a few times a run (9 and 19 at
-seeds 1 and 2) and never one old enough to retire. The test logs those counts without a minimum, and the
-same rule is checked with both outcomes by the matcher's own assertions in its unit tests. The matcher's
-elapsed input carries a new mark with a chance of 0.6% in each cycle, so that about half of the marks follow
-one in the same slot (36 of 68 at seed 1, 25 of 57 at seed 2), and the closing check asks for ten new marks
-of each kind.
+resynced every few hundred cycles, so scrub visits find a pending entry only a few times a run (2 and 6 at
+seeds 1 and 2 in ``make formal-sim``) and never one old enough to retire. The test logs those counts without a
+minimum, and the same rule is checked with both outcomes by the matcher's own assertions in its unit tests.
+The matcher's elapsed input carries a new mark with a chance of 0.6% in each cycle, so that about half of the
+marks follow one in the same slot (36 of 68 at seed 1, 25 of 57 at seed 2), and the closing check asks for ten
+new marks of each kind.
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 The harness also holds a completion unit behind a second burst writer and record FIFO. Its log has the
