@@ -108,6 +108,7 @@ module tb_lh_ptp_engine;
   int unsigned meet_resp_timeout;
   int unsigned meet_done_due;
   int unsigned meet_done_timeout;
+  int unsigned meet_resp_done;
   int unsigned expire_cycle;
 
   initial begin
@@ -116,6 +117,7 @@ module tb_lh_ptp_engine;
     meet_resp_timeout = 0;
     meet_done_due = 0;
     meet_done_timeout = 0;
+    meet_resp_done = 0;
     expire_cycle = 0;
   end
 
@@ -126,9 +128,16 @@ module tb_lh_ptp_engine;
       if (dut.u_dreq.i_resp_accept && dut.u_dreq.timeout_hit) meet_resp_timeout <= meet_resp_timeout + 1;
       if (dut.u_dreq.done_match && dut.u_dreq.timer_out) meet_done_due <= meet_done_due + 1;
       if (dut.u_dreq.done_match && dut.u_dreq.timeout_hit) meet_done_timeout <= meet_done_timeout + 1;
+      if (dut.u_rx.deciding && dut.u_rx.flags_r.is_resp && dut.u_dreq.done_match) begin
+        meet_resp_done <= meet_resp_done + 1;
+      end
       if (dut.u_dreq.expire) expire_cycle <= cycles;
     end
   end
+
+  // Delay mask of the message last compared
+  logic [31:0] sync_mask;
+  assign sync_mask = dut.u_rx.o_sync_mask;
 
   // Cycle watchdog over the whole run
   initial cycles = 0;

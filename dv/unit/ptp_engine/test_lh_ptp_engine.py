@@ -37,6 +37,7 @@ CNT_NAMES = [
     "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN", "EPOCH_SYNC",
     "EPOCH_DELAY", "RANGE",
 ]
+DISCARD_NAMES = CNT_NAMES[CNT_NAMES.index("DOMAIN"):]
 TS_FIELDS = [("sec", 48), ("ns", 32), ("subns", 16)]
 LAST_LAYOUT = ([("t1_" + n, w) for n, w in TS_FIELDS] + [("t2_" + n, w) for n, w in TS_FIELDS]
                + [("t3_" + n, w) for n, w in TS_FIELDS] + [("t4_" + n, w) for n, w in TS_FIELDS]
@@ -133,6 +134,8 @@ class Env:
         self.tx_ok = True
         self.tx_t3 = (100, 0, 0)
         self.tx_t3_epoch = 0
+        # Status of the cycle before, for the event pulses
+        self.prev_sts = None
 
     def drive_idle(self):
         dut = self.dut
@@ -161,10 +164,19 @@ class Env:
         self.dut.rst_n.value = 1
         self.tx_busy_until = -1
         self.tx_pending = None
+        self.prev_sts = None
 
     def read(self):
         dut = self.dut
         self.sts = unpack(STS_LAYOUT, int(dut.sts_flat.value))
+        # Each event pulse rises with the counters it stands for, in every cycle
+        if self.prev_sts is not None:
+            moved = [name for name in CNT_NAMES if self.sts["cnt_" + name] != self.prev_sts["cnt_" + name]]
+            discard = any(name in DISCARD_NAMES for name in moved)
+            lost = any(name in ("DREQ_LOST", "DREQ_ABANDONED") for name in moved)
+            assert (self.sts["evt_discard"], self.sts["evt_dreq_lost"]) == (int(discard), int(lost)), \
+                f"cycle {self.cycle}: events {self.sts['evt_discard']}, {self.sts['evt_dreq_lost']} with {moved}"
+        self.prev_sts = self.sts
         if int(dut.meas_valid.value):
             entry = unpack(MEAS_LAYOUT, int(dut.meas_flat.value))
             entry["cycle"] = self.cycle
@@ -670,7 +682,8 @@ async def test_resp_meets_due(dut):
     assert_met(dut, before, meet_resp_due=1)
 
 
-MEETINGS = ("meet_restart_decide", "meet_resp_due", "meet_resp_timeout", "meet_done_due", "meet_done_timeout")
+MEETINGS = ("meet_restart_decide", "meet_resp_due", "meet_resp_timeout", "meet_done_due", "meet_done_timeout",
+            "meet_resp_done")
 
 
 def meetings(dut):
@@ -856,3 +869,217 @@ async def test_sent_meets_due(dut):
     assert env.sts["dreq_state"] != 3
     await env.sent(delay_resp(0, (0, 100)))
     assert_counts(env, DELAY_RESP=0, RESP_UNKNOWN=1)
+
+
+@cocotb.test()
+async def test_range_errors(dut):
+    """A correction sum of one second or more, a sum that overflows 64 bits, a t1 before time zero and an sm across
+    more than one second are range errors, each counted once with evt_discard, with no measurement or exchange."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    second = units(1, 0)
+    env.tx_t3 = (100, 0, 0)
+    await env.send(sync(1, (10, 0), (10, 5, 0), correction=second - 1))
+    env.cfg["dreq_every"] = 0
+    await env.send(sync(2, (10, 0), (11, 0, 0), correction=second))
+    await env.send(sync(3, (10, 0), (9, 0, 0), correction=-second))
+    await env.send(sync(4, (0, 5), (0, 10, 0), correction=-6 * SUBNS))
+    # Both corrections at the top of the range wrap to -2 subns, which only the overflow test catches
+    top = (1 << 63) - 1
+    await env.send(sync(5, (10, 0), (10, 5, 0), two_step=True, correction=top))
+    await env.send(follow_up(5, (10, 0), correction=top))
+    await env.settle()
+    assert [meas["seq_id"] for meas in env.meas] == [1]
+    assert env.meas[0]["ms"] == units(10, 5) - (units(10, 0) + second - 1)
+    assert_only(env, SYNC=5, FOLLOW_UP=1, MEAS=1, RANGE=4, DREQ=1)
+
+    # t4 two seconds after t3
+    assert env.sts["dreq_state"] == 3
+    await env.send(delay_resp(0, (102, 0)))
+    await env.settle()
+    assert env.sts["exchange_pending"] == 0 and env.sts["dreq_state"] == 0
+    assert_only(env, SYNC=5, FOLLOW_UP=1, MEAS=1, RANGE=5, DREQ=1, DELAY_RESP=1)
+    await env.send(sync(6, (10, 0), (10, 5, 0)))
+    await env.settle()
+    assert (env.meas[-1]["sm_fresh"], env.meas[-1]["sm"]) == (0, 0)
+
+
+@cocotb.test()
+async def test_resp_meets_done(dut):
+    """A Delay_Resp decided in the cycle the transmitter reports t3 for its request sees the request still SENT, so
+    it is unknown, and the request waits in TIMED for the next response."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = None
+    env.tx_t3 = (0, 50, 0)
+    before = meetings(dut)
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + 8)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 2
+    # A message in cycle r is decided in r + 3, the cycle of the report
+    env.tx_done_at = env.tx_busy_until = env.cycle + 3
+    await env.tick(delay_resp(0, (0, 100)))
+    await env.idle(6)
+    assert_met(dut, before, meet_resp_done=1)
+    assert env.sts["dreq_state"] == 3
+    assert_only(env, SYNC=1, MEAS=1, DREQ=1, RESP_UNKNOWN=1)
+    await env.send(delay_resp(0, (0, 100)))
+    await env.settle()
+    assert env.sts["dreq_state"] == 0 and env.sts["exchange_pending"] == 1
+    assert_only(env, SYNC=1, MEAS=1, DREQ=1, RESP_UNKNOWN=1, DELAY_RESP=1)
+
+
+@cocotb.test()
+async def test_coarse_keeps_exchange(dut):
+    """A coarse measurement leaves the pending exchange in place, and the next normal one carries it fresh."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (100, 10, 0)
+    await env.send(sync(1, (100, 0), (100, 5, 0)))
+    env.cfg["dreq_every"] = 0
+    await env.idle(0x10 + 12)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 3
+    await env.send(delay_resp(0, (100, 400)))
+    await env.settle()
+    assert env.sts["exchange_pending"] == 1
+    await env.send(sync(2, (50, 0), (100, 0, 0)))
+    await env.settle()
+    assert env.meas[-1]["coarse"] == 1 and env.sts["exchange_pending"] == 1
+    await env.send(sync(3, (100, 1000), (100, 3000, 0)))
+    await env.settle()
+    meas = env.meas[-1]
+    sm = units(100, 400) - units(100, 10)
+    assert (meas["coarse"], meas["sm_fresh"], meas["sm"], meas["sm_seq_id"]) == (0, 1, sm, 1)
+    assert env.sts["exchange_pending"] == 0
+    assert_only(env, SYNC=3, DELAY_RESP=1, MEAS=3, COARSE=1, DREQ=1)
+
+
+@cocotb.test()
+async def test_newer_exchange_replaces(dut):
+    """Two exchanges before a measurement: the newer replaces the pending one and the measurement carries it."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (0, 50, 0)
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(0x10 + 12)
+    assert env.sts["dreq_state"] == 3
+    await env.send(delay_resp(0, (0, 100)))
+    await env.settle()
+    assert env.sts["exchange_pending"] == 1
+    env.tx_t3 = (0, 60, 0)
+    await env.send(sync(2, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(lfsr_step(0x10) + 12)
+    assert env.sts["dreq_state"] == 3
+    await env.send(delay_resp(1, (0, 200)))
+    await env.settle()
+    await env.send(follow_up(2, (0, 0)))
+    await env.settle()
+    assert len(env.meas) == 1
+    meas = env.meas[0]
+    assert (meas["sm_fresh"], meas["sm"], meas["sm_seq_id"], meas["ms"]) == (1, 140 * SUBNS, 2, 10 * SUBNS)
+    assert env.sts["exchange_pending"] == 0
+    assert_only(env, SYNC=2, SYNC_NO_FUP=1, FOLLOW_UP=1, DELAY_RESP=2, MEAS=1, DREQ=2)
+
+
+@cocotb.test()
+async def test_pending_sync_replaced_across_step(dut):
+    """Sync n + 1 replaces pending Sync n with a step between them: n is counted without its Follow_Up, and n + 1
+    pends with its own epoch, so its Follow_Up gives a measurement in that epoch."""
+    env = await start(dut, dreq_every=0)
+    await env.send(sync(1, (0, 0), (5, 10, 0), two_step=True))
+    env.epoch = 1
+    await env.idle(4)
+    await env.send(sync(2, (0, 0), (5, 20, 0), two_step=True, sof_epoch=1))
+    await env.send(follow_up(1, (5, 0)))
+    await env.send(follow_up(2, (5, 0)))
+    await env.settle()
+    assert len(env.meas) == 1
+    meas = env.meas[0]
+    assert (meas["seq_id"], meas["epoch"], meas["ms"]) == (2, 1, 20 * SUBNS)
+    assert_only(env, SYNC=2, SYNC_NO_FUP=1, FUP_NO_SYNC=1, FOLLOW_UP=1, MEAS=1)
+
+
+@cocotb.test()
+async def test_enable_low(dut):
+    """While enable is low the engine takes no message, requests nothing and ignores the transmitter, the counters
+    keep their values, and with enable high again it starts as after a restart."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = None
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(0x10 + 8)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 2 and env.sts["sync_pending"] == 1
+    env.cfg["enable"] = 0
+    await env.tick()
+    env.tx_done_at = env.tx_busy_until = env.cycle + 2
+    await env.send(follow_up(1, (0, 0)))
+    await env.send(sync(2, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + 20)
+    assert len(env.requests) == 1 and env.meas == []
+    assert (env.sts["dreq_state"], env.sts["sync_pending"], env.sts["dreq_armed"], env.sts["dreq_due"]) == (0, 0, 0, 0)
+    assert_only(env, SYNC=1, DREQ=1)
+    env.cfg["enable"] = 1
+    await env.idle(2)
+    start_cycle = env.cycle
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + 10)
+    assert len(env.meas) == 1
+    # The LFSR starts again from the seed
+    assert env.requests[1] == start_cycle + 5 + 0x10, (env.requests, start_cycle)
+    assert_only(env, SYNC=2, DREQ=2, MEAS=1)
+
+
+@cocotb.test()
+async def test_delay_mask_bounds(dut):
+    """The delay mask is 2^k - 1 with k = 28 + L held to 0..32, at both ends and across them."""
+    env = await start(dut, dreq_every=0)
+    cases = ((-128, 0), (-29, 0), (-28, 0), (-27, 1), (-16, 12), (0, 28), (3, 31), (4, 32), (5, 32), (127, 32))
+    for seq, (log_interval, k) in enumerate(cases):
+        await env.sent(sync(seq, (0, 0), (0, 10, 0), log_interval=log_interval))
+        mask = int(dut.sync_mask.value)
+        assert mask == (1 << k) - 1, f"L {log_interval}: mask {mask:#x}, expected k = {k}"
+    await env.settle()
+    assert_only(env, SYNC=len(cases), MEAS=len(cases))
+
+
+@cocotb.test()
+async def test_learn_and_sequence_bounds(dut):
+    """A Sync with a bad SOF still teaches the master. Across the 16-bit wrap a sequenceId 0x7FFF ahead is new, one
+    0x8000 ahead is stale and the same one is a duplicate."""
+    env = await start(dut, learn=1, dreq_every=0)
+    await env.tick(restart=True)
+    await env.idle(2)
+    first = 0xFFF0
+    await env.sent(sync(first, (0, 0), (0, 10, 0), sof_ok=0, src_port=OTHER_MASTER))
+    assert env.sts["master_learned"] == 1 and env.sts["master_port"] == OTHER_MASTER
+    assert_only(env, SOF_BAD=1)
+    await env.sent(sync(first, (0, 0), (0, 10, 0)))
+    await env.sent(sync(first, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    ahead = (first + 0x7FFF) & 0xFFFF
+    await env.sent(sync(ahead, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.sent(sync((ahead + 0x8000) & 0xFFFF, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.sent(sync(ahead, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.settle()
+    assert [meas["seq_id"] for meas in env.meas] == [first, ahead]
+    assert_only(env, SOF_BAD=1, MASTER=1, SYNC=2, MEAS=2, STALE=1, DUPLICATE=1)
+
+
+@cocotb.test()
+async def test_restart_meets_result(dut):
+    """A restart in the cycle a measurement leaves the arithmetic pipeline drops it with no count and no status
+    change, and one a cycle later finds the measurement already out and counted."""
+    for offset, seen in ((12, 0), (13, 1)):
+        env = await start(dut, dreq_every=0)
+        start_cycle = env.cycle
+        await env.tick(sync(1, (0, 0), (0, 10, 0)))
+        await env.idle(start_cycle + offset - env.cycle)
+        await env.tick(restart=True)
+        await env.settle()
+        assert len(env.meas) == seen, f"restart at m + {offset}: {len(env.meas)} measurements"
+        assert_only(env, SYNC=1, MEAS=seen)
+        assert env.sts["seq_id"] == seen
