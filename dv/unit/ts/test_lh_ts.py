@@ -341,3 +341,36 @@ async def test_second_rollover(dut):
     negatives = sum(model.negatives for model in bench.rx_models)
     dut._log.info("rollover: %s, negative SOF times %d", stamp_summary(bench), negatives)
     assert negatives > 0
+
+
+@cocotb.test()
+async def test_event_meets_table_write(dut):
+    """An event in the cycle of its frame's table write reads the entry as it was before the write, and one a cycle
+    later reads the frame's own entry. Before the table has wrapped the old entry is invalid, after it the entry of
+    the frame 64 tags earlier is stale."""
+    bench = StampBench(dut, seed_for(10), max_cycles=3_000)
+    rng = bench.rng
+    random_config(bench)
+    await bench.reset()
+    # Cycles from the tag to the event: the tag shows in c + 1 and the table write is in c + 3
+    delays = {0: 2, 1: 3, 66: 1, 67: 2, 68: 3}
+    seqs = {}
+    tag_cycles = {}
+
+    def on_tag(port, tag, cycle):
+        if port == 0 and tag in delays:
+            tag_cycles[tag] = cycle
+            seqs[tag] = bench.next_seq()
+            bench.handlers[0].add(tag, 100, 0, seqs[tag], 1, cycle + delays[tag])
+
+    bench.on_tag = on_tag
+    for _ in range(70):
+        bench.ports[0].add_frame(beats=1, lane=rng.randrange(16), gap=4)
+    await bench.drain()
+    flags = {tag: bench.stamps[seqs[tag]]["flags"] for tag in delays}
+    assert flags == {0: FLAG_SOF_BAD, 1: 0, 66: FLAG_STALE, 67: FLAG_STALE, 68: 0}, flags
+    # Each event was taken in the cycle it aimed at
+    for tag, delay in delays.items():
+        assert bench.accept_cycle[seqs[tag]] == tag_cycles[tag] + delay, tag
+    bench.check_all_delivered()
+    bench.check_counters()
