@@ -1083,3 +1083,41 @@ async def test_restart_meets_result(dut):
         assert len(env.meas) == seen, f"restart at m + {offset}: {len(env.meas)} measurements"
         assert_only(env, SYNC=1, MEAS=seen)
         assert env.sts["seq_id"] == seen
+
+
+@cocotb.test()
+async def test_reset_clears_status(dut):
+    """A one-cycle reset with a master learned, a Sync pending, an exchange pending and a current one, and the timer
+    armed leaves every status field, counter and last-measurement word at zero, and the LFSR at its reset seed."""
+    env = await start(dut, learn=1, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (0, 50, 0)
+    await env.send(sync(1, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.idle(0x10 + 12)
+    await env.send(delay_resp(0, (0, 100), src_port=OTHER_MASTER))
+    await env.settle()
+    await env.send(sync(2, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.idle(lfsr_step(0x10) + 12)
+    await env.send(delay_resp(1, (0, 120), src_port=OTHER_MASTER))
+    await env.settle()
+    await env.send(sync(3, (0, 0), (0, 10, 0), two_step=True, src_port=OTHER_MASTER))
+    await env.idle(4)
+    sts = env.sts
+    assert (sts["master_learned"], sts["sync_pending"], sts["exchange_pending"], sts["dreq_armed"]) == (1, 1, 1, 1)
+    assert env.meas[-1]["last"]["t3_ns"] == 50
+    await env.reset(cycles=1)
+    await env.tick()
+    wrong = {name: value for name, value in env.sts.items() if value != 0}
+    assert not wrong, f"status after reset: {wrong}"
+
+    # The next Sync is learned afresh, carries no exchange, and arms the reset seed's delay
+    start_cycle = env.cycle
+    await env.send(sync(4, (0, 0), (0, 10, 0)))
+    await env.settle()
+    meas = env.meas[-1]
+    assert (meas["seq_id"], meas["sm"], meas["sm_seq_id"], meas["sm_fresh"]) == (4, 0, 0, 0)
+    assert env.sts["master_port"] == MASTER
+    delay = LFSR_SEED_DEFAULT & 0xFFF
+    await env.idle(start_cycle + 5 + delay + 2 - env.cycle)
+    assert env.requests[-1] == start_cycle + 5 + delay, (env.requests, start_cycle)
