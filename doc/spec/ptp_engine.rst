@@ -195,7 +195,9 @@ completes t1 at once: t1 = originTimestamp + correctionField.
 
 When a t1 is complete (at an accepted one-step Sync or Follow_Up), the t2 epoch (the Sync's ``sof_epoch``) is
 compared with the bus epoch in that cycle. If they differ, a step happened between the Sync's arrival and now, so
-the measurement is discarded and counted in ``EPOCH_SYNC``. The Sync and Follow_Up stay accepted.
+the measurement is discarded and counted in ``EPOCH_SYNC``. The Sync and Follow_Up stay accepted. The bus epoch of
+the decision cycle is the engine's registered copy, so a step that first shows on ``i_tod`` in that cycle is seen
+from the next one.
 
 Times
 -----

@@ -1121,3 +1121,18 @@ async def test_reset_clears_status(dut):
     delay = LFSR_SEED_DEFAULT & 0xFFF
     await env.idle(start_cycle + 5 + delay + 2 - env.cycle)
     assert env.requests[-1] == start_cycle + 5 + delay, (env.requests, start_cycle)
+
+
+@cocotb.test()
+async def test_epoch_in_decision_cycle(dut):
+    """The bus epoch of a decision is the engine's registered copy: a step that reaches i_tod in the cycle a one-step
+    Sync is decided leaves its measurement, and one that reaches it a cycle earlier discards it."""
+    for lead, discarded in ((0, 0), (1, 1)):
+        env = await start(dut, dreq_every=0)
+        start_cycle = env.cycle
+        await env.tick(sync(1, (0, 0), (0, 10, 0)))
+        await env.idle(start_cycle + 3 - lead - env.cycle)
+        env.epoch = 1
+        await env.settle()
+        assert len(env.meas) == 1 - discarded, f"step {lead} cycles before the decision"
+        assert_only(env, SYNC=1, MEAS=1 - discarded, EPOCH_SYNC=discarded)
