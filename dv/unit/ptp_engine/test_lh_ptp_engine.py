@@ -1136,3 +1136,18 @@ async def test_epoch_in_decision_cycle(dut):
         await env.settle()
         assert len(env.meas) == 1 - discarded, f"step {lead} cycles before the decision"
         assert_only(env, SYNC=1, MEAS=1 - discarded, EPOCH_SYNC=discarded)
+
+
+@cocotb.test()
+async def test_counter_timing(dut):
+    """A message in cycle m moves its counter in cycle m + 5, for an acceptance and for a discard."""
+    env = await start(dut, dreq_every=0)
+    for msg, name in ((sync(1, (0, 0), (0, 10, 0)), "SYNC"), (sync(2, (0, 0), (0, 10, 0), domain=9), "DOMAIN")):
+        start_cycle = env.cycle
+        await env.tick(msg)
+        seen = []
+        for _ in range(8):
+            await env.tick()
+            seen.append(env.count(name))
+        # seen[i] is the count in cycle m + 1 + i
+        assert seen.index(seen[-1]) == 4 and seen[3] == seen[-1] - 1, (name, seen, start_cycle)
