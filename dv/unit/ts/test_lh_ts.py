@@ -2,8 +2,9 @@
 
 import cocotb
 
-from ts_bench import N_LANES, N_PORTS, SUBNS, StampBench
-from ts_model import FLAG_EPOCH, FLAG_SOF_BAD, FLAG_STALE, NS_PER_SEC, int_to_ts, ts_to_int
+from ts_bench import N_LANES, N_PORTS, RX_STS_W, SUBNS, StampBench
+from ts_model import (FLAG_EPOCH, FLAG_SOF_BAD, FLAG_STALE, NS_PER_SEC, RX_STS_FIELDS, decode, int_to_ts,
+                      split_vector, ts_to_int)
 
 
 def seed_for(offset):
@@ -373,4 +374,41 @@ async def test_event_meets_table_write(dut):
     for tag, delay in delays.items():
         assert bench.accept_cycle[seqs[tag]] == tag_cycles[tag] + delay, tag
     bench.check_all_delivered()
+    bench.check_counters()
+
+
+@cocotb.test()
+async def test_counter_and_error_timing(dut):
+    """Every receive unit's counters show a beat from two cycles after it and evt_err pulses in the cycle after a
+    beat that steps an error counter, checked in every cycle under sideband faults, stray pulses and MAC errors.
+    The frame tag and last_tag hold the latest frame's tag from the cycle after its first beat."""
+    bench = StampBench(dut, seed_for(11), max_cycles=3_000)
+    rng = bench.rng
+    random_config(bench)
+    await bench.reset()
+    start = bench.cycle
+    for port in range(N_PORTS):
+        bench.queue_random_frames(port, 60, max_beats=5, max_gap=3, no_sideband_rate=0.2, mac_err_rate=0.2)
+        bench.ports[port].stray_at = {start + rng.randrange(600) for _ in range(40)}
+    errors = ("cnt_no_sideband", "cnt_stray_sideband", "cnt_mac_err")
+    history = {}
+    pulses = 0
+    while bench.cycle < start + 700:
+        await bench.tick()
+        cycle = bench.cycle - 1
+        history[cycle] = [dict(model.counters, last_tag=model.last_tag) for model in bench.rx_models]
+        if cycle < start + 2:
+            continue
+        got = [decode(bits, RX_STS_FIELDS) for bits in split_vector(str(dut.rx_sts.value), N_PORTS, RX_STS_W)]
+        tags = [int(bits, 2) for bits in split_vector(str(dut.tag.value), N_PORTS, 16)]
+        for port in range(N_PORTS):
+            shown = dict(history[cycle - 2][port], last_tag=history[cycle - 1][port]["last_tag"])
+            stepped = any(history[cycle - 1][port][name] != shown[name] for name in errors)
+            want = dict(shown, evt_err=int(stepped))
+            have = {name: got[port][name] for name in want}
+            assert have == want, f"cycle {cycle} port {port}: {have}, model {want}"
+            assert tags[port] == (shown["last_tag"] if port < N_LANES else 0), f"cycle {cycle} port {port}: tag"
+            pulses += int(stepped)
+    assert pulses > 50
+    await bench.drain()
     bench.check_counters()
