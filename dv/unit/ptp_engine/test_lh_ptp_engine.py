@@ -1151,3 +1151,124 @@ async def test_counter_timing(dut):
             seen.append(env.count(name))
         # seen[i] is the count in cycle m + 1 + i
         assert seen.index(seen[-1]) == 4 and seen[3] == seen[-1] - 1, (name, seen, start_cycle)
+
+
+def expected_t1(body, corrections):
+    """t1 in interval units, or None for a range error: a sum outside 64 bits, a sum of one second or more, or a
+    time before zero."""
+    total = sum(corrections)
+    if not -(1 << 63) <= total < (1 << 63) or abs(total) >= units(1, 0):
+        return None
+    value = units(*body) + total
+    return value if value >= 0 else None
+
+
+def expected_difference(later, earlier):
+    """(coarse, value) of later - earlier by the seconds rule, or None when coarse is not allowed."""
+    later_sec, earlier_sec = from_units(later)[0], from_units(earlier)[0]
+    return abs(later_sec - earlier_sec) > 1, later - earlier
+
+
+@cocotb.test()
+async def test_random_arithmetic(dut):
+    """One-step and two-step Syncs at the parser's closest spacing, with t1 and t2 near second and nanosecond edges
+    and corrections near one second and near the ends of 64 bits, against the rules of the Times section."""
+    rng = random.Random(SEED * 7 + 3)
+    env = await start(dut, dreq_every=0)
+    second = units(1, 0)
+    edges = [0, 1, rng.randrange(NS_PER_SEC), NS_PER_SEC - 2, NS_PER_SEC - 1]
+    small = [0, 1, -1, rng.randrange(-10 ** 6, 10 ** 6)]
+    near_second = [second - 1, second, second + 1, -second + 1, -second, -second - 1]
+    top = [(1 << 63) - 1, -(1 << 63), (1 << 62)]
+    expected = {}
+    seq = 0
+    while seq < 240:
+        seq += 1
+        t2 = (1000, rng.choice(edges), rng.randrange(SUBNS))
+        body = (1000 + rng.choice([-3, -2, -1, 0, 1, 2, 3]), rng.choice(edges))
+        if rng.random() < 0.5:
+            correction = rng.choice(small + near_second + [rng.randrange(-second, second)])
+            corrections = [correction]
+            await env.send(sync(seq, body, t2, correction=correction))
+        else:
+            pick = rng.random()
+            if pick < 0.2:
+                corrections = [rng.choice(top), rng.choice(top)]
+            elif pick < 0.6:
+                corrections = [rng.choice(near_second), rng.choice(small + near_second)]
+            else:
+                corrections = [rng.randrange(-second, second), rng.randrange(-second, second)]
+            await env.send(sync(seq, (0, 0), t2, two_step=True, correction=corrections[0]))
+            await env.send(follow_up(seq, body, correction=corrections[1]))
+        t1 = expected_t1(body, corrections)
+        expected[seq] = None if t1 is None else (t1, expected_difference(units(*t2), t1))
+    await env.settle()
+
+    got = {meas["seq_id"]: meas for meas in env.meas}
+    assert sorted(got) == sorted(seq for seq, want in expected.items() if want is not None)
+    coarse_count = 0
+    for seq, meas in got.items():
+        t1, (coarse, difference) = expected[seq]
+        last = meas["last"]
+        assert (last["t1_sec"], last["t1_ns"], last["t1_subns"]) == from_units(t1), seq
+        if coarse:
+            coarse_count += 1
+            sec, ns, subns = divmod(difference, second)[0], *divmod(difference % second, SUBNS)
+            assert (meas["coarse"], meas["ms"], meas["coarse_sec"], meas["coarse_ns"], meas["coarse_subns"]) == \
+                (1, 0, sec, ns, subns), (seq, meas)
+        else:
+            assert (meas["coarse"], meas["ms"], meas["coarse_sec"], meas["coarse_ns"]) == (0, difference, 0, 0), \
+                (seq, meas)
+    ranges = sum(want is None for want in expected.values())
+    assert coarse_count > 20 and ranges > 20 and len(got) - coarse_count > 20
+    assert_counts(env, RANGE=ranges, COARSE=coarse_count, MEAS=len(got))
+
+
+@cocotb.test()
+async def test_random_delay_arithmetic(dut):
+    """Delay exchanges with t3 and t4 near second and nanosecond edges and Delay_Resp corrections near one second and
+    the ends of 64 bits: each next measurement carries sm = t4 - t3 fresh, or the exchange is a range error."""
+    rng = random.Random(SEED * 7 + 4)
+    env = await start(dut, dreq_seed=1)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = 3
+    second = units(1, 0)
+    edges = [0, 1, rng.randrange(NS_PER_SEC), NS_PER_SEC - 1]
+    corrections = [0, 1, -1, second - 1, second, -second + 1, -second, (1 << 63) - 1, -(1 << 63), -(1 << 62)]
+    # L = -28 gives a delay of 0, so every Sync is followed by its request, whose t3 is set before the Sync
+    fast = dict(log_interval=-28)
+    current = (0, 0)
+    fresh_count = ranges = 0
+    seq = 1
+    env.tx_t3 = (500, rng.choice(edges), rng.randrange(SUBNS))
+    await env.send(sync(seq, (500, 0), (500, 10, 0), **fast))
+    for index in range(60):
+        await env.idle(8)
+        assert env.sts["dreq_state"] == 3, index
+        t3 = env.tx_t3
+        receive = (500 + rng.choice([-2, -1, 0, 1, 2]), rng.choice(edges))
+        correction = rng.choice(corrections + [rng.randrange(-second, second)])
+        await env.send(delay_resp(index, receive, correction=correction))
+        await env.idle(12)
+        t4 = expected_t1(receive, [-correction])
+        if t4 is not None and abs(from_units(t4)[0] - t3[0]) > 1:
+            t4 = None
+        seq += 1
+        env.tx_t3 = (500, rng.choice(edges), rng.randrange(SUBNS))
+        await env.send(sync(seq, (500, 0), (500, 10, 0), **fast))
+        await env.idle(12)
+        meas = env.meas[-1]
+        assert meas["seq_id"] == seq
+        if t4 is None:
+            ranges += 1
+            assert (meas["sm_fresh"], meas["sm"], meas["sm_seq_id"]) == (0, *current), (index, meas)
+        else:
+            fresh_count += 1
+            current = (t4 - units(*t3), seq - 1)
+            assert (meas["sm_fresh"], meas["sm"], meas["sm_seq_id"]) == (1, *current), (index, meas)
+            last = meas["last"]
+            assert (last["t3_sec"], last["t3_ns"], last["t3_subns"]) == t3
+            assert (last["t4_sec"], last["t4_ns"], last["t4_subns"]) == from_units(t4)
+    assert fresh_count > 10 and ranges > 10
+    assert_counts(env, DELAY_RESP=60, RANGE=ranges, DREQ_LOST=0, RESP_UNKNOWN=0)
