@@ -1272,3 +1272,101 @@ async def test_random_delay_arithmetic(dut):
             assert (last["t4_sec"], last["t4_ns"], last["t4_subns"]) == from_units(t4)
     assert fresh_count > 10 and ranges > 10
     assert_counts(env, DELAY_RESP=60, RANGE=ranges, DREQ_LOST=0, RESP_UNKNOWN=0)
+
+
+class RuleModel:
+    """The message rules of the engine's section, with Delay_Reqs off, so that no Delay_Resp finds its request."""
+
+    def __init__(self, learn):
+        self.learn = learn
+        self.learned = None
+        self.history = {SYNC: None, FOLLOW_UP: None, DELAY_RESP: None}
+        self.pending = None
+        self.counts = {name: 0 for name in CNT_NAMES}
+        self.measured = []
+
+    def take(self, msg):
+        kind, seq, src = msg["msg_type"], msg["seq_id"], msg["src_port"]
+        master = self.learned if self.learn else MASTER
+        if msg["domain"] != 0:
+            return self.count("DOMAIN")
+        if kind == SYNC:
+            if master is not None and src != master:
+                return self.count("MASTER")
+            if master is None:
+                self.learned = src
+            if not msg["sof_ok"]:
+                return self.count("SOF_BAD")
+        elif master is None or src != master:
+            return self.count("MASTER")
+        if kind == DELAY_RESP and msg["req_port"] != OWN:
+            return self.count("RESP_PORT")
+        last = self.history[kind]
+        if last is not None and seq == last:
+            return self.count("DUPLICATE")
+        if last is not None and (seq - last) & 0xFFFF >= 0x8000:
+            return self.count("STALE")
+        if kind == SYNC:
+            self.count("SYNC")
+            if self.pending is not None:
+                self.count("SYNC_NO_FUP")
+            self.history[SYNC] = seq
+            self.pending = (seq, src) if msg["flags"] & TWO_STEP else None
+            if not msg["flags"] & TWO_STEP:
+                self.measure(seq)
+        elif kind == FOLLOW_UP:
+            if self.pending != (seq, src):
+                return self.count("FUP_NO_SYNC")
+            self.count("FOLLOW_UP")
+            self.history[FOLLOW_UP] = seq
+            self.pending = None
+            self.measure(seq)
+        else:
+            self.count("RESP_UNKNOWN")
+
+    def count(self, name):
+        self.counts[name] += 1
+
+    def measure(self, seq):
+        self.measured.append(seq)
+        self.count("MEAS")
+
+
+@cocotb.test()
+async def test_random_rules(dut):
+    """Random Syncs, Follow_Ups and Delay_Resps at the parser's closest spacing, with other domains and masters, bad
+    SOFs, duplicate, stale and wrapping sequenceIds, against the rule tables, with a programmed and a learned
+    master."""
+    rng = random.Random(SEED * 7 + 5)
+    env = await start(dut, dreq_every=0)
+    total = {name: 0 for name in CNT_NAMES}
+    measured = []
+    for learn in (0, 1):
+        env.cfg["learn"] = learn
+        await env.tick(restart=True)
+        await env.idle(2)
+        model = RuleModel(learn)
+        seq = rng.randrange(1 << 16)
+        for _ in range(200):
+            seq = (seq + rng.choice([0, 1, 1, 1, 2, -1, 0x7FFF, 0x8000, rng.randrange(1 << 16)])) & 0xFFFF
+            kind = rng.choice([SYNC, SYNC, FOLLOW_UP, FOLLOW_UP, DELAY_RESP])
+            fields = dict(domain=0 if rng.random() < 0.9 else 1,
+                          src_port=MASTER if rng.random() < 0.85 else OTHER_MASTER)
+            if kind == SYNC:
+                msg = sync(seq, (7, 0), (7, 100, 0), two_step=rng.random() < 0.6,
+                           sof_ok=int(rng.random() < 0.9), **fields)
+            elif kind == FOLLOW_UP:
+                msg = follow_up(seq, (7, 0), **fields)
+            else:
+                msg = delay_resp(seq, (7, 0), req_port=OWN if rng.random() < 0.9 else OTHER_MASTER, **fields)
+            model.take(msg)
+            await env.send(msg)
+        await env.settle()
+        for name in CNT_NAMES:
+            total[name] += model.counts[name]
+        measured += model.measured
+        assert [meas["seq_id"] for meas in env.meas] == measured
+        wrong = {name: (env.count(name), total[name]) for name in CNT_NAMES if env.count(name) != total[name]}
+        assert not wrong, f"learn {learn}: counters (engine, model) {wrong}"
+    assert all(total[name] > 0 for name in ("SYNC", "FOLLOW_UP", "DOMAIN", "MASTER", "DUPLICATE", "STALE", "SOF_BAD",
+                                            "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN")), total
