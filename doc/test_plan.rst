@@ -64,6 +64,13 @@ Cases
      - ``ptp:test_parse`` at the top, ``ptp_parse:test_lh_ptp_parse`` in the parser's testbench
    * - the PTP engine's exchanges and discards, restart, and a block reset in mid-exchange
      - ``ptp:test_engine``
+   * - the engine's message rules and its t1, ms, coarse and sm arithmetic on random traffic against models written
+       from its section, range errors, and its event pulses checked against the counters in every cycle
+     - ``ptp_engine:test_lh_ptp_engine.test_random_rules``, ``ptp_engine:test_lh_ptp_engine.test_random_arithmetic``,
+       ``ptp_engine:test_lh_ptp_engine.test_random_delay_arithmetic``, ``ptp_engine:test_lh_ptp_engine.test_range_errors``
+   * - the receive units' counters, error pulse and frame tag in every cycle, and events taken in the cycle of
+       their frame's table write and the cycle after
+     - ``ts:test_lh_ts.test_counter_and_error_timing``, ``ts:test_lh_ts.test_event_meets_table_write``
    * - every Delay_Req decoded by tshark, in every transport, with backpressure and a missing sideband
      - ``ts_tx:test_lh_ts_tx``, ``ptp:test_engine``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
