@@ -1370,3 +1370,63 @@ async def test_random_rules(dut):
         assert not wrong, f"learn {learn}: counters (engine, model) {wrong}"
     assert all(total[name] > 0 for name in ("SYNC", "FOLLOW_UP", "DOMAIN", "MASTER", "DUPLICATE", "STALE", "SOF_BAD",
                                             "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN")), total
+
+
+@cocotb.test()
+async def test_random_restarts(dut):
+    """Random traffic with restart pulses and stretches of enable low at random cycles. A message in cycle m is
+    decided in m + 3 against the state left by the last clear before it, is dropped without a count by a clear in
+    m to m + 3, and loses its measurement to a clear up to cycle m + 12, the cycle before it would appear."""
+    rng = random.Random(SEED * 7 + 6)
+    env = await start(dut, dreq_every=0, learn=1)
+    await env.tick(restart=True)
+    await env.idle(2)
+    messages = []
+    clears = set()
+    last_msg = -10
+    low_until = -1
+    seq = 1
+    for _ in range(1600):
+        cycle = env.cycle
+        msg = None
+        if cycle - last_msg >= 4 and rng.random() < 0.4:
+            seq = (seq + rng.choice([0, 1, 1, 1, 2, 0x8000])) & 0xFFFF
+            kind = rng.choice([SYNC, SYNC, FOLLOW_UP])
+            src = MASTER if rng.random() < 0.8 else OTHER_MASTER
+            if kind == SYNC:
+                msg = sync(seq, (7, 0), (7, 100, 0), two_step=rng.random() < 0.6, src_port=src)
+            else:
+                msg = follow_up(seq, (7, 0), src_port=src)
+            messages.append((cycle, msg))
+            last_msg = cycle
+        restart = rng.random() < 0.02
+        if low_until < cycle and rng.random() < 0.005:
+            low_until = cycle + rng.randrange(1, 6)
+        env.cfg["enable"] = 0 if cycle <= low_until else 1
+        if restart or cycle <= low_until:
+            clears.add(cycle)
+        await env.tick(msg, restart=restart)
+    env.cfg["enable"] = 1
+    await env.settle()
+
+    model = RuleModel(learn=1)
+    applied = -1
+    for cycle, msg in messages:
+        decide = cycle + 3
+        if any(applied < clear < decide for clear in clears):
+            applied = max(clear for clear in clears if clear < decide)
+            counts, measured = model.counts, model.measured
+            model = RuleModel(learn=1)
+            model.counts, model.measured = counts, measured
+        if any(cycle <= clear <= decide for clear in clears):
+            continue
+        before = len(model.measured)
+        model.take(msg)
+        if len(model.measured) > before and any(decide < clear <= cycle + 12 for clear in clears):
+            model.measured.pop()
+            model.counts["MEAS"] -= 1
+    dropped = sum(any(cycle <= clear <= cycle + 3 for clear in clears) for cycle, _ in messages)
+    assert dropped > 5 and len(clears) > 20
+    assert [meas["seq_id"] for meas in env.meas] == model.measured
+    wrong = {name: (env.count(name), model.counts[name]) for name in CNT_NAMES if env.count(name) != model.counts[name]}
+    assert not wrong, f"counters (engine, model) {wrong}"
