@@ -65,9 +65,11 @@ Cases
    * - the PTP engine's exchanges and discards, restart, and a block reset in mid-exchange
      - ``ptp:test_engine``
    * - the engine's message rules and its t1, ms, coarse and sm arithmetic on random traffic against models written
-       from its section, range errors, and its event pulses checked against the counters in every cycle
+       from its section, restarts and enable low at random cycles, range errors, and its event pulses checked
+       against the counters in every cycle
      - ``ptp_engine:test_lh_ptp_engine.test_random_rules``, ``ptp_engine:test_lh_ptp_engine.test_random_arithmetic``,
-       ``ptp_engine:test_lh_ptp_engine.test_random_delay_arithmetic``, ``ptp_engine:test_lh_ptp_engine.test_range_errors``
+       ``ptp_engine:test_lh_ptp_engine.test_random_delay_arithmetic``, ``ptp_engine:test_lh_ptp_engine.test_random_restarts``,
+       ``ptp_engine:test_lh_ptp_engine.test_range_errors``
    * - the receive units' counters, error pulse and frame tag in every cycle, and events taken in the cycle of
        their frame's table write and the cycle after
      - ``ts:test_lh_ts.test_counter_and_error_timing``, ``ts:test_lh_ts.test_event_meets_table_write``
