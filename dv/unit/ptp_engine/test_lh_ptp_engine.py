@@ -1430,3 +1430,20 @@ async def test_random_restarts(dut):
     assert [meas["seq_id"] for meas in env.meas] == model.measured
     wrong = {name: (env.count(name), model.counts[name]) for name in CNT_NAMES if env.count(name) != model.counts[name]}
     assert not wrong, f"counters (engine, model) {wrong}"
+
+
+@cocotb.test()
+async def test_follow_up_takes_sync_fields(dut):
+    """A two-step measurement takes the Sync's logMessageInterval, SOF time and epoch, not the Follow_Up's."""
+    env = await start(dut, dreq_every=0)
+    await env.send(sync(3, (0, 0), (40, 700, 0x55), two_step=True, log_interval=-3, sof_epoch=0,
+                        correction=2 * SUBNS))
+    await env.send(message(FOLLOW_UP, 3, body=(40, 500, 0), correction=SUBNS, log_interval=2, sof=(9, 9, 9),
+                           sof_epoch=5))
+    await env.settle()
+    assert len(env.meas) == 1
+    meas = env.meas[0]
+    assert (meas["seq_id"], meas["log_interval"], meas["epoch"]) == (3, -3, 0)
+    assert meas["ms"] == units(40, 700, 0x55) - units(40, 503)
+    assert (meas["last"]["t2_sec"], meas["last"]["t2_ns"], meas["last"]["t2_subns"]) == (40, 700, 0x55)
+    assert_only(env, SYNC=1, FOLLOW_UP=1, MEAS=1)
