@@ -69,7 +69,7 @@ Cases
        against the counters in every cycle
      - ``ptp_engine:test_lh_ptp_engine.test_random_rules``, ``ptp_engine:test_lh_ptp_engine.test_random_arithmetic``,
        ``ptp_engine:test_lh_ptp_engine.test_random_delay_arithmetic``, ``ptp_engine:test_lh_ptp_engine.test_random_restarts``,
-       ``ptp_engine:test_lh_ptp_engine.test_range_errors``
+       ``ptp_engine:test_lh_ptp_engine.test_seconds_carry_bounds``, ``ptp_engine:test_lh_ptp_engine.test_range_errors``
    * - the receive units' counters, error pulse and frame tag in every cycle, and events taken in the cycle of
        their frame's table write and the cycle after
      - ``ts:test_lh_ts.test_counter_and_error_timing``, ``ts:test_lh_ts.test_event_meets_table_write``

@@ -1447,3 +1447,39 @@ async def test_follow_up_takes_sync_fields(dut):
     assert meas["ms"] == units(40, 700, 0x55) - units(40, 503)
     assert (meas["last"]["t2_sec"], meas["last"]["t2_ns"], meas["last"]["t2_subns"]) == (40, 700, 0x55)
     assert_only(env, SYNC=1, FOLLOW_UP=1, MEAS=1)
+
+
+@cocotb.test()
+async def test_seconds_carry_bounds(dut):
+    """ms and the coarse seconds where the seconds of t2 and t1 straddle the carries of bits 24, 32 and 47 and the
+    wrap at 2^48, which is never taken as one second apart."""
+    rng = random.Random(SEED * 7 + 7)
+    env = await start(dut, dreq_every=0)
+    second = units(1, 0)
+    pairs = [(1 << 24, (1 << 24) - 1), ((1 << 24) - 1, 1 << 24), ((1 << 24) + 2, (1 << 24) - 3),
+             ((1 << 24) - 3, (1 << 24) + 2), (1 << 32, (1 << 32) - 1), ((1 << 32) + 1, (1 << 32) - 1),
+             (1 << 47, (1 << 47) - 1), ((1 << 47) - 1, 1 << 47), ((1 << 48) - 1, (1 << 48) - 2),
+             ((1 << 48) - 2, (1 << 48) - 1), (0, (1 << 48) - 1), ((1 << 48) - 1, 0), ((1 << 48) - 1, 1 << 47)]
+    expected = {}
+    seq = 0
+    for t2_sec, t1_sec in pairs:
+        for _ in range(3):
+            seq += 1
+            t2 = (t2_sec, rng.choice([0, NS_PER_SEC - 1, rng.randrange(NS_PER_SEC)]), rng.randrange(SUBNS))
+            t1 = (t1_sec, rng.choice([0, NS_PER_SEC - 1, rng.randrange(NS_PER_SEC)]))
+            await env.send(sync(seq, t1, t2))
+            expected[seq] = (abs(t2_sec - t1_sec) > 1, units(*t2) - units(*t1))
+    await env.settle()
+    assert [meas["seq_id"] for meas in env.meas] == list(expected)
+    for meas in env.meas:
+        coarse, difference = expected[meas["seq_id"]]
+        if coarse:
+            sec = divmod(difference, second)[0] % (1 << 48)
+            sec -= (1 << 48) if sec >> 47 else 0
+            ns, subns = divmod(difference % second, SUBNS)
+            want = (1, 0, sec, ns, subns)
+        else:
+            want = (0, difference, 0, 0, 0)
+        got = (meas["coarse"], meas["ms"], meas["coarse_sec"], meas["coarse_ns"], meas["coarse_subns"])
+        assert got == want, (meas["seq_id"], got, want)
+    assert_only(env, SYNC=seq, MEAS=seq, COARSE=sum(coarse for coarse, _ in expected.values()))
