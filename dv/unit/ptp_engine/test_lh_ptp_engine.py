@@ -37,6 +37,7 @@ CNT_NAMES = [
     "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN", "EPOCH_SYNC",
     "EPOCH_DELAY", "RANGE",
 ]
+DISCARD_NAMES = CNT_NAMES[CNT_NAMES.index("DOMAIN"):]
 TS_FIELDS = [("sec", 48), ("ns", 32), ("subns", 16)]
 LAST_LAYOUT = ([("t1_" + n, w) for n, w in TS_FIELDS] + [("t2_" + n, w) for n, w in TS_FIELDS]
                + [("t3_" + n, w) for n, w in TS_FIELDS] + [("t4_" + n, w) for n, w in TS_FIELDS]
@@ -133,6 +134,8 @@ class Env:
         self.tx_ok = True
         self.tx_t3 = (100, 0, 0)
         self.tx_t3_epoch = 0
+        # Status of the cycle before, for the event pulses
+        self.prev_sts = None
 
     def drive_idle(self):
         dut = self.dut
@@ -161,10 +164,19 @@ class Env:
         self.dut.rst_n.value = 1
         self.tx_busy_until = -1
         self.tx_pending = None
+        self.prev_sts = None
 
     def read(self):
         dut = self.dut
         self.sts = unpack(STS_LAYOUT, int(dut.sts_flat.value))
+        # Each event pulse rises with the counters it stands for, in every cycle
+        if self.prev_sts is not None:
+            moved = [name for name in CNT_NAMES if self.sts["cnt_" + name] != self.prev_sts["cnt_" + name]]
+            discard = any(name in DISCARD_NAMES for name in moved)
+            lost = any(name in ("DREQ_LOST", "DREQ_ABANDONED") for name in moved)
+            assert (self.sts["evt_discard"], self.sts["evt_dreq_lost"]) == (int(discard), int(lost)), \
+                f"cycle {self.cycle}: events {self.sts['evt_discard']}, {self.sts['evt_dreq_lost']} with {moved}"
+        self.prev_sts = self.sts
         if int(dut.meas_valid.value):
             entry = unpack(MEAS_LAYOUT, int(dut.meas_flat.value))
             entry["cycle"] = self.cycle
@@ -670,7 +682,8 @@ async def test_resp_meets_due(dut):
     assert_met(dut, before, meet_resp_due=1)
 
 
-MEETINGS = ("meet_restart_decide", "meet_resp_due", "meet_resp_timeout", "meet_done_due", "meet_done_timeout")
+MEETINGS = ("meet_restart_decide", "meet_resp_due", "meet_resp_timeout", "meet_done_due", "meet_done_timeout",
+            "meet_resp_done")
 
 
 def meetings(dut):
@@ -856,3 +869,617 @@ async def test_sent_meets_due(dut):
     assert env.sts["dreq_state"] != 3
     await env.sent(delay_resp(0, (0, 100)))
     assert_counts(env, DELAY_RESP=0, RESP_UNKNOWN=1)
+
+
+@cocotb.test()
+async def test_range_errors(dut):
+    """A correction sum of one second or more, a sum that overflows 64 bits, a t1 before time zero and an sm across
+    more than one second are range errors, each counted once with evt_discard, with no measurement or exchange."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    second = units(1, 0)
+    env.tx_t3 = (100, 0, 0)
+    await env.send(sync(1, (10, 0), (10, 5, 0), correction=second - 1))
+    env.cfg["dreq_every"] = 0
+    await env.send(sync(2, (10, 0), (11, 0, 0), correction=second))
+    await env.send(sync(3, (10, 0), (9, 0, 0), correction=-second))
+    await env.send(sync(4, (0, 5), (0, 10, 0), correction=-6 * SUBNS))
+    # Both corrections at the top of the range wrap to -2 subns, which only the overflow test catches
+    top = (1 << 63) - 1
+    await env.send(sync(5, (10, 0), (10, 5, 0), two_step=True, correction=top))
+    await env.send(follow_up(5, (10, 0), correction=top))
+    await env.settle()
+    assert [meas["seq_id"] for meas in env.meas] == [1]
+    assert env.meas[0]["ms"] == units(10, 5) - (units(10, 0) + second - 1)
+    assert_only(env, SYNC=5, FOLLOW_UP=1, MEAS=1, RANGE=4, DREQ=1)
+
+    # t4 two seconds after t3
+    assert env.sts["dreq_state"] == 3
+    await env.send(delay_resp(0, (102, 0)))
+    await env.settle()
+    assert env.sts["exchange_pending"] == 0 and env.sts["dreq_state"] == 0
+    assert_only(env, SYNC=5, FOLLOW_UP=1, MEAS=1, RANGE=5, DREQ=1, DELAY_RESP=1)
+    await env.send(sync(6, (10, 0), (10, 5, 0)))
+    await env.settle()
+    assert (env.meas[-1]["sm_fresh"], env.meas[-1]["sm"]) == (0, 0)
+
+
+@cocotb.test()
+async def test_resp_meets_done(dut):
+    """A Delay_Resp decided in the cycle the transmitter reports t3 for its request sees the request still SENT, so
+    it is unknown, and the request waits in TIMED for the next response."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = None
+    env.tx_t3 = (0, 50, 0)
+    before = meetings(dut)
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + 8)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 2
+    # A message in cycle r is decided in r + 3, the cycle of the report
+    env.tx_done_at = env.tx_busy_until = env.cycle + 3
+    await env.tick(delay_resp(0, (0, 100)))
+    await env.idle(6)
+    assert_met(dut, before, meet_resp_done=1)
+    assert env.sts["dreq_state"] == 3
+    assert_only(env, SYNC=1, MEAS=1, DREQ=1, RESP_UNKNOWN=1)
+    await env.send(delay_resp(0, (0, 100)))
+    await env.settle()
+    assert env.sts["dreq_state"] == 0 and env.sts["exchange_pending"] == 1
+    assert_only(env, SYNC=1, MEAS=1, DREQ=1, RESP_UNKNOWN=1, DELAY_RESP=1)
+
+
+@cocotb.test()
+async def test_coarse_keeps_exchange(dut):
+    """A coarse measurement leaves the pending exchange in place, and the next normal one carries it fresh."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (100, 10, 0)
+    await env.send(sync(1, (100, 0), (100, 5, 0)))
+    env.cfg["dreq_every"] = 0
+    await env.idle(0x10 + 12)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 3
+    await env.send(delay_resp(0, (100, 400)))
+    await env.settle()
+    assert env.sts["exchange_pending"] == 1
+    await env.send(sync(2, (50, 0), (100, 0, 0)))
+    await env.settle()
+    assert env.meas[-1]["coarse"] == 1 and env.sts["exchange_pending"] == 1
+    await env.send(sync(3, (100, 1000), (100, 3000, 0)))
+    await env.settle()
+    meas = env.meas[-1]
+    sm = units(100, 400) - units(100, 10)
+    assert (meas["coarse"], meas["sm_fresh"], meas["sm"], meas["sm_seq_id"]) == (0, 1, sm, 1)
+    assert env.sts["exchange_pending"] == 0
+    assert_only(env, SYNC=3, DELAY_RESP=1, MEAS=3, COARSE=1, DREQ=1)
+
+
+@cocotb.test()
+async def test_newer_exchange_replaces(dut):
+    """Two exchanges before a measurement: the newer replaces the pending one and the measurement carries it."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (0, 50, 0)
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(0x10 + 12)
+    assert env.sts["dreq_state"] == 3
+    await env.send(delay_resp(0, (0, 100)))
+    await env.settle()
+    assert env.sts["exchange_pending"] == 1
+    env.tx_t3 = (0, 60, 0)
+    await env.send(sync(2, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(lfsr_step(0x10) + 12)
+    assert env.sts["dreq_state"] == 3
+    await env.send(delay_resp(1, (0, 200)))
+    await env.settle()
+    await env.send(follow_up(2, (0, 0)))
+    await env.settle()
+    assert len(env.meas) == 1
+    meas = env.meas[0]
+    assert (meas["sm_fresh"], meas["sm"], meas["sm_seq_id"], meas["ms"]) == (1, 140 * SUBNS, 2, 10 * SUBNS)
+    assert env.sts["exchange_pending"] == 0
+    assert_only(env, SYNC=2, SYNC_NO_FUP=1, FOLLOW_UP=1, DELAY_RESP=2, MEAS=1, DREQ=2)
+
+
+@cocotb.test()
+async def test_pending_sync_replaced_across_step(dut):
+    """Sync n + 1 replaces pending Sync n with a step between them: n is counted without its Follow_Up, and n + 1
+    pends with its own epoch, so its Follow_Up gives a measurement in that epoch."""
+    env = await start(dut, dreq_every=0)
+    await env.send(sync(1, (0, 0), (5, 10, 0), two_step=True))
+    env.epoch = 1
+    await env.idle(4)
+    await env.send(sync(2, (0, 0), (5, 20, 0), two_step=True, sof_epoch=1))
+    await env.send(follow_up(1, (5, 0)))
+    await env.send(follow_up(2, (5, 0)))
+    await env.settle()
+    assert len(env.meas) == 1
+    meas = env.meas[0]
+    assert (meas["seq_id"], meas["epoch"], meas["ms"]) == (2, 1, 20 * SUBNS)
+    assert_only(env, SYNC=2, SYNC_NO_FUP=1, FUP_NO_SYNC=1, FOLLOW_UP=1, MEAS=1)
+
+
+@cocotb.test()
+async def test_enable_low(dut):
+    """While enable is low the engine takes no message, requests nothing and ignores the transmitter, the counters
+    keep their values, and with enable high again it starts as after a restart."""
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = None
+    await env.send(sync(1, (0, 0), (0, 10, 0), two_step=True))
+    await env.idle(0x10 + 8)
+    assert len(env.requests) == 1 and env.sts["dreq_state"] == 2 and env.sts["sync_pending"] == 1
+    env.cfg["enable"] = 0
+    await env.tick()
+    env.tx_done_at = env.tx_busy_until = env.cycle + 2
+    await env.send(follow_up(1, (0, 0)))
+    await env.send(sync(2, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + 20)
+    assert len(env.requests) == 1 and env.meas == []
+    assert (env.sts["dreq_state"], env.sts["sync_pending"], env.sts["dreq_armed"], env.sts["dreq_due"]) == (0, 0, 0, 0)
+    assert_only(env, SYNC=1, DREQ=1)
+    env.cfg["enable"] = 1
+    await env.idle(2)
+    start_cycle = env.cycle
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await env.idle(0x10 + 10)
+    assert len(env.meas) == 1
+    # The LFSR starts again from the seed
+    assert env.requests[1] == start_cycle + 5 + 0x10, (env.requests, start_cycle)
+    assert_only(env, SYNC=2, DREQ=2, MEAS=1)
+
+
+@cocotb.test()
+async def test_delay_mask_bounds(dut):
+    """The delay mask is 2^k - 1 with k = 28 + L held to 0..32, at both ends and across them."""
+    env = await start(dut, dreq_every=0)
+    cases = ((-128, 0), (-29, 0), (-28, 0), (-27, 1), (-16, 12), (0, 28), (3, 31), (4, 32), (5, 32), (127, 32))
+    for seq, (log_interval, k) in enumerate(cases):
+        await env.sent(sync(seq, (0, 0), (0, 10, 0), log_interval=log_interval))
+        mask = int(dut.sync_mask.value)
+        assert mask == (1 << k) - 1, f"L {log_interval}: mask {mask:#x}, expected k = {k}"
+    await env.settle()
+    assert_only(env, SYNC=len(cases), MEAS=len(cases))
+
+
+@cocotb.test()
+async def test_learn_and_sequence_bounds(dut):
+    """A Sync with a bad SOF still teaches the master. Across the 16-bit wrap a sequenceId 0x7FFF ahead is new, one
+    0x8000 ahead is stale and the same one is a duplicate."""
+    env = await start(dut, learn=1, dreq_every=0)
+    await env.tick(restart=True)
+    await env.idle(2)
+    first = 0xFFF0
+    await env.sent(sync(first, (0, 0), (0, 10, 0), sof_ok=0, src_port=OTHER_MASTER))
+    assert env.sts["master_learned"] == 1 and env.sts["master_port"] == OTHER_MASTER
+    assert_only(env, SOF_BAD=1)
+    await env.sent(sync(first, (0, 0), (0, 10, 0)))
+    await env.sent(sync(first, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    ahead = (first + 0x7FFF) & 0xFFFF
+    await env.sent(sync(ahead, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.sent(sync((ahead + 0x8000) & 0xFFFF, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.sent(sync(ahead, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.settle()
+    assert [meas["seq_id"] for meas in env.meas] == [first, ahead]
+    assert_only(env, SOF_BAD=1, MASTER=1, SYNC=2, MEAS=2, STALE=1, DUPLICATE=1)
+
+
+@cocotb.test()
+async def test_restart_meets_result(dut):
+    """A restart in the cycle a measurement leaves the arithmetic pipeline drops it with no count and no status
+    change, and one a cycle later finds the measurement already out and counted."""
+    for offset, seen in ((12, 0), (13, 1)):
+        env = await start(dut, dreq_every=0)
+        start_cycle = env.cycle
+        await env.tick(sync(1, (0, 0), (0, 10, 0)))
+        await env.idle(start_cycle + offset - env.cycle)
+        await env.tick(restart=True)
+        await env.settle()
+        assert len(env.meas) == seen, f"restart at m + {offset}: {len(env.meas)} measurements"
+        assert_only(env, SYNC=1, MEAS=seen)
+        assert env.sts["seq_id"] == seen
+
+
+@cocotb.test()
+async def test_reset_clears_status(dut):
+    """A one-cycle reset with a master learned, a Sync pending, an exchange pending and a current one, and the timer
+    armed leaves every status field, counter and last-measurement word at zero, and the LFSR at its reset seed."""
+    env = await start(dut, learn=1, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (0, 50, 0)
+    await env.send(sync(1, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.idle(0x10 + 12)
+    await env.send(delay_resp(0, (0, 100), src_port=OTHER_MASTER))
+    await env.settle()
+    await env.send(sync(2, (0, 0), (0, 10, 0), src_port=OTHER_MASTER))
+    await env.idle(lfsr_step(0x10) + 12)
+    await env.send(delay_resp(1, (0, 120), src_port=OTHER_MASTER))
+    await env.settle()
+    await env.send(sync(3, (0, 0), (0, 10, 0), two_step=True, src_port=OTHER_MASTER))
+    await env.idle(4)
+    sts = env.sts
+    assert (sts["master_learned"], sts["sync_pending"], sts["exchange_pending"], sts["dreq_armed"]) == (1, 1, 1, 1)
+    assert env.meas[-1]["last"]["t3_ns"] == 50
+    await env.reset(cycles=1)
+    await env.tick()
+    wrong = {name: value for name, value in env.sts.items() if value != 0}
+    assert not wrong, f"status after reset: {wrong}"
+
+    # The next Sync is learned afresh, carries no exchange, and arms the reset seed's delay
+    start_cycle = env.cycle
+    await env.send(sync(4, (0, 0), (0, 10, 0)))
+    await env.settle()
+    meas = env.meas[-1]
+    assert (meas["seq_id"], meas["sm"], meas["sm_seq_id"], meas["sm_fresh"]) == (4, 0, 0, 0)
+    assert env.sts["master_port"] == MASTER
+    delay = LFSR_SEED_DEFAULT & 0xFFF
+    await env.idle(start_cycle + 5 + delay + 2 - env.cycle)
+    assert env.requests[-1] == start_cycle + 5 + delay, (env.requests, start_cycle)
+
+
+@cocotb.test()
+async def test_epoch_in_decision_cycle(dut):
+    """The bus epoch of a decision is the engine's registered copy: a step that reaches i_tod in the cycle a one-step
+    Sync is decided leaves its measurement, and one that reaches it a cycle earlier discards it."""
+    for lead, discarded in ((0, 0), (1, 1)):
+        env = await start(dut, dreq_every=0)
+        start_cycle = env.cycle
+        await env.tick(sync(1, (0, 0), (0, 10, 0)))
+        await env.idle(start_cycle + 3 - lead - env.cycle)
+        env.epoch = 1
+        await env.settle()
+        assert len(env.meas) == 1 - discarded, f"step {lead} cycles before the decision"
+        assert_only(env, SYNC=1, MEAS=1 - discarded, EPOCH_SYNC=discarded)
+
+
+@cocotb.test()
+async def test_counter_timing(dut):
+    """A message in cycle m moves its counter in cycle m + 5, for an acceptance and for a discard."""
+    env = await start(dut, dreq_every=0)
+    for msg, name in ((sync(1, (0, 0), (0, 10, 0)), "SYNC"), (sync(2, (0, 0), (0, 10, 0), domain=9), "DOMAIN")):
+        start_cycle = env.cycle
+        await env.tick(msg)
+        seen = []
+        for _ in range(8):
+            await env.tick()
+            seen.append(env.count(name))
+        # seen[i] is the count in cycle m + 1 + i
+        assert seen.index(seen[-1]) == 4 and seen[3] == seen[-1] - 1, (name, seen, start_cycle)
+
+
+def expected_t1(body, corrections):
+    """t1 in interval units, or None for a range error: a sum outside 64 bits, a sum of one second or more, or a
+    time before zero."""
+    total = sum(corrections)
+    if not -(1 << 63) <= total < (1 << 63) or abs(total) >= units(1, 0):
+        return None
+    value = units(*body) + total
+    return value if value >= 0 else None
+
+
+def expected_difference(later, earlier):
+    """(coarse, value) of later - earlier by the seconds rule, or None when coarse is not allowed."""
+    later_sec, earlier_sec = from_units(later)[0], from_units(earlier)[0]
+    return abs(later_sec - earlier_sec) > 1, later - earlier
+
+
+@cocotb.test()
+async def test_random_arithmetic(dut):
+    """One-step and two-step Syncs at the parser's closest spacing, with t1 and t2 near second and nanosecond edges
+    and corrections near one second and near the ends of 64 bits, against the rules of the Times section."""
+    rng = random.Random(SEED * 7 + 3)
+    env = await start(dut, dreq_every=0)
+    second = units(1, 0)
+    edges = [0, 1, rng.randrange(NS_PER_SEC), NS_PER_SEC - 2, NS_PER_SEC - 1]
+    small = [0, 1, -1, rng.randrange(-10 ** 6, 10 ** 6)]
+    near_second = [second - 1, second, second + 1, -second + 1, -second, -second - 1]
+    top = [(1 << 63) - 1, -(1 << 63), (1 << 62)]
+    expected = {}
+    seq = 0
+    while seq < 240:
+        seq += 1
+        t2 = (1000, rng.choice(edges), rng.randrange(SUBNS))
+        body = (1000 + rng.choice([-3, -2, -1, 0, 1, 2, 3]), rng.choice(edges))
+        if rng.random() < 0.5:
+            correction = rng.choice(small + near_second + [rng.randrange(-second, second)])
+            corrections = [correction]
+            await env.send(sync(seq, body, t2, correction=correction))
+        else:
+            pick = rng.random()
+            if pick < 0.2:
+                corrections = [rng.choice(top), rng.choice(top)]
+            elif pick < 0.6:
+                corrections = [rng.choice(near_second), rng.choice(small + near_second)]
+            else:
+                corrections = [rng.randrange(-second, second), rng.randrange(-second, second)]
+            await env.send(sync(seq, (0, 0), t2, two_step=True, correction=corrections[0]))
+            await env.send(follow_up(seq, body, correction=corrections[1]))
+        t1 = expected_t1(body, corrections)
+        expected[seq] = None if t1 is None else (t1, expected_difference(units(*t2), t1))
+    await env.settle()
+
+    got = {meas["seq_id"]: meas for meas in env.meas}
+    assert sorted(got) == sorted(seq for seq, want in expected.items() if want is not None)
+    coarse_count = 0
+    for seq, meas in got.items():
+        t1, (coarse, difference) = expected[seq]
+        last = meas["last"]
+        assert (last["t1_sec"], last["t1_ns"], last["t1_subns"]) == from_units(t1), seq
+        if coarse:
+            coarse_count += 1
+            sec, ns, subns = divmod(difference, second)[0], *divmod(difference % second, SUBNS)
+            assert (meas["coarse"], meas["ms"], meas["coarse_sec"], meas["coarse_ns"], meas["coarse_subns"]) == \
+                (1, 0, sec, ns, subns), (seq, meas)
+        else:
+            assert (meas["coarse"], meas["ms"], meas["coarse_sec"], meas["coarse_ns"]) == (0, difference, 0, 0), \
+                (seq, meas)
+    ranges = sum(want is None for want in expected.values())
+    assert coarse_count > 20 and ranges > 20 and len(got) - coarse_count > 20
+    assert_counts(env, RANGE=ranges, COARSE=coarse_count, MEAS=len(got))
+
+
+@cocotb.test()
+async def test_random_delay_arithmetic(dut):
+    """Delay exchanges with t3 and t4 near second and nanosecond edges and Delay_Resp corrections near one second and
+    the ends of 64 bits: each next measurement carries sm = t4 - t3 fresh, or the exchange is a range error."""
+    rng = random.Random(SEED * 7 + 4)
+    env = await start(dut, dreq_seed=1)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_delay = 3
+    second = units(1, 0)
+    edges = [0, 1, rng.randrange(NS_PER_SEC), NS_PER_SEC - 1]
+    corrections = [0, 1, -1, second - 1, second, -second + 1, -second, (1 << 63) - 1, -(1 << 63), -(1 << 62)]
+    # L = -28 gives a delay of 0, so every Sync is followed by its request, whose t3 is set before the Sync
+    fast = dict(log_interval=-28)
+    current = (0, 0)
+    fresh_count = ranges = 0
+    seq = 1
+    env.tx_t3 = (500, rng.choice(edges), rng.randrange(SUBNS))
+    await env.send(sync(seq, (500, 0), (500, 10, 0), **fast))
+    for index in range(60):
+        await env.idle(8)
+        assert env.sts["dreq_state"] == 3, index
+        t3 = env.tx_t3
+        receive = (500 + rng.choice([-2, -1, 0, 1, 2]), rng.choice(edges))
+        correction = rng.choice(corrections + [rng.randrange(-second, second)])
+        await env.send(delay_resp(index, receive, correction=correction))
+        await env.idle(12)
+        t4 = expected_t1(receive, [-correction])
+        if t4 is not None and abs(from_units(t4)[0] - t3[0]) > 1:
+            t4 = None
+        seq += 1
+        env.tx_t3 = (500, rng.choice(edges), rng.randrange(SUBNS))
+        await env.send(sync(seq, (500, 0), (500, 10, 0), **fast))
+        await env.idle(12)
+        meas = env.meas[-1]
+        assert meas["seq_id"] == seq
+        if t4 is None:
+            ranges += 1
+            assert (meas["sm_fresh"], meas["sm"], meas["sm_seq_id"]) == (0, *current), (index, meas)
+        else:
+            fresh_count += 1
+            current = (t4 - units(*t3), seq - 1)
+            assert (meas["sm_fresh"], meas["sm"], meas["sm_seq_id"]) == (1, *current), (index, meas)
+            last = meas["last"]
+            assert (last["t3_sec"], last["t3_ns"], last["t3_subns"]) == t3
+            assert (last["t4_sec"], last["t4_ns"], last["t4_subns"]) == from_units(t4)
+    assert fresh_count > 10 and ranges > 10
+    assert_counts(env, DELAY_RESP=60, RANGE=ranges, DREQ_LOST=0, RESP_UNKNOWN=0)
+
+
+class RuleModel:
+    """The message rules of the engine's section, with Delay_Reqs off, so that no Delay_Resp finds its request."""
+
+    def __init__(self, learn):
+        self.learn = learn
+        self.learned = None
+        self.history = {SYNC: None, FOLLOW_UP: None, DELAY_RESP: None}
+        self.pending = None
+        self.counts = {name: 0 for name in CNT_NAMES}
+        self.measured = []
+
+    def take(self, msg):
+        kind, seq, src = msg["msg_type"], msg["seq_id"], msg["src_port"]
+        master = self.learned if self.learn else MASTER
+        if msg["domain"] != 0:
+            return self.count("DOMAIN")
+        if kind == SYNC:
+            if master is not None and src != master:
+                return self.count("MASTER")
+            if master is None:
+                self.learned = src
+            if not msg["sof_ok"]:
+                return self.count("SOF_BAD")
+        elif master is None or src != master:
+            return self.count("MASTER")
+        if kind == DELAY_RESP and msg["req_port"] != OWN:
+            return self.count("RESP_PORT")
+        last = self.history[kind]
+        if last is not None and seq == last:
+            return self.count("DUPLICATE")
+        if last is not None and (seq - last) & 0xFFFF >= 0x8000:
+            return self.count("STALE")
+        if kind == SYNC:
+            self.count("SYNC")
+            if self.pending is not None:
+                self.count("SYNC_NO_FUP")
+            self.history[SYNC] = seq
+            self.pending = (seq, src) if msg["flags"] & TWO_STEP else None
+            if not msg["flags"] & TWO_STEP:
+                self.measure(seq)
+        elif kind == FOLLOW_UP:
+            if self.pending != (seq, src):
+                return self.count("FUP_NO_SYNC")
+            self.count("FOLLOW_UP")
+            self.history[FOLLOW_UP] = seq
+            self.pending = None
+            self.measure(seq)
+        else:
+            self.count("RESP_UNKNOWN")
+
+    def count(self, name):
+        self.counts[name] += 1
+
+    def measure(self, seq):
+        self.measured.append(seq)
+        self.count("MEAS")
+
+
+@cocotb.test()
+async def test_random_rules(dut):
+    """Random Syncs, Follow_Ups and Delay_Resps at the parser's closest spacing, with other domains and masters, bad
+    SOFs, duplicate, stale and wrapping sequenceIds, against the rule tables, with a programmed and a learned
+    master."""
+    rng = random.Random(SEED * 7 + 5)
+    env = await start(dut, dreq_every=0)
+    total = {name: 0 for name in CNT_NAMES}
+    measured = []
+    for learn in (0, 1):
+        env.cfg["learn"] = learn
+        await env.tick(restart=True)
+        await env.idle(2)
+        model = RuleModel(learn)
+        seq = rng.randrange(1 << 16)
+        for _ in range(200):
+            seq = (seq + rng.choice([0, 1, 1, 1, 2, -1, 0x7FFF, 0x8000, rng.randrange(1 << 16)])) & 0xFFFF
+            kind = rng.choice([SYNC, SYNC, FOLLOW_UP, FOLLOW_UP, DELAY_RESP])
+            fields = dict(domain=0 if rng.random() < 0.9 else 1,
+                          src_port=MASTER if rng.random() < 0.85 else OTHER_MASTER)
+            if kind == SYNC:
+                msg = sync(seq, (7, 0), (7, 100, 0), two_step=rng.random() < 0.6,
+                           sof_ok=int(rng.random() < 0.9), **fields)
+            elif kind == FOLLOW_UP:
+                msg = follow_up(seq, (7, 0), **fields)
+            else:
+                msg = delay_resp(seq, (7, 0), req_port=OWN if rng.random() < 0.9 else OTHER_MASTER, **fields)
+            model.take(msg)
+            await env.send(msg)
+        await env.settle()
+        for name in CNT_NAMES:
+            total[name] += model.counts[name]
+        measured += model.measured
+        assert [meas["seq_id"] for meas in env.meas] == measured
+        wrong = {name: (env.count(name), total[name]) for name in CNT_NAMES if env.count(name) != total[name]}
+        assert not wrong, f"learn {learn}: counters (engine, model) {wrong}"
+    assert all(total[name] > 0 for name in ("SYNC", "FOLLOW_UP", "DOMAIN", "MASTER", "DUPLICATE", "STALE", "SOF_BAD",
+                                            "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT", "RESP_UNKNOWN")), total
+
+
+@cocotb.test()
+async def test_random_restarts(dut):
+    """Random traffic with restart pulses and stretches of enable low at random cycles. A message in cycle m is
+    decided in m + 3 against the state left by the last clear before it, is dropped without a count by a clear in
+    m to m + 3, and loses its measurement to a clear up to cycle m + 12, the cycle before it would appear."""
+    rng = random.Random(SEED * 7 + 6)
+    env = await start(dut, dreq_every=0, learn=1)
+    await env.tick(restart=True)
+    await env.idle(2)
+    messages = []
+    clears = set()
+    last_msg = -10
+    low_until = -1
+    seq = 1
+    for _ in range(1600):
+        cycle = env.cycle
+        msg = None
+        if cycle - last_msg >= 4 and rng.random() < 0.4:
+            seq = (seq + rng.choice([0, 1, 1, 1, 2, 0x8000])) & 0xFFFF
+            kind = rng.choice([SYNC, SYNC, FOLLOW_UP])
+            src = MASTER if rng.random() < 0.8 else OTHER_MASTER
+            if kind == SYNC:
+                msg = sync(seq, (7, 0), (7, 100, 0), two_step=rng.random() < 0.6, src_port=src)
+            else:
+                msg = follow_up(seq, (7, 0), src_port=src)
+            messages.append((cycle, msg))
+            last_msg = cycle
+        restart = rng.random() < 0.02
+        if low_until < cycle and rng.random() < 0.005:
+            low_until = cycle + rng.randrange(1, 6)
+        env.cfg["enable"] = 0 if cycle <= low_until else 1
+        if restart or cycle <= low_until:
+            clears.add(cycle)
+        await env.tick(msg, restart=restart)
+    env.cfg["enable"] = 1
+    await env.settle()
+
+    model = RuleModel(learn=1)
+    applied = -1
+    for cycle, msg in messages:
+        decide = cycle + 3
+        if any(applied < clear < decide for clear in clears):
+            applied = max(clear for clear in clears if clear < decide)
+            counts, measured = model.counts, model.measured
+            model = RuleModel(learn=1)
+            model.counts, model.measured = counts, measured
+        if any(cycle <= clear <= decide for clear in clears):
+            continue
+        before = len(model.measured)
+        model.take(msg)
+        if len(model.measured) > before and any(decide < clear <= cycle + 12 for clear in clears):
+            model.measured.pop()
+            model.counts["MEAS"] -= 1
+    dropped = sum(any(cycle <= clear <= cycle + 3 for clear in clears) for cycle, _ in messages)
+    assert dropped > 5 and len(clears) > 20
+    assert [meas["seq_id"] for meas in env.meas] == model.measured
+    wrong = {name: (env.count(name), model.counts[name]) for name in CNT_NAMES if env.count(name) != model.counts[name]}
+    assert not wrong, f"counters (engine, model) {wrong}"
+
+
+@cocotb.test()
+async def test_follow_up_takes_sync_fields(dut):
+    """A two-step measurement takes the Sync's logMessageInterval, SOF time and epoch, not the Follow_Up's."""
+    env = await start(dut, dreq_every=0)
+    await env.send(sync(3, (0, 0), (40, 700, 0x55), two_step=True, log_interval=-3, sof_epoch=0,
+                        correction=2 * SUBNS))
+    await env.send(message(FOLLOW_UP, 3, body=(40, 500, 0), correction=SUBNS, log_interval=2, sof=(9, 9, 9),
+                           sof_epoch=5))
+    await env.settle()
+    assert len(env.meas) == 1
+    meas = env.meas[0]
+    assert (meas["seq_id"], meas["log_interval"], meas["epoch"]) == (3, -3, 0)
+    assert meas["ms"] == units(40, 700, 0x55) - units(40, 503)
+    assert (meas["last"]["t2_sec"], meas["last"]["t2_ns"], meas["last"]["t2_subns"]) == (40, 700, 0x55)
+    assert_only(env, SYNC=1, FOLLOW_UP=1, MEAS=1)
+
+
+@cocotb.test()
+async def test_seconds_carry_bounds(dut):
+    """ms and the coarse seconds where the seconds of t2 and t1 straddle the carries of bits 24, 32 and 47 and the
+    wrap at 2^48, which is never taken as one second apart."""
+    rng = random.Random(SEED * 7 + 7)
+    env = await start(dut, dreq_every=0)
+    second = units(1, 0)
+    pairs = [(1 << 24, (1 << 24) - 1), ((1 << 24) - 1, 1 << 24), ((1 << 24) + 2, (1 << 24) - 3),
+             ((1 << 24) - 3, (1 << 24) + 2), (1 << 32, (1 << 32) - 1), ((1 << 32) + 1, (1 << 32) - 1),
+             (1 << 47, (1 << 47) - 1), ((1 << 47) - 1, 1 << 47), ((1 << 48) - 1, (1 << 48) - 2),
+             ((1 << 48) - 2, (1 << 48) - 1), (0, (1 << 48) - 1), ((1 << 48) - 1, 0), ((1 << 48) - 1, 1 << 47)]
+    expected = {}
+    seq = 0
+    for t2_sec, t1_sec in pairs:
+        for _ in range(3):
+            seq += 1
+            t2 = (t2_sec, rng.choice([0, NS_PER_SEC - 1, rng.randrange(NS_PER_SEC)]), rng.randrange(SUBNS))
+            t1 = (t1_sec, rng.choice([0, NS_PER_SEC - 1, rng.randrange(NS_PER_SEC)]))
+            await env.send(sync(seq, t1, t2))
+            expected[seq] = (abs(t2_sec - t1_sec) > 1, units(*t2) - units(*t1))
+    await env.settle()
+    assert [meas["seq_id"] for meas in env.meas] == list(expected)
+    for meas in env.meas:
+        coarse, difference = expected[meas["seq_id"]]
+        if coarse:
+            sec = divmod(difference, second)[0] % (1 << 48)
+            sec -= (1 << 48) if sec >> 47 else 0
+            ns, subns = divmod(difference % second, SUBNS)
+            want = (1, 0, sec, ns, subns)
+        else:
+            want = (0, difference, 0, 0, 0)
+        got = (meas["coarse"], meas["ms"], meas["coarse_sec"], meas["coarse_ns"], meas["coarse_subns"])
+        assert got == want, (meas["seq_id"], got, want)
+    assert_only(env, SYNC=seq, MEAS=seq, COARSE=sum(coarse for coarse, _ in expected.values()))
