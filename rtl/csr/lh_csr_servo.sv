@@ -156,11 +156,12 @@ module lh_csr_servo
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      // High words of the servo's own reset state, so that each pair reads its reset value
       offset_hi_r <= '0;
       delay_hi_r  <= '0;
-      freq_ns_r   <= '0;
-      fbase_hi_r  <= '0;
-      favg_hi_r   <= '0;
+      freq_ns_r   <= ADDEND_NOMINAL[39:32];
+      fbase_hi_r  <= 32'(ADDEND_NOMINAL[39:16]);
+      favg_hi_r   <= 32'(ADDEND_NOMINAL[39:16]);
     end else if (i_rd.en) begin
       if (rd_word_addr == OFFSET_LO[CSR_ADDR_W-1:2]) offset_hi_r <= i_sts.last_offset[63:32];
       if (rd_word_addr == DELAY_LO[CSR_ADDR_W-1:2]) delay_hi_r <= i_sts.delay[63:32];

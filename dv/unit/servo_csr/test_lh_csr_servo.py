@@ -186,3 +186,20 @@ async def test_status(dut):
         assert await bench.read(0x0A00 + offset) == 0, hex(offset)
     assert await bench.read(0x0B00) == 0
     assert await bench.read(0x0900) == 0
+
+
+@cocotb.test()
+async def test_high_words_after_reset(dut):
+    """Each high word read straight after reset, before any low word, gives the reset value of its pair, with the
+    status at the servo's own reset values (3.0 ns)."""
+    bench = Bench(dut)
+    await bench.start()
+    values = {name: 0 for name, _ in STS_FIELDS}
+    values.update(freq=3 << 32, fbase=3 << 48, favg=3 << 48)
+    bench.drive_sts(values)
+    await FallingEdge(dut.clk)
+    for low, high, field, width in PAIRS:
+        assert await bench.read(reg(high)) == values[field] >> 32, (high, "before its low word")
+    for low, high, field, width in PAIRS:
+        assert await bench.read(reg(low)) == values[field] & 0xFFFFFFFF, low
+        assert await bench.read(reg(high)) == values[field] >> 32, high
