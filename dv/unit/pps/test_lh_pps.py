@@ -481,6 +481,51 @@ async def test_sets_across_boundary(dut):
     assert pulse_lengths(env.pps_trace, first, env.cycle) == [30] and env.model.last_sec == 2_010
 
 
+
+@cocotb.test()
+async def test_seconds_wrap(dut):
+    """The seconds wrap at 2^48: the boundary from the last second to 0 pulses once, a set from 0 to the last
+    second is forward, and a step across the wrap is backward and gives no pulse."""
+    env = await start(dut)
+    await env.write(PPS_WIDTH, 3)
+    await env.write(PPS_LEAD, 2)
+    await env.write(PPS_CTRL, CTRL_ENABLE)
+    await env.idle(20)
+    last = (1 << 48) - 1
+
+    # A set to the last second claims it, and the boundary into second 0 pulses lead cycles ahead
+    first = env.cycle
+    env.gen.set(last, 500_000_000, 0)
+    await env.idle(40)
+    assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == last
+    first = env.cycle
+    await approach(env, last, 30)
+    await env.idle(60)
+    boundary = first_cycle_of(env, 0, first)
+    assert rises(env.pps_trace, first, env.cycle) == [boundary - 2]
+    assert env.model.last_sec == 0 and await env.read(PPS_LAST_SEC_HI) == 0
+
+    # From second 0 a set to the last second is forward, so it pulses
+    first = env.cycle
+    env.gen.set(last, 500_000_000, 0)
+    await env.idle(40)
+    assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == last
+    await env.read(PPS_LAST_SEC_LO)
+    assert await env.read(PPS_LAST_SEC_HI) == 0xFFFF
+
+    # A step of one second from there lands in second 0, which counts as backward: no pulse
+    first = env.cycle
+    env.gen.step(SEC_UNITS)
+    await env.idle(40)
+    assert env.buses[env.cycle - 1].sec == 0
+    assert rises(env.pps_trace, first, env.cycle) == [] and env.model.last_sec == last
+
+    # The next boundary pulses as usual
+    await approach(env, 0, 30)
+    await env.idle(60)
+    assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == 1
+
+
 async def pin_edge(env, high=1, low=1):
     env.pin = 1
     await env.idle(high)
