@@ -144,3 +144,68 @@ async def test_outlier_deviation(dut):
         await env.settle()
     assert env.model.cnt_outlier == 4
     env.model_check_end()
+
+
+@cocotb.test()
+async def test_coarse_forms(dut):
+    """Coarse offsets of each form the negation distinguishes (whole seconds, whole ns, a subns part), and ones
+    below a second, whose negated seconds are -1. Each gives exactly one step of the negated time."""
+    env = await bench(dut, ServoCfg())
+    # step seconds as the bench reads them, signed over 48 bits
+    cases = [
+        ((5, 0, 0), (-5, 0, 0)),
+        ((5, 7, 0), (-6, 999_999_993, 0)),
+        ((5, 7, 3), (-6, 999_999_992, 0xFFFD)),
+        ((0, 1, 0), (-1, 999_999_999, 0)),
+        ((0, 0, 1), (-1, 999_999_999, 0xFFFF)),
+        ((1_767_225_637, 999_999_999, 0xFFFF), (-1_767_225_638, 0, 1)),
+    ]
+    for seq, ((sec, nsec, subns), step) in enumerate(cases, start=20):
+        await env.restart()
+        result = await send_spaced(env, coarse=1, coarse_sec=sec, coarse_ns=nsec, coarse_subns=subns, seq_id=seq)
+        assert result.steps == [step], ((sec, nsec, subns), result.steps)
+        await env.settle()
+        assert env.model.state == START and not env.model.step_wait
+    assert env.model.cnt_step == len(cases)
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_delay_sequence_window(dut):
+    """A fresh slave-to-master difference feeds the delay only when its sequenceId lies 1 to 32767 after the Sync
+    of the frequency estimate: 0, 32768 and 65535 after it are ignored, 32767 starts the delay and 1 updates it."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    await env.restart()
+    seq = 300
+    await send_spaced(env, ms=ANCHOR, seq_id=seq)
+    await send_spaced(env, ms=ANCHOR, seq_id=seq + 1)
+    assert env.model.state == DELAY and env.model.trig_seq == seq + 1
+    trig = seq + 1
+    for distance in (0, 0x8000, 0xFFFF):
+        await send_spaced(env, ms=BASE, sm=BASE, sm_fresh=1, sm_seq_id=(trig + distance) & 0xFFFF, seq_id=seq + 2)
+        assert env.model.state == DELAY and not env.model.d_valid, distance
+    await send_spaced(env, ms=BASE, sm=BASE, sm_fresh=1, sm_seq_id=(trig + 0x7FFF) & 0xFFFF, seq_id=seq + 3)
+    assert env.model.d_valid and env.model.d == BASE
+    await send_spaced(env, ms=BASE + ns(64), sm=BASE + ns(64), sm_fresh=1, sm_seq_id=trig + 1, seq_id=seq + 4)
+    assert env.model.d == BASE + (ns(64) >> cfg.delay_shift)
+    await env.settle()
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_anchor_spacing(dut):
+    """The frequency estimate spans at most 16 Sync intervals: a spacing of 0 or 17 replaces the anchor, and one
+    of exactly 16 gives an estimate with the reciprocal of 16."""
+    env = await bench(dut, ServoCfg())
+    await env.restart()
+    seq = 500
+    await send_spaced(env, ms=ANCHOR, seq_id=seq)
+    assert env.model.state == FREQ
+    await send_spaced(env, ms=ANCHOR + ns(40), seq_id=seq)
+    await send_spaced(env, ms=ANCHOR + ns(80), seq_id=seq + 17)
+    assert env.model.state == FREQ and env.model.cnt_freq_skip == 2 and env.model.seq_a == seq + 17
+    result = await send_spaced(env, ms=ANCHOR + ns(80) + ns(1600), seq_id=seq + 17 + 16)
+    assert env.model.state == DELAY and len(result.addends) == 1 and result.addends[0] != 3 << 32
+    await env.settle()
+    env.model_check_end()
