@@ -194,4 +194,9 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-None at present.
+* ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
+  the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one
+  cycle before its results show. The servo section does not say which of the two comes first. The bench model
+  takes the update as still in progress and discards it, while the RTL commits it and then returns to START, the
+  order the section gives for a restart or ``enable`` going low in that cycle. Steps one cycle earlier and one
+  cycle later agree in both (``test_register_step_around_commit``).

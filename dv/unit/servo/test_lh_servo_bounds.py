@@ -209,3 +209,43 @@ async def test_anchor_spacing(dut):
     assert env.model.state == DELAY and len(result.addends) == 1 and result.addends[0] != 3 << 32
     await env.settle()
     env.model_check_end()
+
+
+async def step_around_commit(env, distance):
+    """Reach TRACK, then a tracking measurement with a bus step the servo did not command distance cycles after
+    it. The step discards the update when it comes before the update's results show, in cycle LATENCY."""
+    result, seq = await enter_track(env, ns(2))
+    arrival = max(env.cycle, env.last_accept + LATENCY)
+    env.actions.setdefault(arrival + distance, []).append(("extern", None))
+    updates = env.model.cnt_update
+    dropped = env.model.cnt_drop_epoch
+    steps = env.model.cnt_extern_step
+    await send_spaced(env, ms=BASE + ns(3), seq_id=seq)
+    assert env.cycle == arrival + 1
+    await env.idle(LATENCY + 10)
+    await env.settle()
+    assert env.model.cnt_extern_step == steps + 1 and env.model.state == START
+    discarded = distance < LATENCY
+    assert env.model.cnt_update == updates + (0 if discarded else 1), distance
+    assert env.model.cnt_drop_epoch == dropped + (1 if discarded else 0), distance
+
+
+@cocotb.test()
+async def test_register_step_around_commit(dut):
+    """Bus steps in the first cycle after the measurement and two cycles before its results show discard the
+    update; one in the cycle the results show, or after it, finds the update committed."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    for distance in (1, LATENCY - 2, LATENCY, LATENCY + 1):
+        await step_around_commit(env, distance)
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_register_step_before_results(dut):
+    """A bus step in the cycle before the update's results show, while the update is still in progress, discards
+    it like any earlier step."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    await step_around_commit(env, LATENCY - 1)
+    env.model_check_end()
