@@ -351,7 +351,7 @@ module lh_servo_core
       state_r <= SERVO_START;
       fbase_r <= !i_rst_n ? freq_t'({ADDEND_NOMINAL, 16'h0000}) : freq_t'({i_init_addend, 16'h0000});
       favg_r <= !i_rst_n ? freq_t'({ADDEND_NOMINAL, 16'h0000}) : freq_t'({i_init_addend, 16'h0000});
-      freq_r <= !i_rst_n ? ADDEND_NOMINAL : i_init_addend;
+      freq_r <= !i_rst_n ? ADDEND_NOMINAL : freq_r;
       integ_r <= '0;
       delay_r <= '0;
       delay_valid_r <= 1'b0;

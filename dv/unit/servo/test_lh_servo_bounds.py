@@ -249,3 +249,49 @@ async def test_register_step_before_results(dut):
     env = await bench(dut, cfg)
     await step_around_commit(env, LATENCY - 1)
     env.model_check_end()
+
+
+@cocotb.test()
+async def test_restart_around_commit(dut):
+    """A restart pulse two cycles before an update's results show abandons the update. One in the cycle before
+    they show comes after the commit, so the update is counted and its addend goes out while the servo starts
+    over from the addend before it. With enable going low in that cycle instead, the update is kept and counted but
+    its addend is not sent."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    for distance, kind in ((LATENCY - 2, "restart"), (LATENCY - 1, "restart"), (LATENCY - 1, "enable")):
+        result, seq = await enter_track(env, ns(2))
+        updates = env.model.cnt_update
+        result = await send_spaced(env, ms=BASE + ns(3), seq_id=seq)
+        assert result.addends and result.upd is not None
+        commit, before = env.undo
+        arrival = commit - LATENCY
+        await env.until(arrival + distance)
+        kept = distance == LATENCY - 1
+        if not kept:
+            env.expected.pop(commit, None)
+            env.status_checks.pop(commit, None)
+            env.model = before
+        if kind == "restart":
+            env.restart_pulse = 1
+            await env.tick()
+            env.model.restart(env.addend)
+        else:
+            env.cfg.enable = 0
+            env.drive_cfg()
+            env.expected[commit] = [item for item in env.expected[commit] if item[0] not in ("addend", "step")]
+            await env.tick()
+        env.undo = None
+        env.last_accept = None
+        await env.idle(LATENCY)
+        env.check_status(env.cycle, env.model.status())
+        assert env.model.cnt_update == updates + (1 if kept else 0), (distance, kind)
+        if kind == "enable":
+            assert not any(cycle >= commit for cycle, _ in env.steps_seen)
+            env.cfg.enable = 1
+            env.drive_cfg()
+            await env.tick()
+            env.model.restart(env.addend)
+            await env.idle(4)
+            env.check_status(env.cycle, env.model.status())
+    env.model_check_end()
