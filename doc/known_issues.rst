@@ -115,6 +115,11 @@ Weaknesses
   and during a slew or just after an addend change it can move by a cycle, as the pulse-per-second section says.
 * The servo keeps its values at 64 bits. They wrap only for settings or inputs outside the ranges the servo section
   gives, which real measurements do not reach.
+* The servo testbench's stand-in for the counter has two corners that no test reaches, both found by reading it.
+  A counter answer or a ``stepped`` cycle of a servo step that arrives after a restart is taken by the bench model
+  as ending the wait the restart already cleared, while the section and the RTL count the ``stepped`` cycle as a
+  step the servo did not command and the refusal not at all. A bus step in the cycle a measurement arrives leaves
+  the model busy for 160 cycles, although the RTL drops that measurement for its epoch and stays free.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.

@@ -68,14 +68,16 @@ Cases
      - ``ts_tx:test_lh_ts_tx``, ``ptp:test_engine``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
-       locked) against the bit-exact model
+       locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
+       of a delay sample, an anchor spacing of 0, 16 and 17, and register steps, restarts and enable going low
+       around an update's commit cycle
      - ``servo:test_lh_servo``, ``servo:test_lh_servo_bounds``
    * - targets 2, 3 and 4 through real PTP frames at a Sync interval of 2^-16 s
      - ``sync:test_target2`` (both signs of 50 ppm, with the target 4 comparison), ``sync_var:test_target3``,
        ``sync_reset:test_reset_while_locked``
    * - the servo's commands meeting register commands on the counter
      - ``tod:test_lh_tod`` (the servo tests of that testbench)
-   * - the pulse per second and event capture
+   * - the pulse per second and event capture, and the wrap of the seconds at 2^48
      - ``pps:test_lh_pps``, ``top:test_pps.test_pps_position_gating_steps``, ``top:test_pps.test_event_capture``
    * - every register of the timing path through the header's offsets, and interrupt bits 8 to 15
      - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``
