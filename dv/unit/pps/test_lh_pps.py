@@ -482,6 +482,32 @@ async def test_sets_across_boundary(dut):
 
 
 
+
+@cocotb.test()
+async def test_window_follows_addend(dut):
+    """An addend in use of 12 ns from cycle y widens the window of the bus cycles from y + 4 on to 16 increments of
+    the 3.0 ns bus, so the pulse rises at the first of those cycles inside it, four cycles later."""
+    env = await start(dut)
+    await env.write(PPS_WIDTH, 1)
+    await env.write(PPS_CTRL, CTRL_ENABLE)
+    wide = 12 * FRAC_ONE
+    for index, shift in enumerate(range(-3, 8)):
+        sec = 60 + 2 * index
+        first = env.cycle
+        await approach(env, sec, 40)
+        boundary32 = (sec + 1) * SEC_UNITS << 16
+        boundary = env.cycle + -(-(boundary32 - env.gen.time32) // env.gen.incr)
+        switch = boundary - 16 - 4 + shift
+        await env.idle(switch - env.cycle)
+        env.addend = wide
+        await env.idle(boundary + 4 - env.cycle)
+        env.addend = None
+        await env.idle(20)
+        assert first_cycle_of(env, sec + 1, first) == boundary
+        seen = rises(env.pps_trace, first, env.cycle)
+        assert seen == [boundary - 12 + max(shift, 0)], f"switch {shift}: rises {seen}, boundary {boundary}"
+
+
 @cocotb.test()
 async def test_seconds_wrap(dut):
     """The seconds wrap at 2^48: the boundary from the last second to 0 pulses once, a set from 0 to the last
