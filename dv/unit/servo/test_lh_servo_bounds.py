@@ -1,9 +1,11 @@
 """Unit tests of lh_servo at the exact boundary of each offset comparison, one LSB (2^-16 ns) either side."""
 
+import copy
+
 import cocotb
 
-from lh_model.servo import DELAY, FREQ, START, Meas, ServoCfg
-from test_lh_servo import LATENCY, bench, ns
+from lh_model.servo import DELAY, FREQ, HOLDOVER, START, Meas, ServoCfg
+from test_lh_servo import HOLD_LATENCY, LATENCY, bench, ns
 
 LOG_INTERVAL = -8
 # Delay of the hand-made exchanges, and the offset of the anchor and frequency samples
@@ -294,4 +296,74 @@ async def test_restart_around_commit(dut):
             env.model.restart(env.addend)
             await env.idle(4)
             env.check_status(env.cycle, env.model.status())
+    env.model_check_end()
+
+
+
+async def holdover_meets(env, kind, offset):
+    """Reach DELAY with holdover_timeout 1, then a bus step, a restart pulse or enable going low offset cycles
+    from the cycle in which holdover starts."""
+    await env.restart()
+    await send_spaced(env, ms=ns(20), seq_id=1)
+    await send_spaced(env, ms=ns(21), seq_id=2)
+    assert env.model.state == DELAY
+    start = env.hold_at
+    entries = env.model.cnt_holdover
+    await env.until(start + min(offset, 0))
+    before = copy.deepcopy(env.model)
+    if offset == 0 and kind == "step":
+        # the entry comes first in the ideal order, and the bench takes a step before its own timer
+        env._holdover(start)
+    if offset > 0:
+        await env.until(start + offset)
+    entered = env.model.cnt_holdover > entries
+    if kind == "step":
+        env.actions.setdefault(env.cycle, []).append(("extern", None))
+        await env.tick()
+        # the step shows two cycles after the bus, so one 15 after the start leaves the entry's own status in view
+        if entered and offset < HOLD_LATENCY - 1:
+            env.status_checks[start + HOLD_LATENCY] = env.model.status()
+    elif kind == "restart":
+        if entered and offset < HOLD_LATENCY - 1:
+            env.expected.pop(start + HOLD_LATENCY, None)
+            env.status_checks.pop(start + HOLD_LATENCY, None)
+            env.model = before
+            env.hold_busy = None
+        env.restart_pulse = 1
+        await env.tick()
+        env.model.restart(env.addend)
+    else:
+        env.cfg.enable = 0
+        env.drive_cfg()
+        commit = start + HOLD_LATENCY
+        env.expected[commit] = [item for item in env.expected[commit] if item[0] != "addend"]
+        await env.tick()
+    env.last_accept = None
+    await env.until(start + HOLD_LATENCY + 8)
+    env.check_status(env.cycle, env.model.status())
+    if kind == "enable":
+        env.cfg.enable = 1
+        env.drive_cfg()
+        await env.tick()
+        env.model.restart(env.addend)
+        await env.idle(4)
+        env.check_status(env.cycle, env.model.status())
+    return env.model.cnt_holdover - entries
+
+
+@cocotb.test()
+async def test_holdover_meets_step_and_restart(dut):
+    """The holdover entry against a bus step the servo did not command, a restart pulse and enable going low, at
+    the cycles the servo section gives. A bus step in the cycle before the start prevents the entry, and one from
+    the start on finds it made and then puts the servo in START. A restart from the cycle before the start to 14
+    after it abandons the entry, and one 15 after it comes after the entry. Enable low 15 after the start keeps the
+    entry but not its addend write."""
+    env = await bench(dut, ServoCfg(holdover_timeout=1))
+    cases = [("step", -1, 0, START), ("step", 0, 1, START), ("step", 8, 1, START), ("step", 14, 1, START),
+             ("step", 15, 1, START),
+             ("restart", -1, 0, START), ("restart", 14, 0, START), ("restart", 15, 1, START),
+             ("enable", 15, 1, START)]
+    for kind, offset, entries, state in cases:
+        assert await holdover_meets(env, kind, offset) == entries, (kind, offset)
+        assert env.model.state == state and not env.model.holdover, (kind, offset)
     env.model_check_end()
