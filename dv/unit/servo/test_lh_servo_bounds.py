@@ -367,3 +367,33 @@ async def test_holdover_meets_step_and_restart(dut):
         assert await holdover_meets(env, kind, offset) == entries, (kind, offset)
         assert env.model.state == state and not env.model.holdover, (kind, offset)
     env.model_check_end()
+
+
+@cocotb.test()
+async def test_saturated_offsets(dut):
+    """Offsets beyond 2^47 (about 2.15 s) with a step threshold above them, at the shortest and the longest
+    interval: the anchor difference and the offset saturate before their products, the rate terms saturate, the
+    deviation takes 2^32 - 1 and the addend stops at the clamp bounds, all as the bit-exact model has it."""
+    cfg = ServoCfg(step_thresh=0xFFFF_FFFF, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    big = ns(2_500_000_000)
+    for log_interval in (-16, 3):
+        for sign in (1, -1):
+            await env.restart()
+            fields = dict(log_interval=log_interval, epoch=env.epoch)
+            if env.last_accept is not None:
+                await env.until(env.last_accept + LATENCY)
+            await env.send(Meas(ms=-sign * big, seq_id=1, **fields))
+            await env.until(env.last_accept + LATENCY)
+            result = await env.send(Meas(ms=sign * big, seq_id=2, **fields))
+            assert env.model.state == DELAY and len(result.addends) == 1
+            assert result.addends[0] == (env.addend_min if sign > 0 else env.addend_max), (log_interval, sign)
+            for index, offset in enumerate((sign * big, -sign * big, sign * ns(3_000_000_000))):
+                await env.until(env.last_accept + LATENCY)
+                result = await env.send(Meas(ms=BASE + offset, sm=BASE - offset, sm_fresh=1, sm_seq_id=3 + index,
+                                             seq_id=3 + index, **fields))
+                assert result.upd is not None and not result.steps, (log_interval, sign, index)
+                if index == 0:
+                    assert env.model.dev == 0xFFFF_FFFF >> 4
+            await env.settle()
+    env.model_check_end()
