@@ -397,3 +397,23 @@ async def test_saturated_offsets(dut):
                     assert env.model.dev == 0xFFFF_FFFF >> 4
             await env.settle()
     env.model_check_end()
+
+
+@cocotb.test()
+async def test_step_outside_three_seconds(dut):
+    """A tracking offset beyond 3 s, which the engine would have sent as coarse: the step fields take -3 or 2
+    seconds and a step_ns of 10^9 or more, and the counter's refusal ends the wait."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    env.refuse = 1
+    for sign in (1, -1):
+        result, seq = await enter_track(env, 0)
+        result, seq = await track(env, seq, sign * ns(3_500_000_000))
+        assert len(result.steps) == 1, sign
+        sec, nsec, subns = result.steps[0]
+        assert sec == (-3 if sign > 0 else 2) and nsec >= 1_000_000_000, (sign, result.steps)
+        await env.settle()
+        assert not env.model.step_wait and env.model.state == START
+    assert env.model.cnt_step_refused == 2
+    env.refuse = None
+    env.model_check_end()
