@@ -112,7 +112,7 @@ class PpsEnv:
         self.buses = {}
         self.pps_trace = {}
 
-    async def tick(self, wr=None, rd=None):
+    async def tick(self, wr=None, rd=None, strb=0xF):
         """Check this cycle, apply its inputs and move to the next falling edge. Returns the checked outputs."""
         dut = self.dut
         got = self.check()
@@ -127,7 +127,7 @@ class PpsEnv:
         dut.rd_en.value = 1 if rd is not None else 0
         if wr:
             dut.wr_addr.value, dut.wr_data.value = wr
-            dut.wr_strb.value = 0xF
+            dut.wr_strb.value = strb
         if rd is not None:
             dut.rd_addr.value = rd
         self.model.advance(bus, addend, cfg, self.locked, self.pin)
@@ -143,8 +143,8 @@ class PpsEnv:
             outs.append(await self.tick())
         return outs
 
-    async def write(self, addr, data):
-        await self.tick(wr=(addr, data))
+    async def write(self, addr, data, strb=0xF):
+        await self.tick(wr=(addr, data), strb=strb)
 
     async def read(self, addr):
         await self.tick(rd=addr)
@@ -222,6 +222,30 @@ async def test_register_reset_and_access(dut):
     assert await env.read(PPS_CNT_PULSES) == 0
     assert await env.read(BASE + 0x3C) == 0
     assert await env.read(0x0100) == 0
+    await env.write(PPS_CTRL, 0)
+
+
+
+@cocotb.test()
+async def test_register_byte_strobes(dut):
+    """Byte lanes with a low strobe keep their value in every control register, bits above a field are dropped,
+    and a write with no strobe changes nothing."""
+    rng = random.Random(SEED * 71 + 4)
+    env = await start(dut)
+    registers = {PPS_CTRL: 0x7, PPS_LEAD: 0xFFF, PPS_WIDTH: 0xFFFF_FFFF}
+    shadow = {PPS_CTRL: 0, PPS_LEAD: 0, PPS_WIDTH: WIDTH_RESET}
+    for _ in range(60):
+        addr = rng.choice(list(registers))
+        data = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        await env.write(addr, data, strb)
+        lanes = sum(0xFF << 8 * lane for lane in range(4) if strb >> lane & 1)
+        shadow[addr] = (shadow[addr] & ~lanes | data & lanes) & registers[addr]
+        for other, value in shadow.items():
+            assert await env.read(other) == value, (hex(other), hex(data), strb)
+        cfg = env.read_cfg()
+        assert (cfg.enable | cfg.lock_gate << 1 | cfg.evt_enable << 2, cfg.lead, cfg.width) == \
+            (shadow[PPS_CTRL], shadow[PPS_LEAD], shadow[PPS_WIDTH])
     await env.write(PPS_CTRL, 0)
 
 
