@@ -80,8 +80,10 @@ Cases
      - ``tod:test_lh_tod`` (the servo tests of that testbench)
    * - the pulse per second and event capture, and the wrap of the seconds at 2^48
      - ``pps:test_lh_pps``, ``top:test_pps.test_pps_position_gating_steps``, ``top:test_pps.test_event_capture``
-   * - every register of the timing path through the header's offsets, and interrupt bits 8 to 15
-     - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``
+   * - every register of the timing path through the header's offsets, and interrupt bits 8 to 15, and byte
+       strobes on the writable ones
+     - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``, ``csr:test_lh_csr.test_timing_groups_byte_strobes``,
+       ``pps:test_lh_pps.test_register_byte_strobes``
    * - each reset alone, in mid-traffic, and an access in the first cycle after it ends
      - ``top:test_reset`` (hard reset), ``stress_short:test_short_reset`` and the ``test_short_reset*`` tests of the
        receive, register, counter, matcher, histogram and record writer testbenches (hard resets of one and two

@@ -545,3 +545,71 @@ async def test_concurrent_traffic(dut):
     waited = sum(1 for before, op in zip(reads, reads[1:]) if op.start <= before.r_hs)
     assert waited > 20, f"only {waited} reads were presented while a response was pending"
     check_cfg(bench)
+
+
+def timing_group_table(h):
+    """Writable registers of the parser, transmitter and engine groups as their sections give them: address ->
+    (implemented bits, reset value, kind), with the multi-word groups as commit address -> staged addresses."""
+    full = 0xFFFF_FFFF
+    regs = {
+        "LH_PARSE_CTRL": (0x7, 0x7, "rw"),
+        "LH_TSTX_CTRL": (0x13, 0, "rw"), "LH_TSTX_VLAN_TCI": (0xEFFF, 0, "rw"),
+        "LH_TSTX_DST_MAC_LO": (full, 0x1900_0000, "staged"), "LH_TSTX_DST_MAC_HI": (0xFFFF, 0x011B, "commit"),
+        "LH_TSTX_SRC_MAC_LO": (full, 0, "staged"), "LH_TSTX_SRC_MAC_HI": (0xFFFF, 0, "commit"),
+        "LH_TSTX_SRC_IP4": (full, 0, "rw"), "LH_TSTX_DST_IP4": (full, 0xE000_0181, "rw"),
+        "LH_TSTX_IP_TRAFFIC": (0xFF3F, 0x100, "rw"), "LH_TSTX_UDP_SRC_PORT": (0xFFFF, 319, "rw"),
+        "LH_TSTX_CLOCK_ID_LO": (full, 0, "staged"), "LH_TSTX_CLOCK_ID_HI": (full, 0, "commit"),
+        "LH_TSTX_PORT_NUMBER": (0xFFFF, 1, "rw"), "LH_TSTX_DOMAIN": (0xFF, 0, "rw"),
+        "LH_TSTX_TX_LATENCY": (full, 0, "rw"), "LH_TSTX_TIMEOUT": (full, 33_333, "rw"),
+        "LH_ENGINE_CTRL": (0x3, 0x2, "rw"), "LH_ENGINE_DOMAIN": (0xFF, 0, "rw"),
+        "LH_ENGINE_MASTER_CLOCK_LO": (full, 0, "staged"), "LH_ENGINE_MASTER_CLOCK_HI": (full, 0, "staged"),
+        "LH_ENGINE_MASTER_PORT": (0xFFFF, 0, "commit"), "LH_ENGINE_DREQ_EVERY": (0xFF, 1, "rw"),
+        "LH_ENGINE_DREQ_TIMEOUT": (full, 0, "rw"), "LH_ENGINE_DREQ_SEED": (full, 0x1F2E_3D4C, "rw"),
+    }
+    for side, resets in (("SRC", (0, 0, 0, 0)), ("DST", (0x181, 0, 0, 0xFF0E_0000))):
+        for word in range(4):
+            regs[f"LH_TSTX_{side}_IP6_{word}"] = (full, resets[word], "commit" if word == 3 else "staged")
+    groups = {
+        "LH_TSTX_DST_MAC_HI": ["LH_TSTX_DST_MAC_LO"], "LH_TSTX_SRC_MAC_HI": ["LH_TSTX_SRC_MAC_LO"],
+        "LH_TSTX_CLOCK_ID_HI": ["LH_TSTX_CLOCK_ID_LO"],
+        "LH_TSTX_SRC_IP6_3": [f"LH_TSTX_SRC_IP6_{word}" for word in range(3)],
+        "LH_TSTX_DST_IP6_3": [f"LH_TSTX_DST_IP6_{word}" for word in range(3)],
+        "LH_ENGINE_MASTER_PORT": ["LH_ENGINE_MASTER_CLOCK_LO", "LH_ENGINE_MASTER_CLOCK_HI"],
+    }
+    table = {h[name]: value for name, value in regs.items()}
+    return table, {h[commit]: [h[name] for name in staged] for commit, staged in groups.items()}
+
+
+@cocotb.test()
+async def test_timing_groups_byte_strobes(dut):
+    """Writes with random byte strobes to the parser, transmitter and engine groups: lanes with a low strobe keep
+    their value, staged words merge into their staged copy and read the value in force, and a commit word merges
+    into the value in force and takes the staged words with it."""
+    bench = make_bench(dut, watchdog=60000)
+    await bench.reset()
+    rng = bench.rng
+    table, groups = timing_group_table(bench.header)
+    value = {addr: reset for addr, (_, reset, _) in table.items()}
+    staged = {addr: reset for addr, (_, reset, kind) in table.items() if kind == "staged"}
+    for addr in sorted(table):
+        op = await bench.read(addr)
+        assert op.data == value[addr], f"0x{addr:03x} after reset: 0x{op.data:08x}, expected 0x{value[addr]:08x}"
+    addrs = sorted(table)
+    for _ in range(250):
+        addr = rng.choice(addrs)
+        data = rng.getrandbits(32)
+        strb = rng.choice([0xF, rng.randrange(16), rng.randrange(16)])
+        await bench.write(addr, data, strb)
+        lanes = sum(0xFF << 8 * lane for lane in range(4) if strb >> lane & 1)
+        mask, _, kind = table[addr]
+        if kind == "staged":
+            staged[addr] = (staged[addr] & ~lanes | data & lanes) & mask
+        else:
+            value[addr] = (value[addr] & ~lanes | data & lanes) & mask
+            for word in groups.get(addr, []):
+                value[word] = staged[word]
+        for check in {addr, rng.choice(addrs)} | set(groups.get(addr, [])):
+            op = await bench.read(check)
+            assert op.data == value[check], (
+                f"0x{check:03x} after a write of 0x{data:08x} with strobes {strb:x} to 0x{addr:03x}: "
+                f"0x{op.data:08x}, expected 0x{value[check]:08x}")
