@@ -576,6 +576,34 @@ async def test_seconds_wrap(dut):
     assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == 1
 
 
+
+@cocotb.test()
+async def test_short_reset_in_window(dut):
+    """A one-cycle reset while the bus is inside a long lead's window, after its claim, and again while that
+    pulse is high: the pulse drops, and with the window of the reset lead and addend the next boundary is claimed
+    only four increments ahead of it, with no pulse since the registers are back at their reset values."""
+    env = await start(dut)
+    for index, (width, before) in enumerate(((50, 60), (20_000, 60))):
+        sec = 700 + 2 * index
+        await env.write(PPS_WIDTH, width)
+        await env.write(PPS_LEAD, 4095)
+        await env.write(PPS_CTRL, CTRL_ENABLE)
+        first = env.cycle
+        await approach(env, sec, 4_200)
+        boundary32 = (sec + 1) * SEC_UNITS << 16
+        await env.idle(-(-(boundary32 - env.gen.time32) // env.gen.incr) - before)
+        assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == sec + 1
+        assert env.pps_trace[env.cycle - 1] == (1 if width > 4_000 else 0)
+        await env.reset(1)
+        assert env.model.last_sec == 0
+        outs = await env.idle(before + 10)
+        assert not any(out["pulse"] for out in outs)
+        assert env.model.last_sec == sec + 1 and len(env.model.claims) == 1
+        claim_cycle = env.model.claims[0][0]
+        boundary = first_cycle_of(env, sec + 1, 0)
+        assert claim_cycle == boundary - 4 + 3, (claim_cycle, boundary)
+
+
 async def pin_edge(env, high=1, low=1):
     env.pin = 1
     await env.idle(high)
