@@ -324,10 +324,10 @@ module lh_servo
       upd_offset_r <= '0;
       upd_freq_r <= '0;
     end else begin
-      if (commit_addend) begin
+      if (commit_addend && i_cfg.enable) begin
         cmd_r.addend <= addend;
       end
-      if (commit_step) begin
+      if (commit_step && i_cfg.enable) begin
         cmd_r.step_sec <= step_sec;
         cmd_r.step_ns <= step_ns;
         cmd_r.step_subns <= step_subns;

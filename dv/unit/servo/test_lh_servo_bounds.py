@@ -417,3 +417,39 @@ async def test_step_outside_three_seconds(dut):
     assert env.model.cnt_step_refused == 2
     env.refuse = None
     env.model_check_end()
+
+
+def command_fields(dut):
+    return tuple(int(getattr(dut, name).value) for name in ("cmd_addend", "cmd_step_sec", "cmd_step_ns",
+                                                               "cmd_step_subns"))
+
+
+@cocotb.test()
+async def test_command_fields_hold_without_pulse(dut):
+    """With enable going low in the commit cycle of a tracking update and of a step, neither the addend nor the
+    step fields of the command change, because no pulse goes out with them."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    for offset in (ns(3), ns(5_000)):
+        result, seq = await enter_track(env, ns(2))
+        result = await send_spaced(env, ms=BASE + offset, seq_id=seq)
+        assert result.addends and bool(result.steps) == (offset > ns(1_000))
+        commit, before = env.undo
+        await env.until(commit - 1)
+        held = command_fields(dut)
+        env.cfg.enable = 0
+        env.drive_cfg()
+        env.expected[commit] = [item for item in env.expected[commit] if item[0] not in ("addend", "step")]
+        env.status_checks.pop(commit, None)
+        await env.tick()
+        env.undo = None
+        env.last_accept = None
+        await env.idle(4)
+        assert command_fields(dut) == held, (offset, held, command_fields(dut))
+        env.cfg.enable = 1
+        env.drive_cfg()
+        await env.tick()
+        env.model.restart(env.addend)
+        await env.idle(4)
+        env.check_status(env.cycle, env.model.status())
+    env.model_check_end()
