@@ -39,6 +39,11 @@ Checks not run
   the step cases were then moved into ``system_steps``. ``dv/scripts/coverage_gain.py`` was not run again.
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
   ``lh_hist`` is laid out at ``CNT_W = 20``.
+* Three fixes came after every figure in the README's results table: the servo registers' high-word latches now
+  reset to the servo's reset state, the servo keeps its last written addend through a restart, and its command
+  fields hold when ``enable`` falls in a commit cycle. Since them only ``make lint``, ``make elab`` and the
+  ``csr``, ``servo_csr``, ``servo`` and ``pps`` suites at seed 1 have run. The top-level suites, coverage, mutants,
+  synthesis, layout and the gate-level run have not run on this RTL.
 
 Weaknesses
 ----------
