@@ -210,3 +210,7 @@ Known failing tests
   takes the update as still in progress and discards it, while the RTL commits it and then returns to START, the
   order the section gives for a restart or ``enable`` going low in that cycle. Steps one cycle earlier and one
   cycle later agree in both (``test_register_step_around_commit``).
+* ``servo:test_lh_servo_bounds.test_step_wait_while_disabled`` fails at both seeds. While ``enable`` is 0 the
+  servo ignores the counter's answers to a step, and the servo section names nothing else that ends the wait, so
+  the test expects ``step_wait`` to stay set until ``enable`` rises again. The RTL clears it one cycle after
+  ``enable`` falls. Only the status word shows the difference, since a rising ``enable`` clears the wait in both.

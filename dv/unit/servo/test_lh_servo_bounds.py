@@ -453,3 +453,24 @@ async def test_command_fields_hold_without_pulse(dut):
         await env.idle(4)
         env.check_status(env.cycle, env.model.status())
     env.model_check_end()
+
+
+@cocotb.test()
+async def test_step_wait_while_disabled(dut):
+    """Enable going low while a step of the servo waits for the counter: the servo then ignores the counter's
+    answers, and the section names nothing else that ends the wait, so step_wait stays set until enable rises."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    result, seq = await enter_track(env, 0)
+    result = await send_spaced(env, ms=BASE + ns(5_000), seq_id=seq)
+    assert result.steps
+    commit, _ = env.undo
+    await env.until(commit + 1)
+    assert int(dut.sts_step_wait.value) == 1
+    env.cfg.enable = 0
+    env.drive_cfg()
+    await env.tick()
+    env.undo = None
+    env.last_accept = None
+    await env.idle(3)
+    assert int(dut.sts_step_wait.value) == 1, "step_wait cleared while the servo is disabled"
