@@ -39,6 +39,11 @@ Checks not run
   the step cases were then moved into ``system_steps``. ``dv/scripts/coverage_gain.py`` was not run again.
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
   ``lh_hist`` is laid out at ``CNT_W = 20``.
+* Three fixes came after every figure in the README's results table: the servo registers' high-word latches now
+  reset to the servo's reset state, the servo keeps its last written addend through a restart, and its command
+  fields hold when ``enable`` falls in a commit cycle. Since them only ``make lint``, ``make elab`` and the
+  ``csr``, ``servo_csr``, ``servo`` and ``pps`` suites at seed 1 have run. The top-level suites, coverage, mutants,
+  synthesis, layout and the gate-level run have not run on this RTL.
 
 Weaknesses
 ----------
@@ -120,6 +125,11 @@ Weaknesses
   and during a slew or just after an addend change it can move by a cycle, as the pulse-per-second section says.
 * The servo keeps its values at 64 bits. They wrap only for settings or inputs outside the ranges the servo section
   gives, which real measurements do not reach.
+* The servo testbench's stand-in for the counter has two corners that no test reaches, both found by reading it.
+  A counter answer or a ``stepped`` cycle of a servo step that arrives after a restart is taken by the bench model
+  as ending the wait the restart already cleared, while the section and the RTL count the ``stepped`` cycle as a
+  step the servo did not command and the refusal not at all. A bus step in the cycle a measurement arrives leaves
+  the model busy for 160 cycles, although the RTL drops that measurement for its epoch and stays free.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
@@ -199,4 +209,13 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-None at present.
+* ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
+  the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one
+  cycle before its results show. The servo section does not say which of the two comes first. The bench model
+  takes the update as still in progress and discards it, while the RTL commits it and then returns to START, the
+  order the section gives for a restart or ``enable`` going low in that cycle. Steps one cycle earlier and one
+  cycle later agree in both (``test_register_step_around_commit``).
+* ``servo:test_lh_servo_bounds.test_step_wait_while_disabled`` fails at both seeds. While ``enable`` is 0 the
+  servo ignores the counter's answers to a step, and the servo section names nothing else that ends the wait, so
+  the test expects ``step_wait`` to stay set until ``enable`` rises again. The RTL clears it one cycle after
+  ``enable`` falls. Only the status word shows the difference, since a rising ``enable`` clears the wait in both.

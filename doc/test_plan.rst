@@ -77,17 +77,22 @@ Cases
      - ``ts_tx:test_lh_ts_tx``, ``ptp:test_engine``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
-       locked) against the bit-exact model
+       locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
+       of a delay sample, an anchor spacing of 0, 16 and 17, offsets past the 48-bit saturation, a step beyond
+       3 s, and register steps, restarts and enable going low around an update's commit cycle and the holdover
+       entry
      - ``servo:test_lh_servo``, ``servo:test_lh_servo_bounds``
    * - targets 2, 3 and 4 through real PTP frames at a Sync interval of 2^-16 s
      - ``sync:test_target2`` (both signs of 50 ppm, with the target 4 comparison), ``sync_var:test_target3``,
        ``sync_reset:test_reset_while_locked``
    * - the servo's commands meeting register commands on the counter
      - ``tod:test_lh_tod`` (the servo tests of that testbench)
-   * - the pulse per second and event capture
+   * - the pulse per second and event capture, and the wrap of the seconds at 2^48
      - ``pps:test_lh_pps``, ``top:test_pps.test_pps_position_gating_steps``, ``top:test_pps.test_event_capture``
-   * - every register of the timing path through the header's offsets, and interrupt bits 8 to 15
-     - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``
+   * - every register of the timing path through the header's offsets, and interrupt bits 8 to 15, and byte
+       strobes on the writable ones
+     - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``, ``csr:test_lh_csr.test_timing_groups_byte_strobes``,
+       ``pps:test_lh_pps.test_register_byte_strobes``
    * - each reset alone, in mid-traffic, and an access in the first cycle after it ends
      - ``top:test_reset`` (hard reset), ``stress_short:test_short_reset`` and the ``test_short_reset*`` tests of the
        receive, register, counter, matcher, histogram and record writer testbenches (hard resets of one and two

@@ -112,7 +112,7 @@ class PpsEnv:
         self.buses = {}
         self.pps_trace = {}
 
-    async def tick(self, wr=None, rd=None):
+    async def tick(self, wr=None, rd=None, strb=0xF):
         """Check this cycle, apply its inputs and move to the next falling edge. Returns the checked outputs."""
         dut = self.dut
         got = self.check()
@@ -127,7 +127,7 @@ class PpsEnv:
         dut.rd_en.value = 1 if rd is not None else 0
         if wr:
             dut.wr_addr.value, dut.wr_data.value = wr
-            dut.wr_strb.value = 0xF
+            dut.wr_strb.value = strb
         if rd is not None:
             dut.rd_addr.value = rd
         self.model.advance(bus, addend, cfg, self.locked, self.pin)
@@ -143,8 +143,8 @@ class PpsEnv:
             outs.append(await self.tick())
         return outs
 
-    async def write(self, addr, data):
-        await self.tick(wr=(addr, data))
+    async def write(self, addr, data, strb=0xF):
+        await self.tick(wr=(addr, data), strb=strb)
 
     async def read(self, addr):
         await self.tick(rd=addr)
@@ -222,6 +222,30 @@ async def test_register_reset_and_access(dut):
     assert await env.read(PPS_CNT_PULSES) == 0
     assert await env.read(BASE + 0x3C) == 0
     assert await env.read(0x0100) == 0
+    await env.write(PPS_CTRL, 0)
+
+
+
+@cocotb.test()
+async def test_register_byte_strobes(dut):
+    """Byte lanes with a low strobe keep their value in every control register, bits above a field are dropped,
+    and a write with no strobe changes nothing."""
+    rng = random.Random(SEED * 71 + 4)
+    env = await start(dut)
+    registers = {PPS_CTRL: 0x7, PPS_LEAD: 0xFFF, PPS_WIDTH: 0xFFFF_FFFF}
+    shadow = {PPS_CTRL: 0, PPS_LEAD: 0, PPS_WIDTH: WIDTH_RESET}
+    for _ in range(60):
+        addr = rng.choice(list(registers))
+        data = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        await env.write(addr, data, strb)
+        lanes = sum(0xFF << 8 * lane for lane in range(4) if strb >> lane & 1)
+        shadow[addr] = (shadow[addr] & ~lanes | data & lanes) & registers[addr]
+        for other, value in shadow.items():
+            assert await env.read(other) == value, (hex(other), hex(data), strb)
+        cfg = env.read_cfg()
+        assert (cfg.enable | cfg.lock_gate << 1 | cfg.evt_enable << 2, cfg.lead, cfg.width) == \
+            (shadow[PPS_CTRL], shadow[PPS_LEAD], shadow[PPS_WIDTH])
     await env.write(PPS_CTRL, 0)
 
 
@@ -479,6 +503,105 @@ async def test_sets_across_boundary(dut):
     env.gen.set(2_010, 5, 0)
     await env.idle(60)
     assert pulse_lengths(env.pps_trace, first, env.cycle) == [30] and env.model.last_sec == 2_010
+
+
+
+
+@cocotb.test()
+async def test_window_follows_addend(dut):
+    """An addend in use of 12 ns from cycle y widens the window of the bus cycles from y + 4 on to 16 increments of
+    the 3.0 ns bus, so the pulse rises at the first of those cycles inside it, four cycles later."""
+    env = await start(dut)
+    await env.write(PPS_WIDTH, 1)
+    await env.write(PPS_CTRL, CTRL_ENABLE)
+    wide = 12 * FRAC_ONE
+    for index, shift in enumerate(range(-3, 8)):
+        sec = 60 + 2 * index
+        first = env.cycle
+        await approach(env, sec, 40)
+        boundary32 = (sec + 1) * SEC_UNITS << 16
+        boundary = env.cycle + -(-(boundary32 - env.gen.time32) // env.gen.incr)
+        switch = boundary - 16 - 4 + shift
+        await env.idle(switch - env.cycle)
+        env.addend = wide
+        await env.idle(boundary + 4 - env.cycle)
+        env.addend = None
+        await env.idle(20)
+        assert first_cycle_of(env, sec + 1, first) == boundary
+        seen = rises(env.pps_trace, first, env.cycle)
+        assert seen == [boundary - 12 + max(shift, 0)], f"switch {shift}: rises {seen}, boundary {boundary}"
+
+
+@cocotb.test()
+async def test_seconds_wrap(dut):
+    """The seconds wrap at 2^48: the boundary from the last second to 0 pulses once, a set from 0 to the last
+    second is forward, and a step across the wrap is backward and gives no pulse."""
+    env = await start(dut)
+    await env.write(PPS_WIDTH, 3)
+    await env.write(PPS_LEAD, 2)
+    await env.write(PPS_CTRL, CTRL_ENABLE)
+    await env.idle(20)
+    last = (1 << 48) - 1
+
+    # A set to the last second claims it, and the boundary into second 0 pulses lead cycles ahead
+    first = env.cycle
+    env.gen.set(last, 500_000_000, 0)
+    await env.idle(40)
+    assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == last
+    first = env.cycle
+    await approach(env, last, 30)
+    await env.idle(60)
+    boundary = first_cycle_of(env, 0, first)
+    assert rises(env.pps_trace, first, env.cycle) == [boundary - 2]
+    assert env.model.last_sec == 0 and await env.read(PPS_LAST_SEC_HI) == 0
+
+    # From second 0 a set to the last second is forward, so it pulses
+    first = env.cycle
+    env.gen.set(last, 500_000_000, 0)
+    await env.idle(40)
+    assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == last
+    await env.read(PPS_LAST_SEC_LO)
+    assert await env.read(PPS_LAST_SEC_HI) == 0xFFFF
+
+    # A step of one second from there lands in second 0, which counts as backward: no pulse
+    first = env.cycle
+    env.gen.step(SEC_UNITS)
+    await env.idle(40)
+    assert env.buses[env.cycle - 1].sec == 0
+    assert rises(env.pps_trace, first, env.cycle) == [] and env.model.last_sec == last
+
+    # The next boundary pulses as usual
+    await approach(env, 0, 30)
+    await env.idle(60)
+    assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == 1
+
+
+
+@cocotb.test()
+async def test_short_reset_in_window(dut):
+    """A one-cycle reset while the bus is inside a long lead's window, after its claim, and again while that
+    pulse is high: the pulse drops, and with the window of the reset lead and addend the next boundary is claimed
+    only four increments ahead of it, with no pulse since the registers are back at their reset values."""
+    env = await start(dut)
+    for index, (width, before) in enumerate(((50, 60), (20_000, 60))):
+        sec = 700 + 2 * index
+        await env.write(PPS_WIDTH, width)
+        await env.write(PPS_LEAD, 4095)
+        await env.write(PPS_CTRL, CTRL_ENABLE)
+        first = env.cycle
+        await approach(env, sec, 4_200)
+        boundary32 = (sec + 1) * SEC_UNITS << 16
+        await env.idle(-(-(boundary32 - env.gen.time32) // env.gen.incr) - before)
+        assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == sec + 1
+        assert env.pps_trace[env.cycle - 1] == (1 if width > 4_000 else 0)
+        await env.reset(1)
+        assert env.model.last_sec == 0
+        outs = await env.idle(before + 10)
+        assert not any(out["pulse"] for out in outs)
+        assert env.model.last_sec == sec + 1 and len(env.model.claims) == 1
+        claim_cycle = env.model.claims[0][0]
+        boundary = first_cycle_of(env, sec + 1, 0)
+        assert claim_cycle == boundary - 4 + 3, (claim_cycle, boundary)
 
 
 async def pin_edge(env, high=1, low=1):
