@@ -19,6 +19,16 @@ ST_BAD = 1 << r.DESC_ST_BAD
 ST_TIMEOUT = 1 << r.DESC_ST_TIMEOUT
 ST_RESET = 1 << r.DESC_ST_RESET
 ST_KNOWN = ST_DONE | ST_ERROR | ST_LOSS | ST_BAD | ST_TIMEOUT | ST_RESET
+DESC_CTRL_IRQ = 1
+IRQ_PENDING_MAX = 255
+
+# descriptors that break the address or length rule, made from a good buffer's address and length
+BAD_SHAPES = {
+    "misaligned": lambda addr, length: (addr + 0x40, length),
+    "short": lambda addr, length: (addr, length // 2),
+    "ragged": lambda addr, length: (addr, length + 32),
+    "empty": lambda addr, length: (addr, 0),
+}
 
 
 def descriptor_ok(addr, length):
@@ -189,6 +199,9 @@ class RingModel:
         self.serial = 0
         self.posted = {}  # index -> (addr, length, control)
         self.override = {}  # index -> (addr, length) for the next posting of that index (bad descriptors)
+        self.posts = 0  # descriptors posted since the ring was set up
+        self.shapes = {}  # post number -> name in BAD_SHAPES
+        self.controls = {}  # post number -> control word
 
     def desc_addr(self, index):
         return self.ring_base + DESC_BYTES * (index % self.size)
@@ -205,12 +218,21 @@ class RingModel:
         for _ in range(n):
             index = self.tail
             addr, length = self.override.pop(index, (self.buffer_addr(index), self.buf_len))
-            self.memory.write(self.desc_addr(index), r.pack_desc(addr, length, control))
+            if self.posts in self.shapes:
+                addr, length = BAD_SHAPES[self.shapes[self.posts]](addr, length)
+            word = self.controls.get(self.posts, control)
+            self.posts += 1
+            self.memory.write(self.desc_addr(index), r.pack_desc(addr, length, word))
             if descriptor_ok(addr, length) and addr + length <= self.memory.size:
                 self.memory.clear(addr, length)
-            self.posted[index] = (addr, length, control)
+            self.posted[index] = (addr, length, word)
             self.tail = (self.tail + 1) % self.size
         return self.tail
+
+    def control_of(self, addr):
+        """Control word of the posted descriptor at a descriptor address (0 when none is posted there)."""
+        index = (addr - self.ring_base) // DESC_BYTES % self.size
+        return self.posted.get(index, (None, 0, 0))[2]
 
     def collect(self, new_head):
         """Completions for every index from the current head up to `new_head`."""
@@ -233,3 +255,55 @@ class RingModel:
             self.serial += 1
             self.head = (self.head + 1) % self.size
         return out
+
+
+def done_pulses(responses, irq_count, irq_time, end_cycle):
+    """Cycles of the completion interrupt pulse up to `end_cycle`, from the write-back responses as (cycle, flag),
+    where flag is the descriptor's DESC_CTRL_IRQ bit. Returns (cycle, reason, completions covered) per pulse."""
+    flags = {}
+    for cycle, flag in responses:
+        if cycle in flags:
+            raise ValueError(f"two write-back responses in cycle {cycle}")
+        flags[cycle] = flag
+    threshold = max(irq_count, 1)
+    pending = 0
+    timer = 0
+    pulses = []
+    for cycle in range(min(flags, default=end_cycle), end_cycle):
+        response = cycle in flags
+        count = min(pending + int(response), IRQ_PENDING_MAX)
+        reason = None
+        if response and flags[cycle]:
+            reason = "flag"
+        elif response and count == threshold:
+            reason = "count"
+        elif pending and irq_time and timer >= irq_time:
+            reason = "time"
+        if reason:
+            pulses.append((cycle + 1, reason, count))
+            pending = 0
+            timer = 0
+        else:
+            if pending:
+                timer += 1
+            pending = count
+    return pulses
+
+
+def status_and_line(pulses, clears, enabled_from, first, last):
+    """One interrupt source's IRQ_STATUS bit and o_irq in each cycle from `first` to `last`, both 0 in `first`.
+    A pulse in cycle c sets the bit for cycle c + 1, a W1C write whose later handshake is in cycle h clears it for
+    cycle h + 2 unless a pulse came in h + 1, and o_irq in cycle c + 1 is the bit of cycle c while enabled."""
+    pulse_cycles = set(pulses)
+    clear_cycles = {h + 1 for h in clears}
+    status = {first: 0}
+    line = {first: 0}
+    for cycle in range(first, last):
+        if cycle in pulse_cycles:
+            status[cycle + 1] = 1
+        elif cycle in clear_cycles:
+            status[cycle + 1] = 0
+        else:
+            status[cycle + 1] = status[cycle]
+        line[cycle + 1] = status[cycle] if cycle >= enabled_from else 0
+    return status, line

@@ -75,6 +75,7 @@ class RecBench:
         self.commands = []
         self.harvesting = False
         self.harvest_task = None
+        self.tail_noise = False
         self.hist_requests = []  # (feed, first cycle, last cycle) of register snapshot requests
         self.line_sel = LINE_SEL_DEFAULT
         self.tail_writes = 0
@@ -121,10 +122,14 @@ class RecBench:
     # ring
 
     async def setup_ring(self, log2=6, buf_len=4096, flush_time=None, buf_timeout=2000, ring_base=RING_BASE,
-                         buf_base=BUF_BASE, post=None, enable=True, poll=40, write_log2=True):
+                         buf_base=BUF_BASE, post=None, enable=True, poll=40, write_log2=True, shapes=None,
+                         controls=None):
         """Program the ring, post buffers and start harvesting completions. With `write_log2` false the ring
-        size register is left as it is, and `log2` is the size that software expects the block to use."""
+        size register is left as it is, and `log2` is the size that software expects the block to use. `shapes`
+        and `controls` map post numbers to bad descriptor shapes and control words."""
         self.ring = RingModel(self.mem, ring_base, log2, buf_base, buf_len)
+        self.ring.shapes.update(shapes or {})
+        self.ring.controls.update(controls or {})
         self.mem.wb_region = (ring_base, ring_base + 32 * (1 << log2))
         await self.write("LH_DMA_RING_BASE_LO", ring_base & 0xFFFF_FFFF)
         await self.write("LH_DMA_RING_BASE_HI", ring_base >> 32)
@@ -135,7 +140,7 @@ class RecBench:
         if buf_timeout is not None:
             await self.write("LH_DMA_BUF_TIMEOUT", buf_timeout)
         tail = self.ring.post(post)
-        await self.write("LH_DMA_RING_TAIL", tail)
+        await self.write("LH_DMA_RING_TAIL", self.tail_value(tail))
         if enable:
             await self.write("LH_DMA_CTRL", 1)
         self.start_harvest(poll)
@@ -161,8 +166,15 @@ class RecBench:
             self.acc.add(comp)
         if repost and self.harvesting and self.ring.free_slots() > 0:
             tail = self.ring.post()
-            await self.write("LH_DMA_RING_TAIL", tail)
+            await self.write("LH_DMA_RING_TAIL", self.tail_value(tail))
             self.tail_writes += 1
+
+    def tail_value(self, tail):
+        """The tail as written to RING_TAIL. With `tail_noise` the bits above the ring's index are random,
+        because the block masks the tail to the ring size."""
+        if not self.tail_noise:
+            return tail
+        return tail | self.rng.randrange(1 << 16) & ~(self.ring.size - 1) & 0xFFFF
 
     # traffic
 
@@ -537,6 +549,30 @@ class RecBench:
             problems.append(str(err))
         if problems:
             raise TestbenchError(f"{len(problems)} problems; first: " + " | ".join(problems[:25]))
+
+
+class Clumps:
+    """Small groups of pairs on both feeds at line rate. A group followed by a gap longer than the flush and
+    buffer timeouts ends up in a buffer of its own."""
+
+    def __init__(self, bench, bases=(0x10_0000, 0x20_0000), skew=40):
+        self.bench = bench
+        self.next = list(bases)
+        self.skew = skew
+        bench.line_rate()
+
+    async def send(self, count, gap=0):
+        bench = self.bench
+        seqs = []
+        for feed in range(2):
+            seqs.append(range(self.next[feed], self.next[feed] + count))
+            self.next[feed] += count
+            bench.send(feed, LINE_A, seqs[feed], lanes=LANES)
+        await bench.wait_cycles(self.skew)
+        for feed in range(2):
+            bench.send(feed, LINE_B, seqs[feed], lanes=LANES)
+        await bench.wait_traffic()
+        await bench.wait_cycles(gap)
 
 
 async def traffic(bench, frames, bases=(0x10_0000, 0x20_0000), skew=150):
