@@ -4,7 +4,7 @@ SUITES += rec rec_long
 rec_DIR     := dv/tests/rec
 rec_TOP     := tb_lh_tsu
 rec_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
-rec_MODULES := test_match test_hist test_dma test_ring_size test_target1
+rec_MODULES := test_match test_hist test_dma test_ring_size test_target1 test_irq
 rec_DUT     := lh_tsu
 rec_SEEDS   := 1
 # The line-skew, ring-fill sweep and snapshot-time tests run long, so they have a suite of their own that runs
