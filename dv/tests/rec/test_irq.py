@@ -102,6 +102,48 @@ class IrqWatch:
         return pulses
 
 
+async def clear_in(bench, target):
+    """A W1C write of DMA_DONE with its later handshake in cycle `target`, timed by a write of 0 just before,
+    which clears nothing. Needs the register bus to itself. Returns the cycle reached."""
+    writes = bench.env.csr_writes
+    called = bench.cycle()
+    await bench.write("LH_GLOBAL_IRQ_STATUS", 0)
+    lag = writes[-1].cycle - called
+    wait = target - lag - bench.cycle()
+    if wait < 0:
+        return None
+    await bench.wait_cycles(wait)
+    await bench.write("LH_GLOBAL_IRQ_STATUS", DMA_DONE)
+    return writes[-1].cycle
+
+
+async def aimed_clears(bench, watch, clumps, irq_count, irq_time):
+    """A lone completion whose time pulse meets a W1C clear performed in the pulse's own cycle, where the set
+    wins, and another whose clear is performed one cycle earlier, so that o_irq drops for one cycle."""
+    bench.harvesting = False
+    await bench.wait_cycles(60)
+    aimed = []
+    for offset in (0, -1):
+        count = len(watch.responses)
+        await clumps.send(2)
+        for _ in range(200):
+            if len(watch.responses) > count:
+                break
+            await bench.wait_cycles(10)
+        response = watch.responses[-1][0]
+        future = done_pulses(watch.responses, irq_count, irq_time, response + 2 * irq_time)
+        pulse = next(cycle for cycle, _, _ in future if cycle > response)
+        reached = await clear_in(bench, pulse - 1 + offset)
+        aimed.append((offset, pulse, reached))
+        await bench.wait_cycles(irq_time)
+    bench.harvesting = True
+    bench.dut._log.info(f"W1C clears aimed at pulses (offset, pulse, write): {aimed}")
+    for offset, pulse, reached in aimed:
+        if reached != pulse - 1 + offset:
+            bench.problem(f"test set-up: W1C write in cycle {reached}, aimed at {pulse - 1 + offset} for the pulse "
+                          f"in cycle {pulse}")
+
+
 async def start(dut, seed, irq_count, irq_time, log2=4, controls=None):
     bench = RecBench(dut, seed, write_latency=LATENCY, read_latency=LATENCY)
     await bench.start(300_000)
@@ -117,7 +159,8 @@ async def start(dut, seed, irq_count, irq_time, log2=4, controls=None):
 async def test_irq_count_and_time(dut):
     """IRQ_COUNT 4 with IRQ_TIME 500: lone completions pulse IRQ_TIME + 2 cycles after their response, runs of
     close completions pulse on every fourth, a partial count is flushed by time, and flagged descriptors pulse at
-    once. The handler clears DMA_DONE after up to 150 cycles, so some pulses land on a bit still set."""
+    once. The handler clears DMA_DONE after up to 150 cycles, so some pulses land on a bit still set, and two
+    clears are aimed at a pulse."""
     irq_count, irq_time = 4, 500
     bench, watch, clumps = await start(dut, SEED, irq_count, irq_time, controls={24: 1, 25: 1})
     handler = cocotb.start_soon(watch.handler(150))
@@ -125,6 +168,9 @@ async def test_irq_count_and_time(dut):
 
     for _ in range(3):
         await clumps.send(rng.randint(1, 6), gap=irq_time + 300)
+    handler.kill()
+    await aimed_clears(bench, watch, clumps, irq_count, irq_time)
+    handler = cocotb.start_soon(watch.handler(150))
     for _ in range(16):
         await clumps.send(rng.randint(2, 6), gap=rng.randrange(0, 30))
     for _ in range(2):
