@@ -1,14 +1,18 @@
 """Ring size writes in each ring state, with every descriptor read and memory write placed on the expected ring."""
 
-import cocotb
-from rec_env import BUF_BASE, RING_BASE, RecBench, conclude, ring_reset, traffic
+from bisect import bisect_left
 
-from lh_model.recwriter import RingModel
+import cocotb
+from rec_env import BUF_BASE, RING_BASE, Clumps, RecBench, conclude, ring_reset, traffic
+
+from lh_model.recwriter import ST_BAD, RingModel, descriptor_ok
 
 SEED = 61
 STOPPED, RUNNING, RESETTING, ERROR = range(4)
 LATENCY = 30
 BUF_TIMEOUT = 600
+# RING_HEAD may trail a write-back response by this many cycles; the specification gives no figure
+HEAD_LAG = 3
 
 
 class RingWatch:
@@ -22,9 +26,13 @@ class RingWatch:
         self.frozen = False
         self.reads_seen = 0
         self.writes_seen = 0
+        self.head_reads = 0
+        self.live_from = None  # first cycle of the current ring's use, for the RING_HEAD reads
         self.new_era()
         bench.mem.read_hooks.append(self._read)
         bench.mem.write_hooks.append(self._write)
+        bench.env.csr_read_hooks.append(self._head_read)
+        self.head_addr = bench.csr.addr("LH_DMA_RING_HEAD")
 
     @staticmethod
     def acting(value):
@@ -37,6 +45,8 @@ class RingWatch:
     def new_era(self):
         self.reads = 0
         self.writebacks = 0
+        self.good = {}  # fetch position -> the descriptor keeps the address and length rules
+        self.wb_cycles = []  # response cycle of each write-back
         self.data_seq = None  # fetch position of the buffer that the last data burst went into
         self.fill = 0  # address after that burst
 
@@ -79,7 +89,15 @@ class RingWatch:
                          f"{index} at {self.desc_addr(self.reads):#x}")
         elif index not in ring.posted:
             self.problem(f"descriptor {index} read at {burst.addr:#x} before it was posted")
+        else:
+            self.good[self.reads] = descriptor_ok(*ring.posted[index][:2])
         self.reads += 1
+
+    def next_good(self, position):
+        """The first fetch position from `position` on whose descriptor is not bad, so takes data."""
+        while not self.good.get(position, True):
+            position += 1
+        return position
 
     def _write(self, burst):
         self.writes_seen += 1
@@ -89,10 +107,11 @@ class RingWatch:
             if self.writebacks >= self.reads or index not in ring.posted:
                 self.problem(f"write-back of descriptor {index} that was not fetched")
             self.writebacks += 1
+            self.wb_cycles.append(self.bench.mem.cycle() - 1)
             return
         end = burst.addr + 32 * burst.beats
         current = self.data_seq
-        candidates = [0] if current is None else [current, current + 1]
+        candidates = [self.next_good(0)] if current is None else [current, self.next_good(current + 1)]
         for position in candidates:
             index = position % self.size
             addr, length, _ = ring.posted.get(index, (None, 0, 0))
@@ -113,6 +132,18 @@ class RingWatch:
         self.problem(f"write {burst.index} of {burst.beats} beats at {burst.addr:#x} outside the ring's descriptors "
                      f"and posted buffers (after {self.writebacks} write-backs, expected the {expected} or write-back "
                      f"{self.writebacks % self.size} at {self.desc_addr(self.writebacks):#x})")
+
+    def _head_read(self, read):
+        """Every RING_HEAD read while the ring is in use: the write-backs answered up to its decode cycle, or up to
+        HEAD_LAG cycles before it, modulo the size."""
+        if read.addr != self.head_addr or self.live_from is None or read.ar_cycle < self.live_from:
+            return
+        self.head_reads += 1
+        decode = read.ar_cycle + 1
+        allowed = {bisect_left(self.wb_cycles, cycle) % self.size for cycle in range(decode - HEAD_LAG, decode + 1)}
+        if read.data not in allowed:
+            self.problem(f"RING_HEAD {read.data} read in cycle {decode}, expected one of {sorted(allowed)} after "
+                         f"{bisect_left(self.wb_cycles, decode)} write-backs")
 
     async def check_head(self):
         """RING_HEAD once no write is outstanding."""
@@ -153,13 +184,14 @@ async def start(dut, seed, watchdog=400_000):
     return bench, RingWatch(bench)
 
 
-async def setup(bench, watch, log2=None, enable=True, **kwargs):
+async def setup(bench, watch, log2=None, enable=True, buf_timeout=BUF_TIMEOUT, **kwargs):
     """Post a whole ring and write the tail. With `log2` the size register is written first, and without it
     software takes the size that the rule gives."""
     if log2 is not None:
         await watch.write_log2(log2)
-    await bench.setup_ring(log2=watch.in_use, write_log2=False, buf_timeout=BUF_TIMEOUT, enable=enable, **kwargs)
+    await bench.setup_ring(log2=watch.in_use, write_log2=False, buf_timeout=buf_timeout, enable=enable, **kwargs)
     watch.tail_written()
+    watch.live_from = bench.cycle()
 
 
 def frames_for(buffers):
@@ -175,6 +207,7 @@ async def run_traffic(bench, frames, bases):
 
 
 async def reset_ring(bench, watch, while_resetting=None):
+    watch.live_from = None
     await ring_reset(bench, restart=False, while_resetting=while_resetting)
     watch.ring_reset_ended()
     # clear the old descriptors, because posting leaves the last one of the new ring as it is
@@ -411,5 +444,180 @@ async def test_size_write_next_to_tail(dut):
     await watch.check_head()
 
     await conclude(bench, allow_lost=True)
+    watch.finish()
+    bench.finish()
+
+
+# Clumps of a few pairs with gaps longer than these timeouts close most buffers with a burst or two, so that large
+# rings wrap in few records
+CLUMP_FLUSH = 8
+CLUMP_TIMEOUT = 24
+
+
+async def clumped_setup(bench, watch, log2=None, enable=True, **kwargs):
+    await setup(bench, watch, log2=log2, enable=enable, flush_time=CLUMP_FLUSH, buf_timeout=CLUMP_TIMEOUT, **kwargs)
+
+
+async def clumps_until(bench, watch, clumps, writebacks, full_every=0, limit=2000):
+    """Send clumps until the ring has written back `writebacks` buffers since its last reset. Every `full_every`
+    clumps one is large enough to fill a whole buffer of 128 records and run into the next."""
+    rng = bench.rng
+    for number in range(1, limit + 1):
+        if watch.writebacks >= writebacks:
+            return
+        count = 64 if full_every and number % full_every == 0 else rng.randint(1, 6)
+        await clumps.send(count, gap=rng.randrange(24, 60))
+    bench.problem(f"test set-up: {watch.writebacks} write-backs after {limit} clumps, {writebacks} wanted")
+
+
+async def settle(bench, watch):
+    await bench.flush_dma()
+    await watch.check_head()
+
+
+async def wrap_large(dut, seed, log2, laps, base_bits=0):
+    bench, watch = await start(dut, seed)
+    bench.tail_noise = True
+    await clumped_setup(bench, watch, log2=log2, enable=False)
+    if base_bits:
+        # the low five bits of RING_BASE are ignored, so the descriptors stay where they are
+        await bench.write("LH_DMA_RING_BASE_LO", RING_BASE | base_bits)
+        await bench.write("LH_DMA_RING_BASE_HI", 0)
+    await bench.write("LH_DMA_CTRL", 1)
+    clumps = Clumps(bench, skew=20)
+    await clumps_until(bench, watch, clumps, laps * watch.size + 1, full_every=40)
+    await settle(bench, watch)
+    watch.check_laps(laps)
+    if watch.head_reads < laps * 8:
+        bench.problem(f"test set-up: {watch.head_reads} RING_HEAD reads checked")
+    await conclude(bench, drain=False)
+    watch.finish()
+    dut._log.info(f"ring of {watch.size}: {watch.writebacks} write-backs, {watch.head_reads} head reads checked, "
+                  f"{sum(1 for c in bench.completions if c.byte_count == 4096)} full buffers")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_wrap_32(dut):
+    """A ring of 32 wraps three times, with random bits above the index in every RING_TAIL write: every
+    descriptor read, data burst and write-back lands on the ring of 32 and every RING_HEAD read follows the
+    write-backs."""
+    await wrap_large(dut, SEED + 6, 5, 3)
+
+
+@cocotb.test()
+async def test_wrap_64(dut):
+    """A ring of 64 wraps three times, as for the ring of 32, with the low five bits of RING_BASE set."""
+    await wrap_large(dut, SEED + 7, 6, 3, base_bits=0x1F)
+
+
+async def hard_reset(bench, watch, cycles):
+    """A hard reset with the memory side idle. Every register returns to its reset value, so the placement
+    monitor starts again from RING_LOG2 1."""
+    bench.harvesting = False
+    await bench.wait_cycles(100)
+    watch.live_from = None
+    first = await bench.env.reset(cycles)
+    bench.era_first_cycle = first
+    bench.env.checker.last_good = [None] * 4
+    bench.acc = type(bench.acc)()
+    bench.completions = []
+    bench.bus_log.clear()
+    watch.register = 1
+    watch.in_use = 1
+    watch.frozen = False
+    watch.reads_seen = 0
+    watch.writes_seen = 0
+    watch.new_era()
+    seen = await bench.read("LH_DMA_RING_LOG2")
+    if seen != 1:
+        bench.problem(f"RING_LOG2 reads {seen} after a hard reset, expected its reset value 1")
+    await expect_state(bench, STOPPED, "after the hard reset")
+    head = await bench.read("LH_DMA_RING_HEAD")
+    if head:
+        bench.problem(f"RING_HEAD {head} after a hard reset")
+
+
+@cocotb.test()
+async def test_hard_reset_with_size_waiting(dut):
+    """A size written after the tail write is still waiting when a hard reset comes. The reset returns RING_LOG2
+    to 1, so the next ring is the ring of 2 unless software writes the size again. A one-cycle reset comes with
+    the ring running, and an eight-cycle one with it stopped after its tail write."""
+    bench, watch = await start(dut, SEED + 8)
+    clumps = Clumps(bench, skew=20)
+    await clumped_setup(bench, watch, log2=3)
+    await clumps_until(bench, watch, clumps, 4)
+    await watch.write_log2(5)
+    await clumps_until(bench, watch, clumps, 2 * watch.size + 1)
+    await settle(bench, watch)
+    watch.check_laps(2)
+    await conclude(bench, drain=False)
+    watch.finish()
+
+    await hard_reset(bench, watch, 1)
+    await clumped_setup(bench, watch)
+    if watch.size != 2:
+        bench.problem(f"model: size {watch.size} in use after the hard reset")
+    clumps = Clumps(bench, bases=(0x50_0000, 0x60_0000), skew=20)
+    await clumps_until(bench, watch, clumps, 2 * watch.size + 1)
+    await settle(bench, watch)
+    watch.check_laps(2)
+    await conclude(bench, drain=False, since_cycle=bench.era_first_cycle)
+    watch.finish()
+
+    # a ring reset leaves the ring unused with RING_LOG2 still 1, then a tail write and a new size while stopped
+    await reset_ring(bench, watch)
+    await clumped_setup(bench, watch, enable=False)
+    await watch.write_log2(4)
+    await expect_state(bench, STOPPED, "before the second hard reset")
+    await hard_reset(bench, watch, 8)
+    await watch.write_log2(5)
+    await clumped_setup(bench, watch)
+    clumps = Clumps(bench, bases=(0x90_0000, 0xA0_0000), skew=20)
+    await clumps_until(bench, watch, clumps, watch.size + 1)
+    await settle(bench, watch)
+    watch.check_laps(1)
+    await conclude(bench, drain=False, since_cycle=bench.era_first_cycle)
+    watch.finish()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_bad_descriptors_with_size_change(dut):
+    """Bad descriptors of every kind on a ring of 8 while a new size of 32 waits, then on the ring of 32 after
+    the ring reset: at its first and last index, at index 8 past the old ring, and three in a row. Each is
+    written back in its own place with BAD and no bytes, and no data goes to it."""
+    bench, watch = await start(dut, SEED + 9)
+    clumps = Clumps(bench, skew=20)
+    first_plan = {2: "misaligned", 7: "short", 8: "ragged", 13: "empty", 14: "misaligned"}
+    await clumped_setup(bench, watch, log2=3, shapes=first_plan)
+    await clumps_until(bench, watch, clumps, 4)
+    await watch.write_log2(5)
+    await clumps_until(bench, watch, clumps, 2 * watch.size + 1)
+    await settle(bench, watch)
+    watch.check_laps(2)
+    await bench.harvest_once()
+    first_ring = list(bench.completions)
+
+    await reset_ring(bench, watch)
+    if watch.size != 32:
+        bench.problem(f"model: size {watch.size} in use after the ring reset")
+    second_plan = {0: "ragged", 8: "misaligned", 15: "short", 16: "empty", 17: "ragged", 31: "misaligned",
+                   32: "short"}
+    await clumped_setup(bench, watch, shapes=second_plan)
+    await clumps_until(bench, watch, clumps, watch.size + 2)
+    await settle(bench, watch)
+    await bench.harvest_once()
+    second_ring = bench.completions[len(first_ring):]
+
+    for name, plan, done in (("ring of 8", first_plan, first_ring), ("ring of 32", second_plan, second_ring)):
+        marked = sorted(c.serial for c in done if c.status & ST_BAD)
+        planned = sorted(p for p in plan if p < len(done))
+        if marked != planned or len(planned) != len(plan):
+            bench.problem(f"{name}: BAD on completions {marked}, planned {planned} of {sorted(plan)}")
+    out, counts = await conclude(bench, drain=False, allow_lost=True)
+    bad = sum(1 for c in bench.completions if c.status & ST_BAD)
+    if counts["CNT_BAD_DESC"] != bad:
+        bench.problem(f"CNT_BAD_DESC {counts['CNT_BAD_DESC']}, {bad} BAD write-backs")
     watch.finish()
     bench.finish()
