@@ -65,14 +65,20 @@ Weaknesses
   at power-up) for one cycle, while the ring is unused and the indices it masks are zero.
 * The top-level ring-size tests reach register writes at most every three cycles, as the register bus allows, so
   the section's case of a tail write in the cycle right after a new size arrives is checked only in the record
-  writer's unit tests. A hard reset after a tail write with a new size waiting in the register, a ``RING_LOG2`` write
-  in the cycle a ring reset ends, and bad descriptors mixed with a size change are not tested at the top.
+  writer's unit tests. A ``RING_LOG2`` write in the cycle a ring reset ends is not tested at the top.
+* The specification gives no latency from a write-back response to ``RING_HEAD``. The top-level placement monitor
+  accepts a head that trails the responses by up to three cycles.
+* The completion interrupt's pending count is not driven to its saturation at 255 at the top, and ``IRQ_COUNT``
+  is never lowered below a pending count. The rule says a response pulses when it brings the count to
+  ``IRQ_COUNT``, which leaves that case open.
 * After a ring reset the top-level harvester can read completions of leftover descriptors of the old ring. They are
   marked not written back and are not counted, but the harvester's own completion count then runs above
   ``CNT_COMPLETIONS``.
 * The record writer's memory-side tests check ``evt_done`` only at an ``IRQ_COUNT`` of 1 with ``IRQ_TIME`` off.
   They take the error state to stop new data bursts and descriptor reads within two cycles, a latency the
-  specification does not give, and they wrap the ring only at sizes up to 16.
+  specification does not give, and they wrap the ring only at sizes up to 16. At the top, ``rec:test_irq`` checks
+  the interrupt at other settings, and ``rec:test_ring_size`` wraps rings of 32 and 64, both with a memory of
+  fixed latency and no errors.
 * Drops cannot be seen from the ports. The top-level check places each loss record's first and last drop time on
   cycles of the record writer's copy of the time bus, and checks their order, the epoch of the later one and the
   order between the loss records of a source. It does not check that drops happened in those cycles. A loss

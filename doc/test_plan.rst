@@ -117,6 +117,14 @@ Cases
      - ``tod:test_lh_tod.test_elapsed_from_reset``, ``tod:test_lh_tod.test_elapsed_follows_addend``,
        ``tod:test_lh_tod.test_elapsed_step_free``, ``tod:test_lh_tod.test_elapsed_reset``,
        ``tod:test_lh_tod.test_elapsed_random_mix``, and every cycle of the counter's unit tests against its model
+   * - the completion interrupt at an ``IRQ_COUNT`` of 4 with ``IRQ_TIME`` at 500 and at 3 with it off, with
+       flagged descriptors, a ring reset and W1C clears of ``IRQ_STATUS``
+     - ``rec:test_irq``, see the completion interrupt section below
+   * - rings of 32 and 64 wrapped three times, a hard reset with a new ring size waiting, and bad descriptors
+       mixed with a size change
+     - ``rec:test_ring_size.test_wrap_32``, ``rec:test_ring_size.test_wrap_64``,
+       ``rec:test_ring_size.test_hard_reset_with_size_waiting``,
+       ``rec:test_ring_size.test_bad_descriptors_with_size_change``
    * - the record writer's ring size rule in each ring state, cycle by cycle
      - ``dma:test_lh_rec_dma_axi.test_ring_size_before_use``,
        ``dma:test_lh_rec_dma_axi.test_ring_size_held_after_tail_write``
@@ -263,12 +271,75 @@ expected sizes come from the monitor, never from the block.
      - 5, then 2 and the tail without waiting: the ring of 4 wraps twice. After a ring reset, the tail and then 3
        without waiting: the ring of 4 wraps twice again, and after the next ring reset the ring of 8 wraps once.
 
-The register bus puts two writes three cycles apart at the closest, so the case of a tail write in the cycle
-after a new size reaches the record writer is not reached from the ports. A hard reset after a tail write, with
-a new size waiting in the register, is not tested.
+The placement monitor also checks every ``RING_HEAD`` read that software makes while a ring is in use. The
+value must equal the write-backs answered up to the read's decode cycle, or up to three cycles before it, modulo
+the size. The specification gives no latency from a write-back response to ``RING_HEAD``, so the three cycles are
+our allowance. A bad descriptor takes its place in the fetch order but no data, so the monitor expects the
+bursts of a buffer to continue in the next good one.
 
-The module takes about 150 s of CPU per seed, the simulator's build included (``make test-rec
-TEST_MODULE=test_ring_size``, 146 s at seed 1 and 151 s at seed 2). The ``rec`` suite runs it at seed 1 only.
+The last four tests close most buffers by the buffer timeout after a few pairs (``FLUSH_TIME`` 8,
+``BUF_TIMEOUT`` 24), so that large rings wrap in few records. Every fortieth group in the wrap tests holds 64
+pairs per feed, which fills a buffer and runs into the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sizes written and rings used
+   * - ``test_wrap_32``
+     - 5: the ring of 32 wraps three times, with random bits above the index in every ``RING_TAIL`` write
+   * - ``test_wrap_64``
+     - 6: the ring of 64 wraps three times, as above, with the low five bits of ``RING_BASE`` set
+   * - ``test_hard_reset_with_size_waiting``
+     - 3, the tail, then 5 while running: the ring of 8 wraps twice. A one-cycle hard reset returns
+       ``RING_LOG2`` to 1, and the ring of 2 wraps twice without a size write. After a ring reset, the tail and
+       then 4 while stopped, and an eight-cycle hard reset: ``RING_LOG2`` reads 1 again, 5 is written, and the
+       ring of 32 wraps once.
+   * - ``test_bad_descriptors_with_size_change``
+     - 3, then 5 while running, with five bad descriptors of all four kinds (misaligned address, length below
+       4,096, length not a multiple of 256, length 0) on the ring of 8, which wraps twice. After a ring reset the
+       ring of 32 wraps once with seven bad descriptors, at index 0 on both laps, at index 8, at index 31 and
+       three in a row. Each is written back in its place with ``BAD`` and no bytes, and ``CNT_BAD_DESC`` counts
+       them.
+
+The register bus puts two writes three cycles apart at the closest, so the case of a tail write in the cycle
+after a new size reaches the record writer is not reached from the ports.
+
+The module takes 181 s of CPU at seed 1, the simulator's build included (``make test-rec
+TEST_MODULE=test_ring_size``). The last four tests take 10, 22, 7 and 6 s of it, by the run times that cocotb
+gives. Before they were added the module took 146 s at seed 1 and 151 s at seed 2. The ``rec`` suite runs it at
+seed 1 only.
+
+The completion interrupt
+------------------------
+
+The tests in ``test_irq`` of the ``rec`` suite check the completion interrupt from the block's ports alone. The
+memory model notes the cycle of every write-back response and the ``DESC_CTRL_IRQ`` bit of its descriptor. From
+those the record writer model gives each ``evt_done`` pulse by the rule of the record writer's section, and the
+register block's timing then gives ``IRQ_STATUS`` bit 0 and ``o_irq`` in every cycle, with only that bit enabled.
+A pulse in cycle c sets the bit for cycle c + 1, a W1C write whose later handshake is in cycle h clears it for
+cycle h + 2 unless a pulse came in h + 1, and ``o_irq`` follows the bit one cycle later. The test compares
+``o_irq`` in every cycle of the run and bit 0 of every ``IRQ_STATUS`` read, taken in its decode cycle. An
+interrupt handler reads and clears the bit some cycles after ``o_irq`` rises, so some pulses find the bit
+still set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Settings and traffic
+   * - ``test_irq_count_and_time``
+     - ``IRQ_COUNT`` 4, ``IRQ_TIME`` 500. Three lone completions (each pulses 502 cycles after its response),
+       two clears aimed at a time pulse (one performed in the pulse's cycle, where the set wins, and one a cycle
+       before, where ``o_irq`` drops for one cycle), runs of completions about 80 cycles apart that pulse by
+       count, a partial count of two flushed by time, and two flagged descriptors
+   * - ``test_irq_time_off``
+     - ``IRQ_COUNT`` 3, ``IRQ_TIME`` 0. Completions with quiet stretches of 1,500 cycles, one flagged
+       descriptor, a ring reset with a completion pending, whose count carries on after it, and a partial count
+       left at the end that never pulses
+
+Each test fails its set-up check if a kind of pulse it aims at does not occur. The module takes 22 s of CPU at
+seed 1, the simulator's build included (``make test-rec TEST_MODULE=test_irq``).
 
 Cover points
 ------------
