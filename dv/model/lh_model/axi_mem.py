@@ -89,6 +89,8 @@ class AxiMemory:
         self.b_error_indices = set()
         self.r_error_indices = set()
         self.violations = []
+        # callable(burst) giving the first cycle in which a burst's B may be presented, or None for no hold
+        self.b_hold = None
         self.write_hooks = []  # callables(burst) when a write burst's B is accepted
         self.read_hooks = []  # callables(burst) when a read burst's AR is accepted
         self.sig = {name: getattr(dut, f"{prefix}_{name}") for name in (
@@ -287,7 +289,10 @@ class AxiMemory:
             self._drive("arready", self.cur["ar"])
 
             b_head = self.b_queue[0] if self.b_queue else None
-            if b_head is not None and b_head.last_cycle is not None and b_head.last_cycle + self.write_latency < now:
+            b_due = b_head is not None and b_head.last_cycle is not None and b_head.last_cycle + self.write_latency < now
+            if b_due and self.b_hold is not None:
+                b_due = now >= self.b_hold(b_head)
+            if b_due:
                 self.cur["b"] = 1
                 self._drive("bvalid", 1)
                 self._drive("bid", 0)
