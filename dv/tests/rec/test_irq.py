@@ -144,6 +144,41 @@ async def aimed_clears(bench, watch, clumps, irq_count, irq_time):
                           f"in cycle {pulse}")
 
 
+async def response_when(bench, watch, count, limit=3000):
+    """The cycle of write-back response number `count`, once it has come."""
+    for _ in range(limit // 10):
+        if len(watch.responses) > count:
+            return watch.responses[count][0]
+        await bench.wait_cycles(10)
+    bench.problem(f"test set-up: no write-back response {count}")
+    return None
+
+
+async def aimed_responses(bench, watch, clumps, irq_count, irq_time):
+    """A lone completion, and a second one whose write-back response the memory holds until the cycle in which
+    the first one's timer fires: one pulse covers both. Then the same with the second response held until the
+    pulse's own cycle, which pends anew."""
+    aimed = []
+    for shift in (0, 1):
+        count = len(watch.responses)
+        await clumps.send(2)
+        first = await response_when(bench, watch, count)
+        if first is None:
+            return
+        future = done_pulses(watch.responses, irq_count, irq_time, first + 2 * irq_time)
+        fire = next(cycle for cycle, _, _ in future if cycle > first) - 1
+        bench.mem.b_hold = lambda burst, cycle=fire + shift: cycle if burst.writeback else 0
+        await clumps.send(2)
+        second = await response_when(bench, watch, count + 1)
+        bench.mem.b_hold = None
+        aimed.append((shift, fire, second))
+        await bench.wait_cycles(2 * irq_time + 100)
+    bench.dut._log.info(f"write-back responses aimed at a timer (shift, firing cycle, response): {aimed}")
+    for shift, fire, second in aimed:
+        if second != fire + shift:
+            bench.problem(f"test set-up: write-back response in cycle {second}, aimed at {fire + shift}")
+
+
 async def start(dut, seed, irq_count, irq_time, log2=4, controls=None):
     bench = RecBench(dut, seed, write_latency=LATENCY, read_latency=LATENCY)
     await bench.start(300_000)
@@ -159,8 +194,8 @@ async def start(dut, seed, irq_count, irq_time, log2=4, controls=None):
 async def test_irq_count_and_time(dut):
     """IRQ_COUNT 4 with IRQ_TIME 500: lone completions pulse IRQ_TIME + 2 cycles after their response, runs of
     close completions pulse on every fourth, a partial count is flushed by time, and flagged descriptors pulse at
-    once. The handler clears DMA_DONE after up to 150 cycles, so some pulses land on a bit still set, and two
-    clears are aimed at a pulse."""
+    once. The handler clears DMA_DONE after up to 150 cycles, so some pulses land on a bit still set, two clears
+    are aimed at a pulse, and two write-back responses at the cycle a timer fires and the cycle after."""
     irq_count, irq_time = 4, 500
     bench, watch, clumps = await start(dut, SEED, irq_count, irq_time, controls={24: 1, 25: 1})
     handler = cocotb.start_soon(watch.handler(150))
@@ -171,6 +206,7 @@ async def test_irq_count_and_time(dut):
     handler.kill()
     await aimed_clears(bench, watch, clumps, irq_count, irq_time)
     handler = cocotb.start_soon(watch.handler(150))
+    await aimed_responses(bench, watch, clumps, irq_count, irq_time)
     for _ in range(16):
         await clumps.send(rng.randint(2, 6), gap=rng.randrange(0, 30))
     for _ in range(2):
