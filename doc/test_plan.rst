@@ -340,7 +340,7 @@ still set.
        descriptor, a ring reset with a completion pending, whose count carries on after it, and a partial count
        left at the end that never pulses
 
-Each test fails its set-up check if a kind of pulse it aims at does not occur. The module takes 22 s of CPU at
+Each test fails its set-up check if a kind of pulse it aims at does not occur. The module takes 32 s of CPU at
 seed 1, the simulator's build included (``make test-rec TEST_MODULE=test_irq``).
 
 Cover points

@@ -26,7 +26,6 @@ class IrqWatch:
         self.status_reads = []  # (accept cycle, data) of IRQ_STATUS reads
         self.status_addr = bench.csr.addr("LH_GLOBAL_IRQ_STATUS")
         self.enabled_from = None
-        self.handled = 0
         bench.mem.write_hooks.append(self._write)
         self.env.cycle_hooks.append(self._sample)
         self.env.csr_read_hooks.append(self._read)
@@ -57,7 +56,6 @@ class IrqWatch:
             await self.bench.wait_cycles(rng.randrange(max_delay + 1))
             await self.bench.read("LH_GLOBAL_IRQ_STATUS")
             await self.bench.write("LH_GLOBAL_IRQ_STATUS", DMA_DONE)
-            self.handled += 1
             if rng.random() < 0.5:
                 await self.bench.read("LH_GLOBAL_IRQ_STATUS")
             await self.bench.wait_cycles(4)
@@ -117,6 +115,16 @@ async def clear_in(bench, target):
     return writes[-1].cycle
 
 
+async def response_when(bench, watch, count, limit=3000):
+    """The cycle of write-back response number `count`, once it has come."""
+    for _ in range(limit // 10):
+        if len(watch.responses) > count:
+            return watch.responses[count][0]
+        await bench.wait_cycles(10)
+    bench.problem(f"test set-up: no write-back response {count}")
+    return None
+
+
 async def aimed_clears(bench, watch, clumps, irq_count, irq_time):
     """A lone completion whose time pulse meets a W1C clear performed in the pulse's own cycle, where the set
     wins, and another whose clear is performed one cycle earlier, so that o_irq drops for one cycle."""
@@ -126,11 +134,9 @@ async def aimed_clears(bench, watch, clumps, irq_count, irq_time):
     for offset in (0, -1):
         count = len(watch.responses)
         await clumps.send(2)
-        for _ in range(200):
-            if len(watch.responses) > count:
-                break
-            await bench.wait_cycles(10)
-        response = watch.responses[-1][0]
+        response = await response_when(bench, watch, count)
+        if response is None:
+            break
         future = done_pulses(watch.responses, irq_count, irq_time, response + 2 * irq_time)
         pulse = next(cycle for cycle, _, _ in future if cycle > response)
         reached = await clear_in(bench, pulse - 1 + offset)
@@ -142,16 +148,6 @@ async def aimed_clears(bench, watch, clumps, irq_count, irq_time):
         if reached != pulse - 1 + offset:
             bench.problem(f"test set-up: W1C write in cycle {reached}, aimed at {pulse - 1 + offset} for the pulse "
                           f"in cycle {pulse}")
-
-
-async def response_when(bench, watch, count, limit=3000):
-    """The cycle of write-back response number `count`, once it has come."""
-    for _ in range(limit // 10):
-        if len(watch.responses) > count:
-            return watch.responses[count][0]
-        await bench.wait_cycles(10)
-    bench.problem(f"test set-up: no write-back response {count}")
-    return None
 
 
 async def aimed_responses(bench, watch, clumps, irq_count, irq_time):
