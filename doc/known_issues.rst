@@ -163,6 +163,9 @@ Weaknesses
   measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
   scenarios needs ``dv/scripts/coverage_gain.py`` run again. That measurement was made before the record writer's
   scrubber gate and ring-reset changes and has not been repeated since.
+* ``rec`` is left out of ``make coverage`` on the same kind of measurement, made before ``test_irq`` and the
+  large-ring, hard-reset and bad-descriptor tests of ``test_ring_size`` were added. Those tests have not run in
+  Verilator, so any line or branch arm that only they reach (in the interrupt timer, for example) is not counted.
 * The top-level harness starts its clock and reset low. Verilator gives every port copy of the clock its own random
   start value, so before this a unit could see a rising edge at time 0, ahead of the reset the test drives. Since
   the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs every other suite there at seed 1.
