@@ -332,9 +332,9 @@ still set.
      - ``IRQ_COUNT`` 4, ``IRQ_TIME`` 500. Three lone completions (each pulses 502 cycles after its response),
        two clears aimed at a time pulse (one performed in the pulse's cycle, where the set wins, and one a cycle
        before, where ``o_irq`` drops for one cycle), two write-back responses that the memory holds until the
-       cycle in which an earlier completion's timer fires (one pulse covers both) and until the pulse's own cycle
-       (it pends anew), runs of completions about 80 cycles apart that pulse by count, a partial count of two
-       flushed by time, and two flagged descriptors
+       cycle in which an earlier completion's timer fires (one pulse covers both) and until that pulse's own
+       cycle (the response counts toward the next pulse), runs of completions about 80 cycles apart that pulse by
+       count, a partial count flushed by time, and two flagged descriptors
    * - ``test_irq_time_off``
      - ``IRQ_COUNT`` 3, ``IRQ_TIME`` 0. Completions with quiet stretches of 1,500 cycles, one flagged
        descriptor, a ring reset with a completion pending, whose count carries on after it, and a partial count
