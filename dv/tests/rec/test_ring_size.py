@@ -70,6 +70,16 @@ class RingWatch:
     def tail_written(self):
         self.frozen = True
 
+    def hard_reset(self):
+        """Every register returns to its reset value, and the memory model forgets its transactions."""
+        self.register = 1
+        self.in_use = 1
+        self.frozen = False
+        self.reads_seen = 0
+        self.writes_seen = 0
+        self.live_from = None
+        self.new_era()
+
     def ring_reset_ended(self):
         self.in_use = self.acting(self.register)
         self.frozen = False
@@ -512,8 +522,7 @@ async def test_wrap_64(dut):
 
 
 async def hard_reset(bench, watch, cycles):
-    """A hard reset with the memory side idle. Every register returns to its reset value, so the placement
-    monitor starts again from RING_LOG2 1."""
+    """A hard reset with the memory side idle, then RING_LOG2, the state and RING_HEAD as reset leaves them."""
     bench.harvesting = False
     await bench.wait_cycles(100)
     watch.live_from = None
@@ -523,12 +532,7 @@ async def hard_reset(bench, watch, cycles):
     bench.acc = type(bench.acc)()
     bench.completions = []
     bench.bus_log.clear()
-    watch.register = 1
-    watch.in_use = 1
-    watch.frozen = False
-    watch.reads_seen = 0
-    watch.writes_seen = 0
-    watch.new_era()
+    watch.hard_reset()
     seen = await bench.read("LH_DMA_RING_LOG2")
     if seen != 1:
         bench.problem(f"RING_LOG2 reads {seen} after a hard reset, expected its reset value 1")
