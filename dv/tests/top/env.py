@@ -28,6 +28,9 @@ warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbex
 
 # the stamper reads the SOF table in the cycle an event is accepted
 SOF_READ_OFFSET = 0
+# cycles from a configuration input to its use by a first beat and by an accepted event
+RX_CFG_DELAY = 4
+STAMP_CFG_DELAY = 2
 CLOCK_PS = 3000
 FIRST_EDGE_PS = 1500
 BEAT_BYTES = 16
@@ -413,7 +416,7 @@ class StampChecker:
         entry = port.lookup(tag, cycle + SOF_READ_OFFSET)
         bus_time, bus_epoch = env.tod.bus(cycle)
         result = stamp_event(
-            entry, tag, event.message.seq, event.message.end_off, bus_time, bus_epoch, env.byte_time_level.at(cycle)
+            entry, tag, event.message.seq, event.message.end_off, bus_time, bus_epoch, env.stamp_byte_time(cycle)
         )
         exp = Expected(lane, cycle + STAMP_LATENCY, cycle, event, tag, result, event.frame.reset_era)
         self.expected[lane].append(exp)
@@ -585,8 +588,8 @@ def _signed(value, bits):
 class RegisterMirror:
     """Follows every register write the block takes and tells the model what it commands, and when.
 
-    A write whose later handshake is in cycle h reaches the units in cycle h+2 (levels and pulses), and a unit
-    that registers its input uses a level from cycle h+3 on.
+    A write whose later handshake is in cycle h reaches the units in cycle h+2 (levels and pulses). The levels are
+    kept as the units see them on their inputs, and each unit's own delay is applied where it is used.
     """
 
     def __init__(self, env):
@@ -618,7 +621,7 @@ class RegisterMirror:
         env = self.env
         addr = wr.addr & 0xFFFC
         pulse = wr.cycle + 2
-        level = wr.cycle + 3
+        level = wr.cycle + 2
         if addr in self.staged_addrs:
             self.staged[addr] = _merge(self.staged.get(addr, self.force.get(addr, 0)), wr.data, wr.strb)
             return
@@ -850,6 +853,18 @@ class Env:
                 return True
         return False
 
+    def rx_config(self, port, cycle):
+        """Byte time and receive latency that a first beat in `cycle` uses: the inputs of cycle - 4, or the reset
+        values when i_rst_n was low in any cycle since then."""
+        if any(self.rst_low(c) for c in range(cycle - RX_CFG_DELAY, cycle)):
+            return BYTE_TIME_DEFAULT, 0
+        return (self.byte_time_level.at(cycle - RX_CFG_DELAY),
+                self.rx_latency_level[port].at(cycle - RX_CFG_DELAY))
+
+    def stamp_byte_time(self, cycle):
+        """Byte time that an event accepted in `cycle` uses for its end offset."""
+        return self.byte_time_level.at(cycle - STAMP_CFG_DELAY)
+
     def _enter_reset(self):
         self.reset_era += 1
         self.handler.drop_all()
@@ -882,8 +897,7 @@ class Env:
             sideband = frame.sideband and index == 0
             bus_time, epoch = self.tod.bus(cycle)
             receiver = self.ports[port]
-            receiver.byte_time = self.byte_time_level.at(cycle)
-            receiver.rx_latency = self.rx_latency_level[port].at(cycle)
+            receiver.byte_time, receiver.rx_latency = self.rx_config(port, cycle)
             tag, entry = receiver.first_beat(bus_time, epoch, sideband, frame.lane, cycle)
             if index == 0:
                 frame.model_tag = tag
@@ -1028,8 +1042,7 @@ class Env:
         first_tag = receiver.next_tag
         for cycle in range(start, start + count):
             bus_time, epoch = self.tod.bus(cycle)
-            receiver.byte_time = self.byte_time_level.at(cycle)
-            receiver.rx_latency = self.rx_latency_level[port].at(cycle)
+            receiver.byte_time, receiver.rx_latency = self.rx_config(port, cycle)
             tag, _ = receiver.first_beat(bus_time, epoch, True, lane, cycle)
             self.expected_tags[port].append((cycle + 1, tag, SentFrame(port, b"", lane, True)))
         self.poke()
