@@ -726,6 +726,8 @@ class Env:
         self.strict_reset = False
         self.events_in_reset = False
         self.wake = Event()
+        self.monitor_paused = False
+        self.monitor_resume = Event()
         self.cycle_hooks = _Hooks(self.poke)  # callables(cycle) run after each edge, after sampling
         self.csr_aw_pending = deque()
         self.csr_w_pending = deque()
@@ -944,6 +946,10 @@ class Env:
         active = dut.tb_active
         asleep = False
         while True:
+            if self.monitor_paused:
+                self.monitor_resume.clear()
+                await self.monitor_resume.wait()
+                asleep = False
             if asleep and not self.cycle_hooks:
                 self.wake.clear()
                 await First(RisingEdge(active), self.wake.wait())
@@ -1028,29 +1034,55 @@ class Env:
 
         The port's stream source must be idle. Returns the tags the model gave the first and last runt.
         """
+        tags = await self.runts([port], count, lane, now)
+        return tags[port]
+
+    async def runts(self, ports, count, lanes=0, now=False, unchecked=0):
+        """Drive `count` one-beat frames back to back on several feed ports in the same cycles, as `runt_burst`
+        does on one. `lanes` gives the SFD lane of every port, or one per port in a dict.
+
+        The monitor is paused for the first `unchecked` runts, so their tags are not compared, which makes a long
+        burst cheap. No event may be pending then. Returns the first and last tag of each port.
+        """
         dut = self.dut
-        prefix = f"feed{port}"
-        feed = self.feeds[port]
-        assert feed.idle() and not feed.driving_valid
+        for port in ports:
+            assert self.feeds[port].idle() and not self.feeds[port].driving_valid
         if not now:
             await RisingEdge(dut.clk)
         start = self.cycle()
-        for name, value in (("rx_tdata", 0), ("rx_tkeep", 0xFFFF), ("rx_tuser", 0), ("rx_tlast", 1),
-                            ("rx_tvalid", 1), ("sof_lane", lane), ("sof_valid", 1)):
-            getattr(dut, f"{prefix}_{name}").value = value
-        receiver = self.ports[port]
-        first_tag = receiver.next_tag
+        checked_from = start + unchecked
+        lane_of = {port: lanes[port] if isinstance(lanes, dict) else lanes for port in ports}
+        first_tags = {}
+        for port in ports:
+            prefix = f"feed{port}"
+            for name, value in (("rx_tdata", 0), ("rx_tkeep", 0xFFFF), ("rx_tuser", 0), ("rx_tlast", 1),
+                                ("rx_tvalid", 1), ("sof_lane", lane_of[port]), ("sof_valid", 1)):
+                getattr(dut, f"{prefix}_{name}").value = value
+            first_tags[port] = self.ports[port].next_tag
+        # the counter model keeps a window of recent cycles, so the cycles go in order
         for cycle in range(start, start + count):
             bus_time, epoch = self.tod.bus(cycle)
-            receiver.byte_time, receiver.rx_latency = self.rx_config(port, cycle)
-            tag, _ = receiver.first_beat(bus_time, epoch, True, lane, cycle)
-            self.expected_tags[port].append((cycle + 1, tag, SentFrame(port, b"", lane, True)))
+            for port in ports:
+                receiver = self.ports[port]
+                receiver.byte_time, receiver.rx_latency = self.rx_config(port, cycle)
+                tag, _ = receiver.first_beat(bus_time, epoch, True, lane_of[port], cycle)
+                # the tag shows one cycle after its beat
+                if cycle + 1 >= checked_from:
+                    self.expected_tags[port].append((cycle + 1, tag, SentFrame(port, b"", lane_of[port], True)))
+        tags = {port: (first_tags[port], (self.ports[port].next_tag - 1) & 0xFFFF) for port in ports}
+        if unchecked:
+            assert not self.handler.pending(), "events pending while the monitor is paused"
+            self.monitor_paused = True
+            await ClockCycles(dut.clk, unchecked)
+            self.monitor_paused = False
+            self.monitor_resume.set()
         self.poke()
-        await ClockCycles(dut.clk, count)
-        for name in ("rx_tvalid", "rx_tlast", "sof_valid"):
-            getattr(dut, f"{prefix}_{name}").value = 0
-        feed.forget_driven()
-        return first_tag, tag
+        await ClockCycles(dut.clk, count - unchecked)
+        for port in ports:
+            for name in ("rx_tvalid", "rx_tlast", "sof_valid"):
+                getattr(dut, f"feed{port}_{name}").value = 0
+            self.feeds[port].forget_driven()
+        return tags
 
     def send_feed_traffic(self, frames, msgs_per_frame=32, seq_base=0, ports=range(N_FEED_PORTS), lanes=(0, 15),
                           line_rate=True, one_feed=False):
