@@ -86,8 +86,13 @@ Weaknesses
   header of a snapshot that waited for a dump is checked to carry a time at or after its request, not an exact time.
 * The scrubber's position cannot be seen from the ports. The top-level tests keep lookups away from entries close to
   their age-out, and only the matcher testbench checks the scrubber cycle by cycle.
-* The rule for when ``o_evt_ready`` falls (every event in flight holds a lane FIFO entry) is checked in the stamper's
-  testbench, not at the top, because the FIFO pops cannot be seen from the ports.
+* The rule for when ``o_evt_ready`` falls (every event in flight holds a lane FIFO entry) is checked cycle by cycle
+  at the top only while both matchers take a message in every cycle, as they do from the second cycle after
+  reset. The FIFO pops cannot be seen from the ports, so the top-level check predicts them from the lane router's
+  round-robin. The stamper's own testbench checks the rule as well.
+* The top-level tests do not reach the decision latency's saturation at 2^32 - 1 (16.78 ms) or a stamp whose
+  seconds differ from the decision's by two or more, because both need a wait of at least 16.78 ms between a
+  frame and its event.
 * The step cases of ``system_steps`` compare every record across servo and register steps and a set under
   line-rate traffic. The scrubber's pointer cannot be seen from the ports, so the matcher model places its visits
   by the aged records, and the scrubber round after each step is inferred from the free and paused cycles (about
@@ -194,4 +199,10 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-None at present.
+* ``top:test_stamp_corners.test_hard_reset_with_frames_in_flight``. A hard reset of one cycle comes while
+  full-rate frames on all four feed ports keep messages waiting at the heads of the lane FIFOs. The assertion
+  ``a_data_stable`` of every stamper's lane FIFO then fails at the clock edge that ends the first cycle after
+  the reset. Everything the ports show is as specified: the pipeline's events get no stamp, every later stamp
+  matches the model, and each matcher looks up exactly the events accepted after the reset, so the FIFOs were
+  emptied. With a two-cycle reset in the same place the assertion holds. Whether the assertion or the FIFO is at
+  fault has not been looked into.

@@ -120,6 +120,11 @@ Cases
    * - the record writer's ring size rule in each ring state, cycle by cycle
      - ``dma:test_lh_rec_dma_axi.test_ring_size_before_use``,
        ``dma:test_lh_rec_dma_axi.test_ring_size_held_after_tail_write``
+   * - the corners of the stamping path on all four feed ports: events from the cycle of a frame's first beat on,
+       SOF times below zero, receive latency and byte time written between frames and their events, back-to-back
+       events with ``o_evt_ready`` low, decision latencies and their flags, a step, a set and a slew between a
+       first beat and its events, hard resets with frames and events in flight, and the wrap of the frame tag
+     - ``top:test_stamp_corners``, see the stamping corners section below
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
@@ -158,6 +163,61 @@ are installed in the slot of the servo's first step, are judged by the mark as w
 ``rec`` and ``rec_long`` suites takes the count and the mark from the time model instead, to the same six cycles.
 The ``stress`` suite does not use the count. It leaves both flags open for every record whose first message came up to one slot (342
 cycles) after a step.
+
+Stamping corners
+----------------
+
+The tests in ``test_stamp_corners`` of the ``top`` suite drive all four feed ports in the same cycles, mostly with
+one-beat frames (runts), whose first and last beat fall in one cycle, and they place events on chosen cycles.
+Every stamp is compared with the model, which takes a register level from cycle h + 2 for a write whose last
+handshake is in cycle h, a first beat's byte time and receive latency from four cycles before the beat (or
+their reset values within four cycles of a reset), and an event's byte time from two cycles before its
+acceptance. Beyond that comparison each test checks what the table gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test_event_meets_sof_write``
+     - events accepted 0 to 5 cycles after their runt's beat. Up to 3 cycles after it they find the entry empty
+       (``sof_bad``) or the frame 64 tags earlier (``stale``), and from 4 cycles on the runt's own exact stamp.
+   * - ``test_sof_below_zero``
+     - after a set to 32 ns with receive latencies of 200 to 262 ns, a runt is ``sof_bad`` exactly when its SOF
+       time is below zero. On port 0 (lane 0, 200 ns) one SOF time is exactly zero and its stamp is exact.
+   * - ``test_rx_latency_and_byte_time_change``
+     - a runt in every cycle while ``RX_LATENCY`` of each port and then ``BYTE_TIME`` are written. A first beat
+       uses the new values from cycle h + 6, and an event's end offset uses the new byte time from acceptance in
+       h + 4.
+   * - ``test_back_to_back_events_and_ready``
+     - 40 events back to back on lanes 0 and 2 (one per matcher) are taken in 40 cycles. Then all four lanes,
+       two per matcher, fill their FIFOs. ``o_evt_ready`` is compared in every cycle with a model in which a lane
+       reserves an entry from acceptance until its message is popped, a message is at the head 7 cycles after
+       acceptance at the earliest, and each matcher's arbiter pops one head a cycle in round-robin order. The
+       records carry each latency from the cycle of acceptance.
+   * - ``test_decision_latency_and_flags``
+     - latencies in the records: a decision before its stamp (0 and valid), exact ones after 5 cycles to 2,500
+       cycles, and 0 and not valid for stale, empty and SOF-bad entries and frames without their sideband pulse
+   * - ``test_step_set_slew_between_sof_and_event``
+     - events accepted in every cycle around a step and around a set, and runts in every cycle around them. The
+       epoch crossing flag is set exactly where the entry's epoch (from the bus of the first beat) and the
+       decision epoch differ, and then the decision latency is not valid. Under a slew no stamp is flagged.
+   * - ``test_hard_reset_with_frames_in_flight``
+     - a one-cycle reset with full-rate frames and events in flight, then a two-cycle reset in a runt stream,
+       with both registers programmed. Events in the pipeline get no stamp, the rest of a cut frame is
+       ``sof_bad`` with SOF time 0 when it resumes in the first cycle after reset, the matchers look up only the
+       events accepted after the reset, and runts from the first cycle after reset get tags from 0 and exact
+       stamps with the reset values. This test is a known issue.
+   * - ``test_tag_wrap``
+     - 65,568 runts on every port, the last 160 with their tags compared across the wrap from 65,535 to 0. Events
+       for tags on both sides of the wrap get their own entries, and those 64 tags away from the entry in their
+       slot are stale.
+
+When both matchers make a pair record in every cycle, the record writer cannot keep up and drops records at a
+full queue, as specified, so the back-to-back test takes two events for each record that ``CNT_DROP0`` and
+``CNT_DROP1`` count. The module takes 37 s of CPU at each of
+seeds 1 and 2 (``make test-top TEST_MODULE=test_stamp_corners``), of which ``test_tag_wrap`` takes about 28 s and
+each of the others 2.5 s or less.
 
 The record writer's memory side
 -------------------------------
