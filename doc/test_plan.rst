@@ -182,9 +182,22 @@ acceptance. Beyond that comparison each test checks what the table gives.
    * - ``test_event_meets_sof_write``
      - events accepted 0 to 5 cycles after their runt's beat. Up to 3 cycles after it they find the entry empty
        (``sof_bad``) or the frame 64 tags earlier (``stale``), and from 4 cycles on the runt's own exact stamp.
+       Interrupt bit 6 is set by the flagged stamps and stays clear while only exact ones come.
    * - ``test_sof_below_zero``
      - after a set to 32 ns with receive latencies of 200 to 262 ns, a runt is ``sof_bad`` exactly when its SOF
        time is below zero. On port 0 (lane 0, 200 ns) one SOF time is exactly zero and its stamp is exact.
+   * - ``test_sideband_early_late_and_mac_error``
+     - a sideband pulse one cycle before a frame's first beat, one on its second beat, one between frames, and a
+       MAC error on a last beat. The frames of the early and late pulses are ``sof_bad`` with the time taken at
+       lane 0, the receive counters count each case, and the MAC error leaves the stamp exact.
+   * - ``test_extreme_byte_times_and_latencies``
+     - ``BYTE_TIME`` at 0, 1, 2^31, 2^32 - 1 and two other values, runts on all 16 SFD lanes, end offsets from 0
+       to 16,383 in patterns that load each of the stamper's partial products, and receive latencies up to
+       2^32 - 1
+   * - ``test_seconds_carries``
+     - runts in every cycle across the seconds rollover at 2^24 s and at 2^32 s, with receive latencies that put
+       SOF times back into the earlier second and end offsets that carry stamps into the later one, and the
+       decision latencies across the boundary in the records
    * - ``test_rx_latency_and_byte_time_change``
      - a runt in every cycle while ``RX_LATENCY`` of each port and then ``BYTE_TIME`` are written. A first beat
        uses the new values from cycle h + 6, and an event's end offset uses the new byte time from acceptance in
@@ -215,9 +228,9 @@ acceptance. Beyond that comparison each test checks what the table gives.
 
 When both matchers make a pair record in every cycle, the record writer cannot keep up and drops records at a
 full queue, as specified, so the back-to-back test takes two events for each record that ``CNT_DROP0`` and
-``CNT_DROP1`` count. The module takes 37 s of CPU at each of
-seeds 1 and 2 (``make test-top TEST_MODULE=test_stamp_corners``), of which ``test_tag_wrap`` takes about 28 s and
-each of the others 2.5 s or less.
+``CNT_DROP1`` count. The module takes 54 s of CPU at seed 1 and 48 s at seed 2 on a loaded machine (``make
+test-top TEST_MODULE=test_stamp_corners``), and 37 s at each seed before the last three tests above were added
+and with less load. ``test_tag_wrap`` takes 28 to 38 s of that, and each of the others 3 s or less.
 
 The record writer's memory side
 -------------------------------

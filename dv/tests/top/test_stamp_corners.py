@@ -114,11 +114,16 @@ async def test_event_meets_sof_write(dut):
     env = await bring_up(dut, 6000)
     env.checker.monotonic = False  # events name their frames out of wire order
 
+    flag_irq = env.csr.r.LH_IRQ_STAMP_FLAG_MASK
+
     # an event for a tag nobody has written yet
+    assert await env.csr.read("LH_GLOBAL_IRQ_STATUS") & flag_irq == 0
     for lane in PORTS:
         env.handler.inject(lane, 40, 0x80 + lane, 90)
     await env.wait_idle()
     assert [env.handler.accepted[lane][-1].result.flags for lane in PORTS] == [1] * 4
+    assert await env.csr.read("LH_GLOBAL_IRQ_STATUS") & flag_irq
+    await env.csr.write("LH_GLOBAL_IRQ_STATUS", flag_irq)
 
     for seq_base, old_flags in ((0x100, 1), (0x200, 2)):
         if seq_base == 0x200:
@@ -132,6 +137,13 @@ async def test_event_meets_sof_write(dut):
                 env.handler.inject(lane, tag, seq_base + 16 * lane + offset, 40 + 7 * offset, earliest=sof + offset)
         await env.runts(PORTS, 1, SFD_LANES)
         await env.wait_idle()
+        assert await env.csr.read("LH_GLOBAL_IRQ_STATUS") & flag_irq
+        await env.csr.write("LH_GLOBAL_IRQ_STATUS", flag_irq)
+        # exact stamps alone leave the interrupt bit clear
+        for lane in PORTS:
+            env.handler.inject(lane, tag, seq_base + 16 * lane + 8, 300)
+        await env.wait_idle()
+        assert await env.csr.read("LH_GLOBAL_IRQ_STATUS") & flag_irq == 0
         for lane in PORTS:
             got = injected(env, lane, range(seq_base + 16 * lane, seq_base + 16 * lane + 6))
             assert [e.accept_cycle - sof for e in got] == list(range(6)), [e.accept_cycle - sof for e in got]
@@ -262,6 +274,149 @@ async def test_rx_latency_and_byte_time_change(dut):
             assert switched[-1] == (exp.accept_cycle >= h + 4), f"lane {port}: event in {exp.accept_cycle}, write {h}"
         assert any(switched) and not all(switched)
     env.finish()
+    await check_counters(env)
+
+
+async def drive_beats(env, pattern):
+    """Drive the feed ports one cycle per entry of `pattern`, each a dict of port to (tvalid, tlast, sof_valid,
+    sof_lane, tuser), and tell the model about every first beat and stray pulse. Returns the tag of every first
+    beat as (port, index in `pattern`) to tag."""
+    dut = env.dut
+    in_frame = {port: False for port in PORTS}
+    tags = {}
+    await RisingEdge(dut.clk)
+    for index, beats in enumerate(pattern):
+        cycle = env.cycle()
+        bus_time, epoch = env.tod.bus(cycle)
+        for port in PORTS:
+            valid, last, pulse, lane, user = beats.get(port, (0, 0, 0, 0, 0))
+            for name, value in (("rx_tvalid", valid), ("rx_tlast", last), ("sof_valid", pulse), ("sof_lane", lane),
+                                ("rx_tuser", user), ("rx_tkeep", 0xFFFF), ("rx_tdata", 0)):
+                getattr(dut, f"feed{port}_{name}").value = value
+            receiver = env.ports[port]
+            if valid and not in_frame[port]:
+                receiver.byte_time, receiver.rx_latency = env.rx_config(port, cycle)
+                tag, _ = receiver.first_beat(bus_time, epoch, bool(pulse), lane, cycle)
+                tags[(port, index)] = tag
+                env.expected_tags[port].append((cycle + 1, tag, SentFrame(port, b"", lane, bool(pulse))))
+            elif pulse:
+                env.stray_seen.append((port, cycle))
+            if valid and last and user:
+                receiver.mac_err += 1
+            if valid:
+                in_frame[port] = not last
+        env.poke()
+        await RisingEdge(dut.clk)
+    for port in PORTS:
+        for name in ("rx_tvalid", "rx_tlast", "sof_valid", "rx_tuser"):
+            getattr(dut, f"feed{port}_{name}").value = 0
+        env.feeds[port].forget_driven()
+    return tags
+
+
+@cocotb.test()
+async def test_sideband_early_late_and_mac_error(dut):
+    """A sideband pulse one cycle before a frame's first beat, one a cycle after it, a pulse in the gap between
+    frames and a MAC error on a last beat, on all four ports. An early or late pulse leaves the frame without its
+    SOF (stamped SOF bad, with the time taken at lane 0) and counts as stray, and a MAC error changes nothing in
+    the stamps."""
+    env = await bring_up(dut, 6000)
+    env.checker.monotonic = False
+    idle = (0, 0, 0, 0, 0)
+
+    def everywhere(beat):
+        return {port: (beat[0], beat[1], beat[2], (beat[3] + 3 * port) % 16, beat[4]) for port in PORTS}
+
+    pattern = [
+        everywhere((0, 0, 1, 6, 0)),  # early pulse
+        everywhere((1, 1, 0, 0, 0)),  # its one-beat frame
+        everywhere(idle),
+        everywhere((1, 0, 0, 0, 0)),  # a two-beat frame with its pulse late
+        everywhere((1, 1, 1, 9, 0)),
+        everywhere((1, 1, 1, 2, 0)),  # good frame right after
+        everywhere((0, 0, 1, 4, 0)),  # pulse between frames
+        everywhere((1, 0, 1, 12, 0)),  # good frame with a MAC error on its last beat
+        everywhere((1, 1, 0, 0, 1)),
+    ]
+    tags = await drive_beats(env, pattern)
+    await ClockCycles(dut.clk, 6)
+    firsts = (1, 3, 5, 7)
+    for lane in PORTS:
+        for number, index in enumerate(firsts):
+            env.handler.inject(lane, tags[(lane, index)], 0x300 + 8 * lane + number, 16 + 11 * number)
+    await env.wait_idle()
+    env.finish()
+    for lane in PORTS:
+        got = injected(env, lane, range(0x300 + 8 * lane, 0x300 + 8 * lane + 4))
+        assert [e.result.flags for e in got] == [1, 1, 0, 0]
+        assert all(e.result.time is not None for e in got)
+        seen = await read_rx_counters(env, lane)
+        assert seen["CNT_FRAMES"] == 4 and seen["CNT_NO_SIDEBAND"] == 2, seen
+        assert seen["CNT_STRAY_SIDEBAND"] == 3 and seen["CNT_MAC_ERR"] == 1, seen
+        counters = await read_counters(env, lane)
+        assert counters["CNT_SOF_BAD"] == 2 and counters["CNT_EVENTS"] == 4, counters
+
+
+@cocotb.test()
+async def test_extreme_byte_times_and_latencies(dut):
+    """BYTE_TIME at 0, 1, 2^31, 2^32 - 1 and a value with every radix-8 digit different, with runts on all 16 SFD
+    lanes and end offsets from 0 to 16,383 in bit patterns that load each partial product of the stamper. The
+    receive latencies go up to 2^32 - 1 (65.5 us), after a set to 1 s so that the SOF times stay above zero."""
+    env = await bring_up(dut, 8000)
+    env.checker.monotonic = False
+    await env.set_time(Ts(1, 0, 0))
+    for port, latency in enumerate((0, 0xFFFF_FFFF, 0x8000_0001, 0x0123_4567)):
+        await env.write_rx_latency(port, latency)
+    offsets = (0, 1, 7, 8, 0x3FFF, 0x2AAA, 0x1555, 0x1FFF, 0x2000, 0x3FF8, 0x0249, 0x36DB)
+    seq = 0x100
+    for byte_time in (0, 1, 0x8000_0000, 0xFFFF_FFFF, 0x0765_4321, BYTE_TIME_DEFAULT):
+        await env.write_byte_time(byte_time)
+        await ClockCycles(dut.clk, 8)
+        for group in range(4):
+            lanes = {port: (4 * group + port * 5) % 16 for port in PORTS}
+            tags = await env.runts(PORTS, 1, lanes)
+            await ClockCycles(dut.clk, 4)
+            for lane in PORTS:
+                for end_off in offsets[group * 3:group * 3 + 3]:
+                    seq += 1
+                    env.handler.inject(lane, tags[lane][0], seq, end_off)
+        await env.wait_idle()
+    env.finish()
+    flagged = [e for lane in PORTS for e in env.handler.accepted[lane] if e.result.flags]
+    assert not flagged, flagged[:2]
+    await check_counters(env)
+
+
+@cocotb.test()
+async def test_seconds_carries(dut):
+    """SOF times and stamps across the seconds rollover at 2^24 s (where the counter splits its seconds add) and at
+    2^32 s (the record's word boundary): runts in every cycle across each rollover with receive latencies that put
+    some SOF times back into the earlier second, end offsets that carry stamps into the later one, and decision
+    latencies in the records across the boundary."""
+    env = await bring_up(dut, 12000, memory=True)
+    env.checker.monotonic = False
+    await start_ring(env)
+    latencies = [0, ns(5), ns(20.25), ns(37.5)]
+    for port in PORTS:
+        await env.write_rx_latency(port, latencies[port])
+    counter = 0x200
+    for second in ((1 << 24) - 1, (1 << 32) - 1):
+        await env.set_time(Ts(second, 999_999_940, 0x4000))
+        await ClockCycles(dut.clk, 6)
+        tags = await env.runts(PORTS, 36, SFD_LANES)
+        for index in range(36):
+            counter += 1
+            for lane in PORTS:
+                env.handler.inject(lane, tags[lane][0] + index, 0x10_0000 * (lane // 2) + counter, 40 * (index % 8))
+        await env.wait_idle()
+        stamps = [s.time for lane in PORTS for s in env.handler.stamps[lane][-36:]]
+        assert {t.sec for t in stamps} == {second, second + 1}
+        sofs = [env.ports[lane].lookup(tag).time for lane in PORTS for tag in range(tags[lane][0], tags[lane][1] + 1)]
+        assert {t.sec for t in sofs} == {second, second + 1}
+    await ClockCycles(dut.clk, 1500)
+    env.finish()
+    keys = {(lane, e.result.seq): e for lane in PORTS for e in env.handler.accepted[lane]}
+    await check_record_latencies(env, keys)
     await check_counters(env)
 
 
