@@ -633,6 +633,21 @@ async def test_step_set_slew_between_sof_and_event(dut):
                 assert e.result.lat_valid == (e.result.flags == 0)
 
     await around(env.step(ns(1234.5)), "LH_TOD_STEP_SEC_HI", 7)
+
+    # flag combinations across a step: a frame without its pulse, a stale tag and an empty entry
+    used = env.ports[0].next_tag
+    assert used < 60
+    tags = await drive_beats(env, [{port: (1, 1, 0, 0, 0) for port in PORTS}])
+    await ClockCycles(dut.clk, 6)
+    await env.step(-ns(300.75))
+    await ClockCycles(dut.clk, 12)
+    named = {lane: [tags[(lane, 0)], tags[(lane, 0)] + 64, 63] for lane in PORTS}
+    mixed = offer(named, lambda index: 100, await next_cycle(env), 3)
+    await env.wait_idle()
+    for lane in PORTS:
+        got = injected(env, lane, mixed[lane])
+        assert [e.result.flags for e in got] == [5, 2, 1], [e.result.flags for e in got]
+        assert not any(e.result.lat_valid for e in got)
     await ClockCycles(dut.clk, 20)
     await around(env.set_time(Ts(3, 999_999_000, 0x8000)), "LH_TOD_SET_SEC_HI", 5)
 
