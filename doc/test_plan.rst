@@ -228,9 +228,9 @@ acceptance. Beyond that comparison each test checks what the table gives.
 
 When both matchers make a pair record in every cycle, the record writer cannot keep up and drops records at a
 full queue, as specified, so the back-to-back test takes two events for each record that ``CNT_DROP0`` and
-``CNT_DROP1`` count. The module takes 54 s of CPU at seed 1 and 48 s at seed 2 on a loaded machine (``make
-test-top TEST_MODULE=test_stamp_corners``), and 37 s at each seed before the last three tests above were added
-and with less load. ``test_tag_wrap`` takes 28 to 38 s of that, and each of the others 3 s or less.
+``CNT_DROP1`` count. The module takes 44 s of CPU at seed 1 and 39 s at seed 2 on a loaded machine (``make
+test-top TEST_MODULE=test_stamp_corners``), of which ``test_tag_wrap`` takes 30 s and 27 s, and each of the others
+3 s or less.
 
 The record writer's memory side
 -------------------------------
