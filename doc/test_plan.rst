@@ -208,6 +208,10 @@ acceptance. Beyond that comparison each test checks what the table gives.
        reserves an entry from acceptance until its message is popped, a message is at the head 7 cycles after
        acceptance at the earliest, and each matcher's arbiter pops one head a cycle in round-robin order. The
        records carry each latency from the cycle of acceptance.
+   * - ``test_one_matcher_for_all_lanes``
+     - 40 events back to back on all four lanes to matcher 0, then 40 more on each lane that alternate between the
+       two matchers, so that one arbiter serves up to four lanes and its ranking moves only when it pops.
+       ``o_evt_ready`` is compared in every cycle with the same model, and the records with the model.
    * - ``test_decision_latency_and_flags``
      - latencies in the records: a decision before its stamp (0 and valid), exact ones after 5 cycles to 2,500
        cycles, and 0 and not valid for stale, empty and SOF-bad entries and frames without their sideband pulse
@@ -228,9 +232,9 @@ acceptance. Beyond that comparison each test checks what the table gives.
 
 When both matchers make a pair record in every cycle, the record writer cannot keep up and drops records at a
 full queue, as specified, so the back-to-back test takes two events for each record that ``CNT_DROP0`` and
-``CNT_DROP1`` count. The module takes 44 s of CPU at seed 1 and 39 s at seed 2 on a loaded machine (``make
-test-top TEST_MODULE=test_stamp_corners``), of which ``test_tag_wrap`` takes 30 s and 27 s, and each of the others
-3 s or less.
+``CNT_DROP1`` count. The module takes 50 s of CPU at seed 1 and 52 s at seed 2 on a loaded machine (``make
+test-top TEST_MODULE=test_stamp_corners``), of which ``test_tag_wrap`` takes 34 s and 38 s, and each of the others
+3 s or less. Earlier runs of the same tests under less load took 27 to 30 s for ``test_tag_wrap``.
 
 The record writer's memory side
 -------------------------------

@@ -71,10 +71,11 @@ def ring_headers_and_latencies(env):
     return found
 
 
-async def check_record_latencies(env, keys):
+async def check_record_latencies(env):
     """Every pair and one-sided record in the ring carries, per line, the decision latency, its valid bit and
-    the stamp flags of the event the model stamped. `keys` maps (lane, seq) to the model's expectation, and
-    every event has a pair record unless the record writer counted one dropped for each two events missing."""
+    the stamp flags of the event the model stamped, and every event has a pair record unless the record writer
+    counted one dropped for each two events missing. Ports 1 and 3 are line B, as after reset."""
+    keys = {(e.event.message.feed, lane & 1, e.result.seq): e for lane in PORTS for e in env.handler.accepted[lane]}
     problems = []
     seen = set()
     for rtype, hdr, seq, latencies in ring_headers_and_latencies(env):
@@ -86,17 +87,17 @@ async def check_record_latencies(env, keys):
             line = flags >> rec.RF_LINE_B & 1
             lines = [(line, latencies[0], rec.RF_LAT_A_VALID + line, rec.RF_FLAGS_B if line else rec.RF_FLAGS_A)]
         for line, latency, valid_bit, flags_shift in lines:
-            key = (2 * hdr["source"] + line, seq)
+            key = (hdr["source"], line, seq)
             exp = keys.get(key)
             if exp is None:
-                problems.append(f"record for lane {key[0]} seq {seq:#x} has no event")
+                problems.append(f"record for feed {key[0]} line {line} seq {seq:#x} has no event")
                 continue
             seen.add(key)
             res = exp.result
             got = (latency, flags >> valid_bit & 1, flags >> flags_shift & 7)
             want = (res.latency, int(res.lat_valid), res.flags)
             if got != want:
-                problems.append(f"lane {key[0]} seq {seq:#x} accepted in cycle {exp.accept_cycle}: latency, valid "
+                problems.append(f"feed {key[0]} line {line} seq {seq:#x} accepted in cycle {exp.accept_cycle}: latency, valid "
                                 f"and stamp flags {got}, expected {want}")
     missing = sorted(set(keys) - seen)
     dropped = sum([await env.csr.read(f"LH_DMA_CNT_DROP{feed}") for feed in (0, 1)])
@@ -415,8 +416,7 @@ async def test_seconds_carries(dut):
         assert {t.sec for t in sofs} == {second, second + 1}
     await ClockCycles(dut.clk, 1500)
     env.finish()
-    keys = {(lane, e.result.seq): e for lane in PORTS for e in env.handler.accepted[lane]}
-    await check_record_latencies(env, keys)
+    await check_record_latencies(env)
     await check_counters(env)
 
 
@@ -451,10 +451,12 @@ class ReadyModel:
                                    f"({self.reserved[lane]} reserved)")
             self.low_cycles[lane] += 1 - want
         popped = [0] * N_FEED_PORTS
+        # the heads of this cycle, so that a lane popped for one feed offers its next message only next cycle
+        heads = [self.fifo[lane][0] if self.fifo[lane] else None for lane in PORTS]
         for feed in (0, 1):
             for step in range(N_FEED_PORTS):
                 lane = (self.rank[feed] + step) % N_FEED_PORTS
-                head = self.fifo[lane][0] if self.fifo[lane] else None
+                head = heads[lane]
                 if head is not None and head[1] == feed and head[0] + HEAD_DELAY <= cycle:
                     self.fifo[lane].popleft()
                     popped[lane] = 1
@@ -513,10 +515,43 @@ async def test_back_to_back_events_and_ready(dut):
     dut._log.info(f"cycles with ready low per lane: {model.low_cycles}")
     waited = sum(1 for lane in PORTS for e in env.handler.accepted[lane] if e.accept_cycle > e.event.earliest)
     assert waited > 0
-    keys = {(lane, e.result.seq): e for lane in PORTS for e in env.handler.accepted[lane]}
-    await check_record_latencies(env, keys)
+    await check_record_latencies(env)
     for lane in PORTS:
         assert await env.csr.read(env.csr.r.LH_STAMP_REG(lane, env.csr.r.LH_STAMP_FIFO_LEVEL)) == 0
+    await check_counters(env)
+
+
+@cocotb.test()
+async def test_one_matcher_for_all_lanes(dut):
+    """All four lanes send back to back to matcher 0, and then each lane alternates between the two matchers, so
+    that each matcher's round-robin serves up to four lanes and moves only when it pops. o_evt_ready is compared
+    with the FIFO rules in every cycle, and the records carry each decision latency."""
+    env = await bring_up(dut, 12000, memory=True)
+    env.checker.monotonic = False
+    await start_ring(env)
+    model = ReadyModel(env)
+    env.cycle_hooks.append(model.hook)
+    tags = await env.runts(PORTS, 8, SFD_LANES)
+    await ClockCycles(dut.clk, 10)
+
+    def offer(start, count, base, feed_of):
+        for lane in PORTS:
+            for index in range(count):
+                # lanes 0 and 1, and lanes 2 and 3, carry the two lines of the same messages
+                seq = base + 0x1000 * (lane // 2) + index
+                env.handler.inject(lane, tags[lane][0] + index % 8, seq, 40 + 5 * (index % 50),
+                                   earliest=start + index, feed=feed_of(lane, index))
+
+    offer(await next_cycle(env), 40, 0x1_0000, lambda lane, index: 0)
+    await env.wait_idle()
+    offer(await next_cycle(env), 40, 0x2_0000, lambda lane, index: (index + lane // 2) % 2)
+    await env.wait_idle()
+    await ClockCycles(dut.clk, 1500)
+    env.finish()
+    assert not model.errors, model.errors[:6]
+    assert all(model.low_cycles), f"cycles with ready low per lane: {model.low_cycles}"
+    dut._log.info(f"cycles with ready low per lane: {model.low_cycles}")
+    await check_record_latencies(env)
     await check_counters(env)
 
 
@@ -569,8 +604,7 @@ async def test_decision_latency_and_flags(dut):
         assert got[7].latency > got[6].latency > got[3].latency > 0
     bad = [e for lane in PORTS for e in env.handler.accepted[lane] if e.result.seq >= 0x400 and e.result.sof_bad]
     assert bad and all(not e.result.lat_valid for e in bad)
-    keys = {(lane, e.result.seq): e for lane in PORTS for e in env.handler.accepted[lane]}
-    await check_record_latencies(env, keys)
+    await check_record_latencies(env)
     await check_counters(env)
 
 
@@ -664,8 +698,7 @@ async def test_step_set_slew_between_sof_and_event(dut):
         assert all(e.result.flags == 0 and e.result.lat_valid for e in injected(env, lane, slewed[lane]))
     await ClockCycles(dut.clk, 1500)
     env.finish()
-    keys = {(lane, e.result.seq): e for lane in PORTS for e in env.handler.accepted[lane]}
-    await check_record_latencies(env, keys)
+    await check_record_latencies(env)
     await check_counters(env)
 
 
