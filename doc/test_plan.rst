@@ -212,6 +212,9 @@ acceptance. Beyond that comparison each test checks what the table gives.
      - 40 events back to back on all four lanes to matcher 0, then 40 more on each lane that alternate between the
        two matchers, so that one arbiter serves up to four lanes and its ranking moves only when it pops.
        ``o_evt_ready`` is compared in every cycle with the same model, and the records with the model.
+   * - ``test_line_select_change``
+     - ``LINE_SEL`` swaps the lines of both feeds while both copies of each message are accepted in the same
+       cycle. Events take the new lines from acceptance in h + 2, as the pair records' A and B halves show.
    * - ``test_decision_latency_and_flags``
      - latencies in the records: a decision before its stamp (0 and valid), exact ones after 5 cycles to 2,500
        cycles, and 0 and not valid for stale, empty and SOF-bad entries and frames without their sideband pulse

@@ -71,11 +71,13 @@ def ring_headers_and_latencies(env):
     return found
 
 
-async def check_record_latencies(env):
+async def check_record_latencies(env, line_of=lambda lane, cycle: lane & 1):
     """Every pair and one-sided record in the ring carries, per line, the decision latency, its valid bit and
     the stamp flags of the event the model stamped, and every event has a pair record unless the record writer
-    counted one dropped for each two events missing. Ports 1 and 3 are line B, as after reset."""
-    keys = {(e.event.message.feed, lane & 1, e.result.seq): e for lane in PORTS for e in env.handler.accepted[lane]}
+    counted one dropped for each two events missing. `line_of` gives an event's line from its lane and cycle of
+    acceptance (ports 1 and 3 are line B after reset)."""
+    keys = {(e.event.message.feed, line_of(lane, e.accept_cycle), e.result.seq): e
+            for lane in PORTS for e in env.handler.accepted[lane]}
     problems = []
     seen = set()
     for rtype, hdr, seq, latencies in ring_headers_and_latencies(env):
@@ -552,6 +554,43 @@ async def test_one_matcher_for_all_lanes(dut):
     assert all(model.low_cycles), f"cycles with ready low per lane: {model.low_cycles}"
     dut._log.info(f"cycles with ready low per lane: {model.low_cycles}")
     await check_record_latencies(env)
+    await check_counters(env)
+
+
+@cocotb.test()
+async def test_line_select_change(dut):
+    """LINE_SEL swaps the lines of both feeds while both copies of each message are accepted together, one pair
+    every two cycles on each feed. An event takes the line of its port as LINE_SEL stood in its cycle of
+    acceptance, with the register's output changing in h + 2, so each pair record has its A and B halves from the
+    ports the register named at that time."""
+    env = await bring_up(dut, 8000, memory=True)
+    env.checker.monotonic = False
+    await start_ring(env)
+    tags = await env.runts(PORTS, 8, SFD_LANES)
+    await ClockCycles(dut.clk, 10)
+    start = await next_cycle(env)
+    for index in range(60):
+        for lane in PORTS:
+            env.handler.inject(lane, tags[lane][0] + index % 8, 0x100 + index, 30 + 3 * index + 50 * (lane & 1),
+                               earliest=start + 2 * index)
+
+    async def swap():
+        await ClockCycles(dut.clk, 40)
+        await env.csr.write("LH_GLOBAL_LINE_SEL", 0x5)
+
+    task = cocotb.start_soon(swap())
+    await env.wait_idle()
+    await task
+    h = write_cycle(env, "LH_GLOBAL_LINE_SEL")
+    await ClockCycles(dut.clk, 1500)
+    env.finish()
+    accepted = [e.accept_cycle for lane in PORTS for e in env.handler.accepted[lane]]
+    assert min(accepted) < h + 2 <= max(accepted)
+
+    def line_of(lane, cycle):
+        return (lane & 1) ^ int(cycle >= h + 2)
+
+    await check_record_latencies(env, line_of)
     await check_counters(env)
 
 
