@@ -1,7 +1,8 @@
-"""Register offsets and fields, taken from the C register header."""
+"""Register offsets and fields from the C register header, and the register reference as a table."""
 
 import os
 import re
+from dataclasses import dataclass
 
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "lh_tsu_regs.h")
 
@@ -83,3 +84,216 @@ def regs():
     if _MAP is None:
         _MAP = RegisterMap()
     return _MAP
+
+
+# Register reference table
+#
+# Unlike the header macros above, these rows are copied from the register reference, so that a test can hold the
+# header and the block against it. The timing path (0x700 to 0xBFF) is left out, because the reference gives its
+# registers in the unit sections.
+
+FULL = 0xFFFF_FFFF
+
+
+@dataclass(frozen=True)
+class Reg:
+    name: str
+    offset: int
+    access: str  # RO, RW, W1C, CMD, GRP (staged word), COMMIT (last word of a group), RW+CMD
+    reset: int | None  # None for a live value
+    bits: int = FULL  # implemented bits, the read-write ones for RW+CMD
+    cmd: int = 0  # command bits, which read as zero
+    group: str = ""
+    signed: int = 0  # width of a field that reads back sign-extended to 32 bits
+    header: str = ""  # the header's macro name of the offset
+
+    @property
+    def moving(self):
+        return self.reset is None
+
+
+def _row(offset, name, access, reset, bits=FULL, **extra):
+    return dict(offset=offset, name=name, access=access, reset=reset, bits=bits, **extra)
+
+
+GLOBAL_REGS = [
+    _row(0x000, "ID", "RO", 0x4C48_5453),
+    _row(0x004, "VERSION", "RO", 0x0001_0000),
+    _row(0x008, "SCRATCH", "RW", 0),
+    _row(0x010, "IRQ_STATUS", "W1C", 0, 0xFFFF),
+    _row(0x014, "IRQ_ENABLE", "RW", 0, 0xFFFF),
+    _row(0x020, "BYTE_TIME", "RW", 5_368_709),
+    _row(0x024, "LINE_SEL", "RW", 0xA, 0xF),
+]
+
+TOD_REGS = [
+    _row(0x100, "TIME_NS", "RO", None),
+    _row(0x104, "TIME_SEC_LO", "RO", 0),
+    _row(0x108, "TIME_SEC_HI", "RO", 0, 0xFFFF),
+    _row(0x10C, "TIME_SUBNS", "RO", 0, 0xF_FFFF),
+    _row(0x110, "TIME_UTC_SEC_LO", "RO", 0),
+    _row(0x114, "TIME_UTC_SEC_HI", "RO", 0, 0xFFFF),
+    _row(0x120, "ADDEND_FRAC", "GRP", 0, group="addend"),
+    _row(0x124, "ADDEND_NS", "COMMIT", 3, 0xFF, group="addend"),
+    _row(0x128, "ADDEND_MIN_FRAC", "GRP", 0xE666_6666, group="clamp"),
+    _row(0x12C, "ADDEND_MIN_NS", "GRP", 2, 0xFF, group="clamp"),
+    _row(0x130, "ADDEND_MAX_FRAC", "GRP", 0x1999_999A, group="clamp"),
+    _row(0x134, "ADDEND_MAX_NS", "COMMIT", 3, 0xFF, group="clamp"),
+    _row(0x140, "STEP_SUBNS", "GRP", 0, 0xFFFF, group="step"),
+    _row(0x144, "STEP_NS", "GRP", 0, group="step"),
+    _row(0x148, "STEP_SEC_LO", "GRP", 0, group="step"),
+    _row(0x14C, "STEP_SEC_HI", "COMMIT", 0, 0xFFFF, group="step"),
+    _row(0x150, "SET_SUBNS", "GRP", 0, 0xFFFF, group="set"),
+    _row(0x154, "SET_NS", "GRP", 0, group="set"),
+    _row(0x158, "SET_SEC_LO", "GRP", 0, group="set"),
+    _row(0x15C, "SET_SEC_HI", "COMMIT", 0, 0xFFFF, group="set"),
+    _row(0x160, "SLEW_AMT_LO", "GRP", 0, group="slew"),
+    _row(0x164, "SLEW_AMT_HI", "COMMIT", 0, group="slew"),
+    _row(0x168, "SLEW_RATE", "RW", 0x0064_0000),
+    _row(0x16C, "SLEW_REMAIN_LO", "RO", 0),
+    _row(0x170, "SLEW_REMAIN_HI", "RO", 0),
+    _row(0x178, "UTC_OFFSET", "RO", 0, signed=16),
+    _row(0x17C, "UTC_PENDING", "GRP", 0, 0xFFFF, group="utc", signed=16),
+    _row(0x180, "UTC_APPLY_SEC_LO", "GRP", 0, group="utc"),
+    _row(0x184, "UTC_APPLY_SEC_HI", "COMMIT", 0, 0xFFFF, group="utc"),
+    _row(0x188, "CTRL", "CMD", 0, 0, cmd=0x1),
+    _row(0x18C, "STATUS", "RO", 0, 0x1F3),
+    _row(0x190, "SNAP_NS", "RO", 0),
+    _row(0x194, "SNAP_SEC_LO", "RO", 0),
+    _row(0x198, "SNAP_SEC_HI", "RO", 0, 0xFFFF),
+    _row(0x19C, "SNAP_SUBNS", "RO", 0, 0xF_FFFF),
+    _row(0x1A0, "SNAP_UTC_SEC_LO", "RO", 0),
+    _row(0x1A4, "SNAP_UTC_SEC_HI", "RO", 0, 0xFFFF),
+    _row(0x1B0, "CNT_STEP", "RO", 0),
+    _row(0x1B4, "CNT_SET", "RO", 0),
+    _row(0x1B8, "CNT_STEP_REFUSED", "RO", 0),
+    _row(0x1BC, "CNT_ADDEND_CLAMP", "RO", 0),
+    _row(0x1C0, "ADDEND_CUR_FRAC", "RO", 0),
+    _row(0x1C4, "ADDEND_CUR_NS", "RO", 3, 0xFF),
+]
+
+RX_REGS = [
+    _row(0x00, "RX_LATENCY", "RW", 0),
+    _row(0x04, "CNT_FRAMES", "RO", 0),
+    _row(0x08, "CNT_NO_SIDEBAND", "RO", 0),
+    _row(0x0C, "CNT_STRAY_SIDEBAND", "RO", 0),
+    _row(0x10, "CNT_MAC_ERR", "RO", 0),
+    _row(0x14, "LAST_TAG", "RO", 0, 0xFFFF),
+]
+
+STAMP_REGS = [
+    _row(0x00, "CNT_EVENTS", "RO", 0),
+    _row(0x04, "CNT_STALE", "RO", 0),
+    _row(0x08, "CNT_SOF_BAD", "RO", 0),
+    _row(0x0C, "CNT_EPOCH", "RO", 0),
+    _row(0x10, "FIFO_LEVEL", "RO", 0, 0x1F),
+]
+
+MATCH_REGS = [
+    _row(0x00, "CTRL", "RW+CMD", 0x100, 0x100, cmd=0x3),
+    _row(0x04, "AGE_OUT_NS", "RW", 100_000),
+    _row(0x08, "STATUS", "RO", 0, 0x1),
+    _row(0x0C, "HIGH_SEQ", "RO", 0),
+    _row(0x10, "PENDING", "RO", 0, 0x1FFF),
+    _row(0x14, "CNT_LOOKUPS", "RO", 0),
+    _row(0x18, "CNT_PAIRS", "RO", 0),
+    _row(0x1C, "CNT_LATE", "RO", 0),
+    _row(0x20, "CNT_DUP", "RO", 0),
+    _row(0x24, "CNT_AGED_SEQ", "RO", 0),
+    _row(0x28, "CNT_AGED", "RO", 0),
+    _row(0x2C, "CNT_FLUSHED", "RO", 0),
+    _row(0x30, "CNT_INSTALLS", "RO", 0),
+    _row(0x34, "CNT_STAMP_INVALID", "RO", 0),
+    _row(0x38, "CNT_SCRUB_PAUSE", "RO", 0),
+]
+
+HIST_REGS = [
+    _row(0x00, "CTRL", "RW+CMD", 0x100, 0x100, cmd=0x1),
+    _row(0x04, "SNAP_PERIOD", "RW", 0, 0xFF),
+    _row(0x08, "LAT_BASE", "RW", 0),
+    _row(0x0C, "LAT_SHIFT", "RW", 8, 0x1F),
+    _row(0x10, "SKEW_BASE", "RW", 0xFFFF_E000),
+    _row(0x14, "SKEW_SHIFT", "RW", 10, 0x1F),
+    _row(0x18, "STATUS", "RO", 0, 0x1F),
+    _row(0x1C, "CNT_SNAPSHOTS", "RO", 0),
+    _row(0x20, "CNT_MERGED", "RO", 0),
+    _row(0x24, "CNT_LAT_SAMPLES", "RO", 0),
+    _row(0x28, "CNT_SKEW_SAMPLES", "RO", 0),
+]
+
+DMA_REGS = [
+    _row(0x600, "CTRL", "RW+CMD", 0, 0x1, cmd=0x2),
+    _row(0x604, "STATUS", "RO", 0, 0xFF03),
+    _row(0x608, "RING_BASE_LO", "GRP", 0, group="ring_base"),
+    _row(0x60C, "RING_BASE_HI", "COMMIT", 0, group="ring_base"),
+    _row(0x610, "RING_LOG2", "RW", 1, 0x1F),
+    _row(0x614, "RING_TAIL", "RW", 0, 0xFFFF),
+    _row(0x618, "RING_HEAD", "RO", 0, 0xFFFF),
+    _row(0x61C, "FLUSH_TIME", "RW", 256, 0xFFFF),
+    _row(0x620, "BUF_TIMEOUT", "RW", 33_333),
+    _row(0x624, "IRQ_COUNT", "RW", 1, 0xFF),
+    _row(0x628, "IRQ_TIME", "RW", 3_333),
+    _row(0x62C, "ERR_ADDR_LO", "RO", 0),
+    _row(0x630, "ERR_ADDR_HI", "RO", 0),
+    _row(0x634, "CNT_RECORDS", "RO", 0),
+    _row(0x638, "CNT_LOSS_RECORDS", "RO", 0),
+    _row(0x63C, "CNT_DROP0", "RO", 0),
+    _row(0x640, "CNT_DROP1", "RO", 0),
+    _row(0x644, "CNT_LOST_SRC0", "RO", 0),
+    _row(0x648, "CNT_LOST_SRC1", "RO", 0),
+    _row(0x64C, "CNT_LOST_SRC2", "RO", 0),
+    _row(0x650, "CNT_LOST_SRC3", "RO", 0),
+    _row(0x654, "CNT_BURSTS", "RO", 0),
+    _row(0x658, "CNT_BAD_DESC", "RO", 0),
+    _row(0x65C, "CNT_COMPLETIONS", "RO", 0),
+    _row(0x660, "CNT_BRESP_ERR", "RO", 0),
+    _row(0x664, "CNT_RRESP_ERR", "RO", 0),
+]
+
+# (name prefix, base, stride, copies, rows, header block, header offset macro prefix)
+BLOCKS = [
+    ("GLOBAL", 0x000, 0, 1, GLOBAL_REGS, None, "LH_GLOBAL_"),
+    ("TOD", 0x000, 0, 1, TOD_REGS, None, "LH_TOD_"),
+    ("RX", 0x200, 0x20, 5, RX_REGS, "LH_RX_REG", "LH_RX_"),
+    ("STAMP", 0x300, 0x20, 4, STAMP_REGS, "LH_STAMP_REG", "LH_STAMP_"),
+    ("MATCH", 0x400, 0x80, 2, MATCH_REGS, "LH_MATCH_REG", "LH_MATCH_"),
+    ("HIST", 0x500, 0x80, 2, HIST_REGS, "LH_HIST_REG", "LH_HIST_"),
+    ("DMA", 0x000, 0, 1, DMA_REGS, None, "LH_DMA_"),
+]
+
+
+def reference():
+    """Every register of the reference, by name (RX2_CNT_FRAMES, TOD_TIME_NS, DMA_CTRL), in address order."""
+    table = {}
+    for prefix, base, stride, copies, rows, _, header in BLOCKS:
+        for index in range(copies):
+            tag = prefix if copies == 1 else f"{prefix}{index}"
+            for row in rows:
+                fields = dict(row)
+                fields["offset"] = base + index * stride + row["offset"]
+                fields["name"] = f"{tag}_{row['name']}"
+                if fields.get("group"):
+                    fields["group"] = f"{tag}_{fields['group']}"
+                fields["header"] = header + row["name"]
+                table[fields["name"]] = Reg(**fields)
+    return dict(sorted(table.items(), key=lambda item: item[1].offset))
+
+
+def header_disagreements(reg_map=None):
+    """Rows whose offset the C header gives differently, as text."""
+    reg_map = reg_map or regs()
+    problems = []
+    for prefix, base, stride, copies, rows, macro, header in BLOCKS:
+        for index in range(copies):
+            for row in rows:
+                name = header + row["name"]
+                if name not in reg_map:
+                    problems.append(f"{name} is missing from the header")
+                    continue
+                offset = getattr(reg_map, name)
+                if macro:
+                    offset = getattr(reg_map, macro)(index, offset)
+                want = base + index * stride + row["offset"]
+                if offset != want:
+                    problems.append(f"{name} copy {index}: header {offset:#05x}, reference {want:#05x}")
+    return problems
