@@ -14,6 +14,7 @@ from cocotb.handle import LogicArrayObject, LogicObject, PackedObject
 from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiStreamSource
+from cocotbext.axi.axil_master import AxiLiteReadRespCmd, AxiLiteWriteRespCmd
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
@@ -531,6 +532,43 @@ class Csr:
             raise TestbenchError(f"write of {reg} flushed by reset")
         if expect_resp is not None and int(resp.resp) != expect_resp:
             raise TestbenchError(f"write of {reg} answered {resp.resp}")
+
+    async def write_beat(self, addr, data, strb=0xF, prot=0):
+        """One write with the address, strobes and protection exactly as given, which the master's own write
+        would align and split. Returns the response code."""
+        port = self.master.write_if
+        event = Event()
+        port.in_flight_operations += 1
+        port._idle.clear()
+        await port.int_write_resp_command_queue.put(AxiLiteWriteRespCmd(addr, 4, 1, prot, event))
+        aw = port.aw_channel._transaction_obj()
+        aw.awaddr = addr
+        aw.awprot = prot
+        w = port.w_channel._transaction_obj()
+        w.wdata = data & 0xFFFF_FFFF
+        w.wstrb = strb
+        await port.aw_channel.send(aw)
+        await port.w_channel.send(w)
+        await event.wait()
+        if event.data is None:
+            raise TestbenchError(f"write of {addr:#x} flushed by reset")
+        return int(event.data.resp)
+
+    async def read_beat(self, addr, prot=0):
+        """One read with the address and protection exactly as given. Returns (whole RDATA word, response)."""
+        port = self.master.read_if
+        event = Event()
+        port.in_flight_operations += 1
+        port._idle.clear()
+        await port.int_read_resp_command_queue.put(AxiLiteReadRespCmd(addr & ~3, 4, 1, prot, event))
+        ar = port.ar_channel._transaction_obj()
+        ar.araddr = addr
+        ar.arprot = prot
+        await port.ar_channel.send(ar)
+        await event.wait()
+        if event.data is None:
+            raise TestbenchError(f"read of {addr:#x} flushed by reset")
+        return int.from_bytes(event.data.data, "little"), int(event.data.resp)
 
     async def write_group(self, pairs):
         """Write (register, value) pairs in order; the last is the committing word."""
