@@ -178,6 +178,16 @@ Weaknesses
 * CI uses the simulator, the synthesis tool, Verilator, slang and the formal tools preinstalled on the build machine.
   ``.ci/run`` installs the Python packages and tshark, but the EDA tools are not packages it can install.
 
+* The register table of the top-level register tests covers the register reference below 0x700. The timing
+  path's registers are checked from their own table in ``test_csr_timing``, and the holes between them (0x700 to
+  0xBFF) are not swept. No top-level test reaches the 32-bit wrap of a counter.
+* At the top, no test checks that ``RING_TAIL`` posts the tail on a write with every strobe low, or that
+  ``FLUSH``, ``RESYNC`` and ``RING_RESET`` ignore a write with byte 0's strobe low. The same rule is checked for
+  ``SNAP_REQ`` and the histogram's ``SNAP``.
+* The top-level full-time check follows a UTC change through the time model's bus history, which keeps 4,000
+  cycles. A test that reads ``TIME_NS`` more than 4,000 cycles after a UTC write since the last reset fails with
+  an error from the model, so the register tests keep their time reads within that.
+
 Decisions where the plan was open
 ---------------------------------
 

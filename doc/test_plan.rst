@@ -79,6 +79,11 @@ Cases
      - ``pps:test_lh_pps``, ``top:test_pps.test_pps_position_gating_steps``, ``top:test_pps.test_event_capture``
    * - every register of the timing path through the header's offsets, and interrupt bits 8 to 15
      - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``
+   * - every register of the register reference from its table: reset values after a hard reset, access types,
+       reserved bits, the holes of the map and copies at address bits 12 to 15, misaligned and strobed writes,
+       interrupt bits 0 to 7, 14 and 15 with each enable alone, and the full-time and snapshot words across a
+       carry of the seconds
+     - ``top:test_csr_map``, see the register table section below
    * - each reset alone, in mid-traffic, and an access in the first cycle after it ends
      - ``top:test_reset`` (hard reset), ``stress_short:test_short_reset`` and the ``test_short_reset*`` tests of the
        receive, register, counter, matcher, histogram and record writer testbenches (hard resets of one and two
@@ -269,6 +274,43 @@ a new size waiting in the register, is not tested.
 
 The module takes about 150 s of CPU per seed, the simulator's build included (``make test-rec
 TEST_MODULE=test_ring_size``, 146 s at seed 1 and 151 s at seed 2). The ``rec`` suite runs it at seed 1 only.
+
+The register table
+------------------
+
+``lh_model.regs.reference()`` holds one row per register of the register reference below 0x700, with its offset,
+access type, reset value and implemented bits, and the group it belongs to. The receive port, stamp lane, matcher
+and histogram blocks are written once and expanded to their copies. The rows are copied from the reference, not
+from the C header, and the tests check the header's offsets against them. Each test of ``test_csr_map`` walks the
+table, so a new register needs one row and no new test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_map_access``
+     - read-write words with two patterns through their fields, command bits reading zero, staged words unchanged
+       until the commit and kept after it, and read-only words (44 of them nonzero after traffic at seed 1)
+       unchanged by writes of all ones and zeros and by a second read
+   * - ``test_map_hard_reset``
+     - every writable word, staged word, counter, the snapshot, the time latch, the interrupt and a slew moved,
+       then a hard reset of three cycles: every register reads its reset value, a commit of each high word alone
+       shows the staging registers at reset, and ``o_irq`` is low
+   * - ``test_map_decode``
+     - writes of all ones to the 270 holes below 0x700 and to the 712 copies of the registers at address bits 12
+       to 15, which must read zero and leave every register as it was, random ``AWPROT``, ``ARPROT`` and address
+       bits 1:0, byte strobes on every read-write word, a staged word and a commit word, and the command and
+       write-one-to-clear bits under a low strobe, every access answered OKAY
+   * - ``test_map_interrupts``
+     - bits 0 and 2 to 7, 14 and 15 set by their sources with every enable off, ``o_irq`` from each enable alone,
+       and each bit cleared alone
+   * - ``test_map_atomic_reads``
+     - full-time reads in both word orders and the six snapshot words while the seconds carry from the low word
+       into the high word, once in TAI and once in UTC
+   * - ``test_map_record_writer_error``
+     - a descriptor read answered SLVERR: interrupt bit 1, the error state, code and address, ``CNT_RRESP_ERR``,
+       and a ring reset that clears them
 
 Cover points
 ------------

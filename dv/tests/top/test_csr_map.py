@@ -1,8 +1,7 @@
-"""Every register of the register reference from one table: access types, hard reset, decode, strobes,
-interrupt bits and the atomic multi-word reads."""
+"""Every register of the register reference, driven from its table."""
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 from env import bring_up, sample
 from test_csr import TimeReads, read_full_time
 from test_csr_timing import pin_edge
@@ -114,6 +113,12 @@ async def test_map_access(dut):
                 seen = await csr.read(reg.offset)
                 if seen != readback(reg, pattern):
                     problems.append(f"{reg.name}: {seen:#x} after the commit of {pattern:#x}")
+        # the staged words are kept through a commit, so the high word alone commits them again
+        await csr.write(commit.offset, commit.reset)
+        for reg in staged:
+            seen = await csr.read(reg.offset)
+            if seen != readback(reg, PATTERNS[-1]):
+                problems.append(f"{reg.name}: {seen:#x} after a second commit by {commit.name} alone")
         for reg in members:
             await csr.write(reg.offset, reg.reset)
 
@@ -122,6 +127,15 @@ async def test_map_access(dut):
     seen = await csr.read("LH_GLOBAL_IRQ_STATUS")
     if seen:
         problems.append(f"IRQ_STATUS reads {seen:#x} after a write of all ones")
+
+    # the live time ignores writes to its words, checked soon after the UTC writes because the time model keeps
+    # only the last 4,000 cycles of bus history for their effect
+    for name in ("TOD_TIME_NS", "TOD_TIME_SEC_LO", "TOD_TIME_SUBNS"):
+        await csr.write(table[name].offset, FULL)
+    for _ in range(3):
+        await read_full_time(env)
+    if times.errors or times.checked < 18:
+        problems += times.errors[:5] or [f"only {times.checked} time words checked"]
 
     # everything writable back at reset
     await ClockCycles(dut.clk, 100)
@@ -151,13 +165,6 @@ async def test_map_access(dut):
     if nonzero < 30:
         problems.append(f"only {nonzero} read-only registers were nonzero for the write check")
 
-    # the live time ignores writes to its words
-    for name in ("TOD_TIME_NS", "TOD_TIME_SEC_LO", "TOD_TIME_SUBNS"):
-        await csr.write(table[name].offset, FULL)
-    for _ in range(3):
-        await read_full_time(env)
-    if times.errors or times.checked < 18:
-        problems += times.errors[:5] or [f"only {times.checked} time words checked"]
     dut._log.info(f"{len(table)} registers, {nonzero} read-only ones nonzero, {len(problems)} problems")
     assert not problems, " | ".join(problems[:20])
     env.finish()
@@ -404,7 +411,8 @@ async def test_map_interrupts(dut):
 async def test_map_atomic_reads(dut):
     """The full-time read and the snapshot words while the seconds carry from the low into the high word, once in
     TAI and once in UTC (37 s later): every read belongs to one bus time, and the latch and the snapshot hold while
-    the time moves on."""
+    the time moves on. The time model keeps 4,000 cycles of bus history for the UTC change, so every TIME_NS read
+    must come within that of the UTC write."""
     env = await bring_up(dut, 40_000)
     csr = env.csr
     rng = env.rng
@@ -421,7 +429,7 @@ async def test_map_atomic_reads(dut):
         await env.set_time(Ts(start, 999_998_500, 0x4000))
         await ClockCycles(dut.clk, 10)
         previous = None
-        for index in range(36):
+        for index in range(24):
             time, _, utc = await read_full_time(env)
             reads += 1
             if utc != (time.sec - UTC_OFFSET) % (1 << 48):
@@ -437,10 +445,10 @@ async def test_map_atomic_reads(dut):
             problems.append(f"the reads from {start:#x} s ended at {previous}, not past the carry")
 
     # a latch and a snapshot taken before the carry hold after it; the high words are read first
-    await env.set_time(Ts(carry - 1, 999_999_000, 0))
+    await env.set_time(Ts(carry - 1, 999_999_700, 0))
     await csr.write("LH_TOD_CTRL", 1)
     await csr.read("LH_TOD_TIME_NS")
-    await ClockCycles(dut.clk, 600)
+    await ClockCycles(dut.clk, 200)
     for name in ("LH_TOD_TIME_UTC_SEC_HI", "LH_TOD_TIME_SEC_HI", "LH_TOD_TIME_SUBNS", "LH_TOD_TIME_SEC_LO",
                  "LH_TOD_TIME_UTC_SEC_LO"):
         await csr.read(name)
@@ -462,3 +470,69 @@ async def check_snapshot(env, problems):
         seen = await env.csr.read(name)
         if seen != value:
             problems.append(f"{name} {seen:#x} for the request of cycle {pulse}, expected {value:#x}")
+
+
+async def answer_one_read(dut, resp, log):
+    """Take the first descriptor read and answer it with `resp`; take no further read."""
+    dut.axi_arready.value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if sample(dut.axi_arvalid) == 1:
+            log.append(sample(dut.axi_araddr))
+            break
+    dut.axi_arready.value = 0
+    dut.axi_rid.value = 0
+    dut.axi_rdata.value = 0
+    dut.axi_rresp.value = resp
+    dut.axi_rlast.value = 1
+    dut.axi_rvalid.value = 1
+    await RisingEdge(dut.clk)
+    log.append(sample(dut.axi_rready))
+    dut.axi_rvalid.value = 0
+    dut.axi_rlast.value = 0
+
+
+@cocotb.test()
+async def test_map_record_writer_error(dut):
+    """A descriptor read answered SLVERR: IRQ_STATUS bit 1 alone, the record writer's STATUS in the error state
+    with code 0x32, ERR_ADDR at the descriptor, CNT_RRESP_ERR at 1 and o_irq through its enable. A ring reset
+    then clears the state, the code and the address."""
+    env = await bring_up(dut, 20_000)
+    csr = env.csr
+    problems = []
+    base = 0x3_8000_1000
+    seen = []
+    responder = cocotb.start_soon(answer_one_read(dut, 2, seen))
+    await csr.write("LH_DMA_RING_BASE_LO", base & FULL)
+    await csr.write("LH_DMA_RING_BASE_HI", base >> 32)
+    await csr.write("LH_DMA_RING_LOG2", 2)
+    await csr.write("LH_DMA_RING_TAIL", 1)
+    await csr.write("LH_DMA_CTRL", 1)
+    await ClockCycles(dut.clk, 40)
+    if not responder.done() or seen != [base, 1]:
+        problems.append(f"descriptor read and RREADY {seen}, expected a read of {base:#x} taken with RREADY high")
+    words = {name: await csr.read(f"LH_DMA_{name}")
+             for name in ("STATUS", "ERR_ADDR_LO", "ERR_ADDR_HI", "CNT_RRESP_ERR", "CNT_BRESP_ERR")}
+    want = {"STATUS": 0x3203, "ERR_ADDR_LO": base & FULL, "ERR_ADDR_HI": base >> 32, "CNT_RRESP_ERR": 1,
+            "CNT_BRESP_ERR": 0}
+    if words != want:
+        problems.append(f"record writer registers {words}, expected {want}")
+    status = await csr.read("LH_GLOBAL_IRQ_STATUS")
+    if status != 0x2:
+        problems.append(f"IRQ_STATUS {status:#06x} after a read error, expected 0x0002")
+    await csr.write("LH_GLOBAL_IRQ_ENABLE", 0x2)
+    await ClockCycles(dut.clk, 3)
+    if sample(dut.irq) != 1:
+        problems.append("o_irq low with DMA_ERR set and enabled")
+    await csr.write("LH_DMA_CTRL", 0x2)
+    if not await ring_stopped(env):
+        problems.append("the record writer did not stop after a ring reset")
+    words = {name: await csr.read(f"LH_DMA_{name}") for name in ("STATUS", "ERR_ADDR_LO", "ERR_ADDR_HI")}
+    if any(words.values()):
+        problems.append(f"record writer registers {words} after the ring reset, expected zero")
+    await csr.write("LH_GLOBAL_IRQ_STATUS", 0x2)
+    await ClockCycles(dut.clk, 3)
+    if sample(dut.irq) != 0 or await csr.read("LH_GLOBAL_IRQ_STATUS"):
+        problems.append("DMA_ERR or o_irq still set after the clear")
+    assert not problems, " | ".join(problems)
+    env.finish()
