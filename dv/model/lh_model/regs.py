@@ -88,9 +88,9 @@ def regs():
 
 # Register reference table
 #
-# Unlike the header macros above, these rows are copied from the register reference, so that a test can hold the
-# header and the block against it. The timing path (0x700 to 0xBFF) is left out, because the reference gives its
-# registers in the unit sections.
+# Unlike the header macros above, these rows are copied from the register reference and, for the timing path
+# (0x700 to 0xBFF), from the Registers part of each unit's section, so that a test can hold the header and the
+# block against them.
 
 FULL = 0xFFFF_FFFF
 
@@ -250,6 +250,123 @@ DMA_REGS = [
     _row(0x664, "CNT_RRESP_ERR", "RO", 0),
 ]
 
+PARSE_REGS = [_row(0x700, "CTRL", "RW", 0x7, 0x7)] + [
+    _row(0x704 + 4 * index, f"CNT_{name}", "RO", 0)
+    for index, name in enumerate(("FRAMES", "SYNC", "FOLLOW_UP", "DELAY_RESP", "MAC_ERR", "TRUNCATED", "VERSION",
+                                  "BAD_NS", "FRAGMENT", "IPV6_EXT", "NON_PTP", "ANNOUNCE", "SIGNALING",
+                                  "MANAGEMENT", "PDELAY", "OTHER_TYPE"))
+]
+
+TSTX_REGS = [
+    _row(0x00, "CTRL", "RW", 0, 0x13),
+    _row(0x04, "VLAN_TCI", "RW", 0, 0xEFFF),
+    _row(0x08, "DST_MAC_LO", "GRP", 0x1900_0000, group="dst_mac"),
+    _row(0x0C, "DST_MAC_HI", "COMMIT", 0x011B, 0xFFFF, group="dst_mac"),
+    _row(0x10, "SRC_MAC_LO", "GRP", 0, group="src_mac"),
+    _row(0x14, "SRC_MAC_HI", "COMMIT", 0, 0xFFFF, group="src_mac"),
+    _row(0x18, "SRC_IP4", "RW", 0),
+    _row(0x1C, "DST_IP4", "RW", 0xE000_0181),
+    _row(0x20, "SRC_IP6_0", "GRP", 0, group="src_ip6"),
+    _row(0x24, "SRC_IP6_1", "GRP", 0, group="src_ip6"),
+    _row(0x28, "SRC_IP6_2", "GRP", 0, group="src_ip6"),
+    _row(0x2C, "SRC_IP6_3", "COMMIT", 0, group="src_ip6"),
+    _row(0x30, "DST_IP6_0", "GRP", 0x181, group="dst_ip6"),
+    _row(0x34, "DST_IP6_1", "GRP", 0, group="dst_ip6"),
+    _row(0x38, "DST_IP6_2", "GRP", 0, group="dst_ip6"),
+    _row(0x3C, "DST_IP6_3", "COMMIT", 0xFF0E_0000, group="dst_ip6"),
+    _row(0x40, "IP_TRAFFIC", "RW", 0x100, 0xFF3F),
+    _row(0x44, "UDP_SRC_PORT", "RW", 319, 0xFFFF),
+    _row(0x48, "CLOCK_ID_LO", "GRP", 0, group="clock_id"),
+    _row(0x4C, "CLOCK_ID_HI", "COMMIT", 0, group="clock_id"),
+    _row(0x50, "PORT_NUMBER", "RW", 1, 0xFFFF),
+    _row(0x54, "DOMAIN", "RW", 0, 0xFF),
+    _row(0x58, "TX_LATENCY", "RW", 0),
+    _row(0x5C, "TIMEOUT", "RW", 33_333),
+    _row(0x60, "STATUS", "RO", 0, 0xFFFF_0001),
+    _row(0x64, "CNT_REQUESTS", "RO", 0),
+    _row(0x68, "CNT_FRAMES", "RO", 0),
+    _row(0x6C, "CNT_SIDEBANDS", "RO", 0),
+    _row(0x70, "CNT_ABANDONED", "RO", 0),
+    _row(0x74, "CNT_REFUSED", "RO", 0),
+    _row(0x78, "CNT_STRAY", "RO", 0),
+]
+
+ENGINE_COUNTERS = ("SYNC", "FOLLOW_UP", "DELAY_RESP", "MEAS", "COARSE", "DREQ", "DREQ_LOST", "DREQ_ABANDONED",
+                   "DOMAIN", "MASTER", "DUPLICATE", "STALE", "SOF_BAD", "FUP_NO_SYNC", "SYNC_NO_FUP", "RESP_PORT",
+                   "RESP_UNKNOWN", "EPOCH_SYNC", "EPOCH_DELAY", "RANGE")
+
+ENGINE_REGS = [
+    _row(0x800, "CTRL", "RW+CMD", 0x2, 0x3, cmd=0x100),
+    _row(0x804, "DOMAIN", "RW", 0, 0xFF),
+    _row(0x808, "MASTER_CLOCK_LO", "GRP", 0, group="master"),
+    _row(0x80C, "MASTER_CLOCK_HI", "GRP", 0, group="master"),
+    _row(0x810, "MASTER_PORT", "COMMIT", 0, 0xFFFF, group="master"),
+    _row(0x814, "DREQ_EVERY", "RW", 1, 0xFF),
+    _row(0x818, "DREQ_TIMEOUT", "RW", 0),
+    _row(0x81C, "DREQ_SEED", "RW", 0x1F2E_3D4C),
+    _row(0x820, "STATUS", "RO", 0, 0x3F7),
+    _row(0x824, "MASTER_USE_CLOCK_LO", "RO", 0),
+    _row(0x828, "MASTER_USE_CLOCK_HI", "RO", 0),
+    _row(0x82C, "MASTER_USE_PORT", "RO", 0, 0xFFFF),
+] + [_row(0x840 + 4 * index, f"CNT_{name}", "RO", 0) for index, name in enumerate(ENGINE_COUNTERS)] + [
+    _row(0x900 + 0x10 * index + 4 * word, f"LAST_T{index + 1}_{name}", "RO", 0, bits)
+    for index in range(4) for word, (name, bits) in enumerate((("NS", FULL), ("SEC_LO", FULL), ("SEC_HI", 0xFFFF),
+                                                              ("SUBNS", 0xFFFF)))
+] + [
+    _row(0x940, "LAST_MS_LO", "RO", 0),
+    _row(0x944, "LAST_MS_HI", "RO", 0),
+    _row(0x948, "LAST_SM_LO", "RO", 0),
+    _row(0x94C, "LAST_SM_HI", "RO", 0),
+    _row(0x950, "LAST_SEQ", "RO", 0),
+    _row(0x954, "LAST_INFO", "RO", 0, 0xFFF3),
+]
+
+SERVO_REGS = [
+    _row(0xA00, "CTRL", "RW", 0, 0x1),
+    _row(0xA04, "KP_ACQ", "RW", 0x6000, 0xFFFF),
+    _row(0xA08, "KI_ACQ", "RW", 0x1000, 0xFFFF),
+    _row(0xA0C, "KP_TRK", "RW", 0x0C00, 0xFFFF),
+    _row(0xA10, "KI_TRK", "RW", 0x0060, 0xFFFF),
+    _row(0xA14, "FILTER", "RW", 0x0404, 0x0F0F),
+    _row(0xA18, "STEP_THRESH", "RW", 1000),
+    _row(0xA1C, "LOCK_WINDOW", "RW", 30),
+    _row(0xA20, "LOCK_COUNT", "RW", 32, 0xFF),
+    _row(0xA24, "OUTLIER", "RW", 0x0440, 0xFFFF),
+    _row(0xA28, "OUTLIER_FLOOR", "RW", 50),
+    _row(0xA2C, "HOLDOVER_TIMEOUT", "RW", 0),
+    _row(0xA40, "STATUS", "RO", 0, 0xF7),
+    _row(0xA44, "OFFSET_LO", "RO", 0),
+    _row(0xA48, "OFFSET_HI", "RO", 0),
+    _row(0xA4C, "DELAY_LO", "RO", 0),
+    _row(0xA50, "DELAY_HI", "RO", 0),
+    _row(0xA54, "FREQ_FRAC", "RO", 0),
+    _row(0xA58, "FREQ_NS", "RO", 3, 0xFF),
+    _row(0xA5C, "FBASE_LO", "RO", 0),
+    _row(0xA60, "FBASE_HI", "RO", 0x3_0000),
+    _row(0xA64, "FAVG_LO", "RO", 0),
+    _row(0xA68, "FAVG_HI", "RO", 0x3_0000),
+] + [
+    _row(0xA80 + 4 * index, f"CNT_{name}", "RO", 0)
+    for index, name in enumerate(("UPDATE", "DROP_EPOCH", "DROP_INTERVAL", "DROP_BUSY", "FREQ_SKIP", "OUTLIER",
+                                  "CLAMP", "STEP", "STEP_REFUSED", "EXTERN_STEP", "HOLDOVER"))
+]
+
+PPS_REGS = [
+    _row(0xB00, "CTRL", "RW", 0, 0x7),
+    _row(0xB04, "LEAD", "RW", 0, 0xFFF),
+    _row(0xB08, "WIDTH", "RW", 33_333_333),
+    _row(0xB0C, "STATUS", "RO", 0, 0x1F07),
+    _row(0xB10, "LAST_SEC_LO", "RO", 0),
+    _row(0xB14, "LAST_SEC_HI", "RO", 0, 0xFFFF),
+    _row(0xB20, "EVT_NS", "RO", 0),
+    _row(0xB24, "EVT_SEC_LO", "RO", 0),
+    _row(0xB28, "EVT_SEC_HI", "RO", 0, 0xFFFF),
+    _row(0xB2C, "EVT_SUBNS", "RO", 0, 0x800F_FFFF),
+    _row(0xB30, "CNT_PULSES", "RO", 0),
+    _row(0xB34, "CNT_EVENTS", "RO", 0),
+    _row(0xB38, "CNT_OVERFLOW", "RO", 0),
+]
+
 # (name prefix, base, stride, copies, rows, header block, header offset macro prefix)
 BLOCKS = [
     ("GLOBAL", 0x000, 0, 1, GLOBAL_REGS, None, "LH_GLOBAL_"),
@@ -259,6 +376,11 @@ BLOCKS = [
     ("MATCH", 0x400, 0x80, 2, MATCH_REGS, "LH_MATCH_REG", "LH_MATCH_"),
     ("HIST", 0x500, 0x80, 2, HIST_REGS, "LH_HIST_REG", "LH_HIST_"),
     ("DMA", 0x000, 0, 1, DMA_REGS, None, "LH_DMA_"),
+    ("PARSE", 0x000, 0, 1, PARSE_REGS, None, "LH_PARSE_"),
+    ("TSTX", 0x780, 0, 1, TSTX_REGS, None, "LH_TSTX_"),
+    ("ENGINE", 0x000, 0, 1, ENGINE_REGS, None, "LH_ENGINE_"),
+    ("SERVO", 0x000, 0, 1, SERVO_REGS, None, "LH_SERVO_"),
+    ("PPS", 0x000, 0, 1, PPS_REGS, None, "LH_PPS_"),
 ]
 
 
@@ -296,4 +418,7 @@ def header_disagreements(reg_map=None):
                 want = base + index * stride + row["offset"]
                 if offset != want:
                     problems.append(f"{name} copy {index}: header {offset:#05x}, reference {want:#05x}")
+                reset = reg_map.values.get(f"{name}_RESET")
+                if index == 0 and reset is not None and row["reset"] is not None and reset != row["reset"]:
+                    problems.append(f"{name}: header reset {reset:#x}, reference {row['reset']:#x}")
     return problems
