@@ -12,7 +12,7 @@ from lh_model.tod import Ts
 
 PATTERNS = (0xA5C3_5A3C, 0x5A3C_A5C3)
 OKAY = 0
-MAP_END = 0x700
+MAP_END = 0xC00
 UTC_OFFSET = 37
 
 
@@ -96,8 +96,9 @@ async def test_map_access(dut):
     if not await ring_stopped(env):
         problems.append("the record writer did not stop after a ring reset")
 
-    # groups: staged words read the value in force until the commit
-    for name, members in groups(table).items():
+    # groups: staged words read the value in force until the commit; the counter's groups go last so that the
+    # time check below follows the UTC change closely
+    for name, members in sorted(groups(table).items(), key=lambda item: item[0].startswith("TOD_")):
         staged = [reg for reg in members if reg.access == "GRP"]
         commit = next(reg for reg in members if reg.access == "COMMIT")
         for pattern in PATTERNS:
@@ -195,10 +196,12 @@ async def test_map_hard_reset(dut):
     staged = {"TOD_addend": (0x0400_0000,), "TOD_clamp": (0x1000_0000, 1, 0x1000_0000), "TOD_step": (9, 9, 9),
               "TOD_set": (3, 3, 3), "TOD_slew": (77,), "TOD_utc": (5, 6), "DMA_ring_base": (0x8_0000,)}
     for name, members in groups(table).items():
-        for reg, value in zip(members, committed[name]):
+        values = committed.get(name, [~reg.reset & reg.bits for reg in members])
+        for reg, value in zip(members, values):
             await csr.write(reg.offset, value)
             await ClockCycles(dut.clk, 4)
-        for reg, value in zip(members, staged[name]):
+        values = staged.get(name, [(reg.reset ^ 0x0F0F_0F0F) & reg.bits for reg in members[:-1]])
+        for reg, value in zip(members, values):
             await csr.write(reg.offset, value)
     await csr.write("LH_TOD_CTRL", 1)
     await read_full_time(env)
@@ -234,7 +237,7 @@ async def test_map_hard_reset(dut):
 
 @cocotb.test()
 async def test_map_decode(dut):
-    """Addresses outside the map, in the holes below 0x700 and at the copies of every register with one of
+    """Addresses outside the map, in the holes below 0xC00 and at the copies of every register with one of
     address bits 12 to 15 set, read zero and ignore writes, all answered OKAY. Address bits 1:0 and the
     protection bits are ignored. Byte strobes on read-write, staged, commit, command and interrupt words."""
     env = await bring_up(dut, 60_000)
@@ -411,8 +414,9 @@ async def test_map_interrupts(dut):
 async def test_map_atomic_reads(dut):
     """The full-time read and the snapshot words while the seconds carry from the low into the high word, once in
     TAI and once in UTC (37 s later): every read belongs to one bus time, and the latch and the snapshot hold while
-    the time moves on. The time model keeps 4,000 cycles of bus history for the UTC change, so every TIME_NS read
-    must come within that of the UTC write."""
+    the time moves on. The pulse-per-second unit's last second is read the same way across its carry. The time
+    model keeps 4,000 cycles of bus history for the UTC change, so every TIME_NS read must come within that of the
+    UTC write."""
     env = await bring_up(dut, 40_000)
     csr = env.csr
     rng = env.rng
@@ -453,6 +457,22 @@ async def test_map_atomic_reads(dut):
                  "LH_TOD_TIME_UTC_SEC_LO"):
         await csr.read(name)
     await check_snapshot(env, problems)
+
+    # the pulse-per-second unit's last claimed second: the low word latches the high word, and the claim of the
+    # second after the carry must not show in a high word latched before it. A backward set claims nothing, so we
+    # go back first and then forward to claim the second before the carry.
+    await env.set_time(Ts(carry - 5, 0, 0))
+    await ClockCycles(dut.clk, 20)
+    await env.set_time(Ts(carry - 1, 999_999_000, 0))
+    await ClockCycles(dut.clk, 20)
+    pairs = []
+    for wait in (500, 0):
+        low = await csr.read("LH_PPS_LAST_SEC_LO")
+        await ClockCycles(dut.clk, wait)
+        pairs.append((await csr.read("LH_PPS_LAST_SEC_HI")) << 32 | low)
+    if pairs != [carry - 1, carry]:
+        problems.append(f"PPS_LAST_SEC read as {[hex(pair) for pair in pairs]}, expected {carry - 1:#x} (latched "
+                        f"before the carry, read after it) and {carry:#x}")
     if times.errors or times.checked != 6 * reads + 6:
         problems += times.errors[:5] or [f"{times.checked} time words checked, expected {6 * reads + 6}"]
     assert not problems, " | ".join(problems[:20])
