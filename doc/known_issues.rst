@@ -178,9 +178,10 @@ Weaknesses
 * CI uses the simulator, the synthesis tool, Verilator, slang and the formal tools preinstalled on the build machine.
   ``.ci/run`` installs the Python packages and tshark, but the EDA tools are not packages it can install.
 
-* The register table of the top-level register tests covers the register reference below 0x700. The timing
-  path's registers are checked from their own table in ``test_csr_timing``, and the holes between them (0x700 to
-  0xBFF) are not swept. No top-level test reaches the 32-bit wrap of a counter.
+* No top-level test reaches the 32-bit wrap of a counter. ``test_csr_timing`` keeps a table of its own for the
+  timing path, beside the register table that ``test_csr_map`` uses.
+* The multi-word reads of the servo (``OFFSET``, ``DELAY``, ``FREQ``, ``FBASE``, ``FAVG``) and of the engine's
+  ``MASTER_USE`` and ``LAST_*`` groups are not read while their values move at the top.
 * At the top, no test checks that ``RING_TAIL`` posts the tail on a write with every strobe low, or that
   ``FLUSH``, ``RESYNC`` and ``RING_RESET`` ignore a write with byte 0's strobe low. The same rule is checked for
   ``SNAP_REQ`` and the histogram's ``SNAP``.

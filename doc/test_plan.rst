@@ -278,10 +278,11 @@ TEST_MODULE=test_ring_size``, 146 s at seed 1 and 151 s at seed 2). The ``rec`` 
 The register table
 ------------------
 
-``lh_model.regs.reference()`` holds one row per register of the register reference below 0x700, with its offset,
-access type, reset value and implemented bits, and the group it belongs to. The receive port, stamp lane, matcher
-and histogram blocks are written once and expanded to their copies. The rows are copied from the reference, not
-from the C header, and the tests check the header's offsets against them. Each test of ``test_csr_map`` walks the
+``lh_model.regs.reference()`` holds one row per register, with its offset, access type, reset value, implemented
+bits and the group it belongs to. The rows up to 0x6FF are copied from the register reference, and those of the
+timing path from the Registers part of each unit's section. The receive port, stamp lane, matcher and histogram
+blocks are written once and expanded to their copies. The rows do not come from the C header, and the tests check
+the header's offsets and reset values against them. Each test of ``test_csr_map`` walks the
 table, so a new register needs one row and no new test.
 
 .. list-table::
@@ -291,14 +292,14 @@ table, so a new register needs one row and no new test.
      - What it checks
    * - ``test_map_access``
      - read-write words with two patterns through their fields, command bits reading zero, staged words unchanged
-       until the commit and kept after it, and read-only words (44 of them nonzero after traffic at seed 1)
+       until the commit and kept after it, and read-only words (48 of them nonzero after traffic at seed 1)
        unchanged by writes of all ones and zeros and by a second read
    * - ``test_map_hard_reset``
      - every writable word, staged word, counter, the snapshot, the time latch, the interrupt and a slew moved,
        then a hard reset of three cycles: every register reads its reset value, a commit of each high word alone
        shows the staging registers at reset, and ``o_irq`` is low
    * - ``test_map_decode``
-     - writes of all ones to the 270 holes below 0x700 and to the 712 copies of the registers at address bits 12
+     - writes of all ones to the 441 holes below 0xC00 and to the 1,308 copies of the registers at address bits 12
        to 15, which must read zero and leave every register as it was, random ``AWPROT``, ``ARPROT`` and address
        bits 1:0, byte strobes on every read-write word, a staged word and a commit word, and the command and
        write-one-to-clear bits under a low strobe, every access answered OKAY
@@ -307,7 +308,8 @@ table, so a new register needs one row and no new test.
        and each bit cleared alone
    * - ``test_map_atomic_reads``
      - full-time reads in both word orders and the six snapshot words while the seconds carry from the low word
-       into the high word, once in TAI and once in UTC
+       into the high word, once in TAI and once in UTC, and the pulse-per-second unit's ``LAST_SEC`` pair across
+       the same carry
    * - ``test_map_record_writer_error``
      - a descriptor read answered SLVERR: interrupt bit 1, the error state, code and address, ``CNT_RRESP_ERR``,
        and a ring reset that clears them
