@@ -182,9 +182,9 @@ Weaknesses
   timing path, beside the register table that ``test_csr_map`` uses.
 * The multi-word reads of the servo (``OFFSET``, ``DELAY``, ``FREQ``, ``FBASE``, ``FAVG``) and of the engine's
   ``MASTER_USE`` and ``LAST_*`` groups are not read while their values move at the top.
-* At the top, no test checks that ``RING_TAIL`` posts the tail on a write with every strobe low, or that
-  ``FLUSH``, ``RESYNC`` and ``RING_RESET`` ignore a write with byte 0's strobe low. The same rule is checked for
-  ``SNAP_REQ`` and the histogram's ``SNAP``.
+* At the top, no test checks that ``RING_TAIL`` posts the tail on a write with every strobe low, or that the
+  engine's ``RESTART`` ignores a write with its byte's strobe low. The other command bits are checked under a
+  low strobe.
 * The top-level full-time check follows a UTC change through the time model's bus history, which keeps 4,000
   cycles. A test that reads ``TIME_NS`` more than 4,000 cycles after a UTC write since the last reset fails with
   an error from the model, so the register tests keep their time reads within that.

@@ -301,8 +301,8 @@ table, so a new register needs one row and no new test.
    * - ``test_map_decode``
      - writes of all ones to the 441 holes below 0xC00 and to the 1,308 copies of the registers at address bits 12
        to 15, which must read zero and leave every register as it was, random ``AWPROT``, ``ARPROT`` and address
-       bits 1:0, byte strobes on every read-write word, a staged word and a commit word, and the command and
-       write-one-to-clear bits under a low strobe, every access answered OKAY
+       bits 1:0, byte strobes on every read-write word, a staged word and a commit word, and the snapshot,
+       flush, resync and write-one-to-clear bits under a low strobe, every access answered OKAY
    * - ``test_map_interrupts``
      - bits 0 and 2 to 7, 14 and 15 set by their sources with every enable off, ``o_irq`` from each enable alone,
        and each bit cleared alone
@@ -312,7 +312,7 @@ table, so a new register needs one row and no new test.
        the same carry
    * - ``test_map_record_writer_error``
      - a descriptor read answered SLVERR: interrupt bit 1, the error state, code and address, ``CNT_RRESP_ERR``,
-       and a ring reset that clears them
+       a ring reset under a low strobe that does nothing, and one that clears them
 
 Cover points
 ------------

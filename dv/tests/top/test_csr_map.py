@@ -331,6 +331,19 @@ async def test_map_decode(dut):
     await ClockCycles(dut.clk, 20)
     if await read(snaps) != 1 or await read(table["HIST0_CTRL"].offset) != 0x100:
         problems.append("HIST0_CTRL SNAP with byte 0's strobe high: no snapshot, or ENABLE changed")
+    # the matcher's FLUSH and RESYNC under strobes, with entries of line A waiting for line B
+    env.send_feed_traffic(frames=1, msgs_per_frame=4, ports=(0,))
+    await env.wait_idle()
+    ctrl, pending = table["MATCH0_CTRL"].offset, table["MATCH0_PENDING"].offset
+    flushed, valid = table["MATCH0_CNT_FLUSHED"].offset, table["MATCH0_STATUS"].offset
+    steps = []
+    for data, strb in ((0x101, 0xE), (0x101, 0x1), (0x102, 0xE), (0x102, 0x1)):
+        await write(ctrl, data, strb)
+        await ClockCycles(dut.clk, 10)
+        steps.append((await read(pending), await read(flushed), await read(valid), await read(ctrl)))
+    if steps != [(4, 0, 1, 0x100), (0, 4, 1, 0x100), (0, 4, 1, 0x100), (0, 4, 0, 0x100)]:
+        problems.append(f"MATCH0 PENDING, CNT_FLUSHED, STATUS and CTRL after FLUSH and RESYNC with byte 0's strobe "
+                        f"low and high: {steps}")
     bad = [f"{addr:#06x}: {resp}" for addr, resp in responses if resp != OKAY]
     if bad:
         problems.append(f"responses other than OKAY: {bad[:8]}")
@@ -544,6 +557,11 @@ async def test_map_record_writer_error(dut):
     await ClockCycles(dut.clk, 3)
     if sample(dut.irq) != 1:
         problems.append("o_irq low with DMA_ERR set and enabled")
+    await csr.write_beat(csr.r.LH_DMA_CTRL, 0x2, 0xE)
+    await ClockCycles(dut.clk, 10)
+    state = await csr.read("LH_DMA_STATUS")
+    if state != 0x3203:
+        problems.append(f"STATUS {state:#x} after RING_RESET with byte 0's strobe low, expected 0x3203")
     await csr.write("LH_DMA_CTRL", 0x2)
     if not await ring_stopped(env):
         problems.append("the record writer did not stop after a ring reset")
