@@ -93,6 +93,11 @@ Cases
        strobes on the writable ones
      - ``top:test_csr_timing``, ``servo_csr:test_lh_csr_servo``, ``csr:test_lh_csr.test_timing_groups_byte_strobes``,
        ``pps:test_lh_pps.test_register_byte_strobes``
+   * - every register of the register reference from its table: reset values after a hard reset, access types,
+       reserved bits, the holes of the map and copies at address bits 12 to 15, misaligned and strobed writes,
+       interrupt bits 0 to 7, 14 and 15 with each enable alone, and the full-time and snapshot words across a
+       carry of the seconds
+     - ``top:test_csr_map``, see the register table section below
    * - each reset alone, in mid-traffic, and an access in the first cycle after it ends
      - ``top:test_reset`` (hard reset), ``stress_short:test_short_reset`` and the ``test_short_reset*`` tests of the
        receive, register, counter, matcher, histogram and record writer testbenches (hard resets of one and two
@@ -436,6 +441,45 @@ still set.
 
 Each test fails its set-up check if a kind of pulse it aims at does not occur. The module takes 32 s of CPU at
 seed 1, the simulator's build included (``make test-rec TEST_MODULE=test_irq``).
+
+The register table
+------------------
+
+``lh_model.regs.reference()`` holds one row per register, with its offset, access type, reset value, implemented
+bits and the group it belongs to. The rows up to 0x6FF are copied from the register reference, and those of the
+timing path from the Registers part of each unit's section. The receive port, stamp lane, matcher and histogram
+blocks are written once and expanded to their copies. The rows do not come from the C header, and the tests check
+the header's offsets and reset values against them. Each test of ``test_csr_map`` walks the
+table, so a new register needs one row and no new test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_map_access``
+     - read-write words with two patterns through their fields, command bits reading zero, staged words unchanged
+       until the commit and kept after it, and read-only words (48 of them nonzero after traffic at seed 1)
+       unchanged by writes of all ones and zeros and by a second read
+   * - ``test_map_hard_reset``
+     - every writable word, staged word, counter, the snapshot, the time latch, the interrupt and a slew moved,
+       then a hard reset of three cycles: every register reads its reset value, a commit of each high word alone
+       shows the staging registers at reset, and ``o_irq`` is low
+   * - ``test_map_decode``
+     - writes of all ones to the 441 holes below 0xC00 and to the 1,308 copies of the registers at address bits 12
+       to 15, which must read zero and leave every register as it was, random ``AWPROT``, ``ARPROT`` and address
+       bits 1:0, byte strobes on every read-write word, a staged word and a commit word, and the snapshot,
+       flush, resync and write-one-to-clear bits under a low strobe, every access answered OKAY
+   * - ``test_map_interrupts``
+     - bits 0 and 2 to 7, 14 and 15 set by their sources with every enable off, ``o_irq`` from each enable alone,
+       and each bit cleared alone
+   * - ``test_map_atomic_reads``
+     - full-time reads in both word orders and the six snapshot words while the seconds carry from the low word
+       into the high word, once in TAI and once in UTC, and the pulse-per-second unit's ``LAST_SEC`` pair across
+       the same carry
+   * - ``test_map_record_writer_error``
+     - a descriptor read answered SLVERR: interrupt bit 1, the error state, code and address, ``CNT_RRESP_ERR``,
+       a ring reset under a low strobe that does nothing, and one that clears them
 
 Cover points
 ------------
