@@ -244,10 +244,3 @@ Known failing tests
   servo ignores the counter's answers to a step, and the servo section names nothing else that ends the wait, so
   the test expects ``step_wait`` to stay set until ``enable`` rises again. The RTL clears it one cycle after
   ``enable`` falls. Only the status word shows the difference, since a rising ``enable`` clears the wait in both.
-* ``top:test_stamp_corners.test_hard_reset_with_frames_in_flight``. A hard reset of one cycle comes while
-  full-rate frames on all four feed ports keep messages waiting at the heads of the lane FIFOs. The assertion
-  ``a_data_stable`` of every stamper's lane FIFO then fails at the clock edge that ends the first cycle after
-  the reset. Everything the ports show is as specified: the pipeline's events get no stamp, every later stamp
-  matches the model, and each matcher looks up exactly the events accepted after the reset, so the FIFOs were
-  emptied. With a two-cycle reset in the same place the assertion holds. Whether the assertion or the FIFO is at
-  fault has not been looked into.

@@ -254,7 +254,8 @@ acceptance. Beyond that comparison each test checks what the table gives.
        with both registers programmed. Events in the pipeline get no stamp, the rest of a cut frame is
        ``sof_bad`` with SOF time 0 when it resumes in the first cycle after reset, the matchers look up only the
        events accepted after the reset, and runts from the first cycle after reset get tags from 0 and exact
-       stamps with the reset values. This test is a known issue.
+       stamps with the reset values. It found a fault in the lane FIFO's assertion that a waiting head stays
+       put, which began an attempt in the cycle the reset was sampled.
    * - ``test_tag_wrap``
      - 65,568 runts on every port, the last 160 with their tags compared across the wrap from 65,535 to 0. Events
        for tags on both sides of the wrap get their own entries, and those 64 tags away from the entry in their

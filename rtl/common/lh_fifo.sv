@@ -127,7 +127,7 @@ module lh_fifo #(
   ));
   a_data_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
 `endif
