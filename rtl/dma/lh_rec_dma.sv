@@ -629,7 +629,7 @@ module lh_rec_dma
   // Read channel
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_araddr
   ));
   a_ar_align :
@@ -653,7 +653,7 @@ module lh_rec_dma
       && burst_idle && cpl_idle && (data_out == '0) && (wb_out == '0));
   a_ring_size_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cfg.tail_wr && !clear |=> $stable(ring_mask_r));
+      i_rst_n && i_cfg.tail_wr && !clear |=> $stable(ring_mask_r));
 `endif
 
 endmodule

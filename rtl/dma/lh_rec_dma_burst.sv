@@ -494,7 +494,7 @@ module lh_rec_dma_burst
   // AXI handshake stability
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid
+      i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid
       && $stable(
       o_axi_awaddr
   ) && $stable(
@@ -502,7 +502,7 @@ module lh_rec_dma_burst
   ));
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid
+      i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid
       && $stable(
       o_axi_wdata
   ) && $stable(

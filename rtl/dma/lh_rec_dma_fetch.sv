@@ -188,7 +188,7 @@ module lh_rec_dma_fetch (
   // AR held stable until accepted
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_araddr
   ));
 `endif

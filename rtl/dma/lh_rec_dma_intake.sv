@@ -156,7 +156,7 @@ module lh_rec_dma_intake
   for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_hist_sva
     a_hrec_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_hrec_valid[feed] && !o_hrec_ready[feed] |=> i_hrec_valid[feed]);
+        i_rst_n && i_hrec_valid[feed] && !o_hrec_ready[feed] |=> i_hrec_valid[feed]);
   end
 `endif
 

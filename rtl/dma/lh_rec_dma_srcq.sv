@@ -175,7 +175,7 @@ module lh_rec_dma_srcq #(
   // A held head does not change
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_head_valid && !i_head_pop |=> o_head_valid && $stable(
+      i_rst_n && o_head_valid && !i_head_pop |=> o_head_valid && $stable(
       o_head
   ));
 `endif

@@ -461,7 +461,7 @@ module lh_hist #(
 `ifndef SYNTHESIS
   // Output held while stalled
   property p_rec_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
         o_rec
     );
   endproperty
@@ -515,7 +515,7 @@ module lh_hist #(
   // A pending snapshot starts in the next idle cycle
   property p_pending_only_busy;
     @(posedge i_clk) disable iff (!i_rst_n)
-      pending_r && (state_r == ST_IDLE) |=> (state_r == ST_DRAIN) && !pending_r;
+      i_rst_n && pending_r && (state_r == ST_IDLE) |=> (state_r == ST_DRAIN) && !pending_r;
   endproperty
   a_pending_only_busy :
   assert property (p_pending_only_busy)

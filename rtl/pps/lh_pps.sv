@@ -350,7 +350,7 @@ module lh_pps
   // A started pulse runs down its width and then drops
   a_pulse_runs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pps_r && remain_r != '0 && !start |=> pps_r && remain_r == $past(
+      i_rst_n && pps_r && remain_r != '0 && !start |=> pps_r && remain_r == $past(
       remain_r
   ) - 1'b1);
   a_pulse_ends :

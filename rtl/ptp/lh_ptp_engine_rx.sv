@@ -422,7 +422,7 @@ module lh_ptp_engine_rx
   // A compare phase is always followed by its decision unless cleared
   a_compare_decide :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PHASE_COMPARE && !i_clear |=> phase_r == PHASE_DECIDE);
+      i_rst_n && phase_r == PHASE_COMPARE && !i_clear |=> phase_r == PHASE_DECIDE);
 
   // The status copy equals the master in use once the configuration has held for a cycle
   a_status_master :

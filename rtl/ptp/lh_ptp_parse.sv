@@ -488,7 +488,7 @@ module lh_ptp_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid_r && held_last_r |-> write_beat);
   a_last_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rx_valid_r && rx_last_r |=> held_valid_r && held_last_r);
+      i_rst_n && rx_valid_r && rx_last_r |=> held_valid_r && held_last_r);
 
   // The four-lane rotation relies on every base being 2 modulo 4
   a_base_lane :
@@ -497,7 +497,7 @@ module lh_ptp_parse
   // Every frame is judged exactly three cycles after its last beat
   a_judge_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx_tvalid && i_rx_tlast ##1 i_rst_n [* 3] |-> judge_valid_r);
+      i_rst_n && i_rx_tvalid && i_rx_tlast ##1 i_rst_n [* 3] |-> judge_valid_r);
   a_judge_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) judge_valid_r |-> $past(
       i_rx_tvalid && i_rx_tlast, 3

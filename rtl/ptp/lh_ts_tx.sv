@@ -463,7 +463,7 @@ module lh_ts_tx
   // AXI4-Stream: a beat that is not taken stays as it is
   a_stream_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid && $stable(
+      i_rst_n && o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid && $stable(
       o_tx_tdata
   ) && $stable(
       o_tx_tkeep
@@ -481,7 +481,7 @@ module lh_ts_tx
   a_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_done_valid |-> busy_r);
   a_sent_after_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_take |=> o_dreq_sent_valid && busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && req_take |=> o_dreq_sent_valid && busy_r);
   a_one_sideband :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_take |-> !sof_seen_r);
   a_stream_busy :

@@ -394,7 +394,7 @@ module lh_servo
   // An update that nothing abandons commits exactly at its fixed latency
   a_update_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept ##1 (enabled && !init && !extern_step)[*(SERVO_LATENCY - 2)] |-> commit);
+      i_rst_n && accept ##1 (enabled && !init && !extern_step)[*(SERVO_LATENCY - 2)] |-> commit);
 
   a_accept_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
