@@ -5,7 +5,7 @@ import random
 from dataclasses import fields
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from lh_model.regs import RegisterMap
 from pps_model import (ADDEND_NOMINAL, FRAC_ONE, NS_PER_SEC, SEC_UNITS, SUBNS_ONE, Bus, BusGen, Cfg, PpsModel,
@@ -89,8 +89,12 @@ class PpsEnv:
         dut.bus_sec_edge.value = bus.sec_edge
         dut.bus_stepped.value = bus.stepped
 
-    async def reset(self, cycles=3, restart_bus=False):
+    async def reset(self, cycles=3, restart_bus=False, at_rising_edge=False):
+        """With at_rising_edge the reset changes just after rising edges, as a synchronizer flop drives it."""
         dut = self.dut
+        edge = RisingEdge if at_rising_edge else FallingEdge
+        if at_rising_edge:
+            await RisingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.wr_en.value = 0
         dut.rd_en.value = 0
@@ -105,8 +109,10 @@ class PpsEnv:
         for _ in range(cycles):
             self.drive_bus(Bus())
             dut.addend.value = ADDEND_NOMINAL
-            await FallingEdge(dut.clk)
+            await edge(dut.clk)
         dut.rst_n.value = 1
+        if at_rising_edge:
+            await FallingEdge(dut.clk)
         self.model = PpsModel()
         self.cycle = 0
         self.buses = {}
@@ -582,6 +588,17 @@ async def test_short_reset_in_window(dut):
     """A one-cycle reset while the bus is inside a long lead's window, after its claim, and again while that
     pulse is high: the pulse drops, and with the window of the reset lead and addend the next boundary is claimed
     only four increments ahead of it, with no pulse since the registers are back at their reset values."""
+    await short_reset_in_window(dut, at_rising_edge=False)
+
+
+@cocotb.test()
+async def test_short_reset_in_window_at_rising_edge(dut):
+    """The same one-cycle resets, changing just after the rising edges as the top level's reset does. The one
+    that finds the pulse high must not leave the pulse checks expecting it to run on."""
+    await short_reset_in_window(dut, at_rising_edge=True)
+
+
+async def short_reset_in_window(dut, at_rising_edge):
     env = await start(dut)
     for index, (width, before) in enumerate(((50, 60), (20_000, 60))):
         sec = 700 + 2 * index
@@ -594,7 +611,7 @@ async def test_short_reset_in_window(dut):
         await env.idle(-(-(boundary32 - env.gen.time32) // env.gen.incr) - before)
         assert len(rises(env.pps_trace, first, env.cycle)) == 1 and env.model.last_sec == sec + 1
         assert env.pps_trace[env.cycle - 1] == (1 if width > 4_000 else 0)
-        await env.reset(1)
+        await env.reset(1, at_rising_edge=at_rising_edge)
         assert env.model.last_sec == 0
         outs = await env.idle(before + 10)
         assert not any(out["pulse"] for out in outs)

@@ -266,6 +266,32 @@ async def test_reset_mid_frame(dut):
 
 
 @cocotb.test()
+async def test_reset_at_rising_edge_with_beat_held(dut):
+    """A one-cycle reset that changes just after the rising edges, as the top level's reset does, while a beat
+    waits on a low tready. The stream drops, and a request in the first cycle after works."""
+    rng = make_rng(11)
+    bench = await start(dut, rng, sec=5, ns=123_456_789)
+    await bench.configure(Config.random(rng, IPV4, 0))
+    bench.ready_rate = 0.0
+    bench.request()
+    await bench.step()
+    while not int(dut.tx_tvalid.value):
+        await bench.step()
+    await bench.step()
+    await bench.reset(1, at_rising_edge=True)
+    assert int(dut.tx_tvalid.value) == 0 and int(dut.dreq_busy.value) == 0
+    bench.ready_rate = 1.0
+    bench.request()
+    await bench.step()
+    request = bench.current
+    assert request.cycle == 0
+    while request.done_cycle is None:
+        await bench.step()
+    assert request.done["ok"] == 1
+    await bench.check_counters()
+
+
+@cocotb.test()
 async def test_registers(dut):
     """Reset values, read-back, groups that commit on their highest word, and the port identity outputs."""
     rng = make_rng(8)

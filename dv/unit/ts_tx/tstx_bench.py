@@ -2,7 +2,7 @@
 
 import struct
 
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from scapy.all import IP, UDP, Dot1Q, Ether, IPv6, Raw
 from scapy.utils import checksum
 from scapy.layers.inet6 import in6_chksum
@@ -298,12 +298,19 @@ class Bench:
         dut.rst_n.value = 1
         self.cycle = 0
 
-    async def reset(self, cycles=1):
-        """Reset for the given cycles from this one. The cycle after them is cycle 0 again."""
+    async def reset(self, cycles=1, at_rising_edge=False):
+        """Reset for the given cycles from this one. The cycle after them is cycle 0 again. With at_rising_edge
+        the reset changes just after the rising edges, as a synchronizer flop drives it, one cycle later."""
+        if at_rising_edge:
+            await RisingEdge(self.dut.clk)
         for _ in range(cycles):
             self.dut.rst_n.value = 0
             await self.step(in_reset=True)
+        if at_rising_edge:
+            await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        if at_rising_edge:
+            await FallingEdge(self.dut.clk)
         self.cycle = 0
         before = self.shadow.frame_words()
         self.shadow.reset()
