@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked
-concrete cases through it and reported the faults they could show. A second reading of the plan added DR-15 to DR-18.
+The plan was reviewed before design work from the requirements and the plan alone. Concrete cases were worked
+through it, and each fault that a case could show became a row. A second reading of the plan added DR-15 to DR-18.
 A later change moved the matchers' age-out from the disciplined time to a step-free elapsed count, and a review of
 that change against the requirements and the plan added DR-19 to DR-22.
 Each row gives the failing case, its severity, the fix, and the test that covers it. Test names are

@@ -923,8 +923,9 @@ Deliberate test bugs
 --------------------
 
 To show that the parser and transmitter proofs can fail, one deliberate test bug was applied to a copy of the
-RTL for each, and the proof task was run on that copy by hand. The formal simulation was also run at seed 1 on a
-copy of the tree with both bugs in. The product files stay unchanged, and ``make formal`` does not run these.
+RTL for each, and the proof task was run on that copy outside the make targets. The formal simulation was also
+run at seed 1 on a copy of the tree with both bugs in. The product files stay unchanged, and ``make formal`` does
+not run these.
 
 .. list-table::
    :header-rows: 1
