@@ -18,7 +18,7 @@ assertion blocks and the reset tests, splits the lines into control lines (condi
 counters and comparisons) and datapath lines, and draws 15 from each with ``shuf`` fed by a fixed random
 stream. Each line then gets the first fault from a fixed operator list that applies to it (``==`` and ``!=``
 swapped, ``<`` to ``<=``, ``+`` and ``-`` swapped, ``&&`` and ``||`` swapped, an inverted ``if``, ``1'b0`` and
-``1'b1`` swapped, a dropped ``!`` or a dropped ``&&`` term). ``doc/build.rst`` describes the scripts.
+``1'b1`` swapped, a dropped ``!`` or a dropped ``&&`` term). The build page describes the scripts.
 
 The first run of ``make mutants-ci`` killed 22 rows and left 8 alive. For each survivor we either added a
 directed test that the mutant fails, or showed with eqy (Yosys's equivalence checker) that no port of the unit
