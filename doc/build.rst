@@ -231,15 +231,16 @@ The two-core run then passed every step (802 tests passed and none failed) in 73
 on two cores than on eight.
 
 The last two rows ran at once, one pinned to two cores and the other to the remaining six, so no eight-core run of
-that commit was made. Both failed only on ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate``
-(852 passed, 1 failed), at its final comparison, on a sort in the matcher model that the mark's new slot flag had
-broken. The model was mended, and that test then passed alone (374 s of CPU at seed 1). The two-core run took 82.8
-minutes, under the 90-minute limit. The six-core run took 32.9 minutes, above the 30 minutes we allow on eight
-cores, because one job, the ``system`` suite with the lock case and the three step cases in one simulation (1,646 s
-of wall time), set its length. The step cases were then moved into a suite of their own, ``system_steps``, so that
-the two halves run side by side. Run alone after the move, ``system_steps`` took 832 s of wall time at seed 1 and
-the lock case about 813 s in the runs above, so neither sets a floor near 30 minutes. No full run has been made
-since that move, so the eight-core figure is not measured.
+that commit was made. Both failed only on
+``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate`` (852 passed, 1 failed, the test now in
+``system_steps``), at its final comparison, on a sort in the matcher model that the mark's new slot flag had broken.
+The model was mended, and that test then passed alone (374 s of CPU at seed 1). The two-core run took 82.8 minutes,
+under the 90-minute limit. The six-core run took 32.9 minutes, above the 30 minutes we allow on eight cores, because
+one job, the ``system`` suite with the lock case and the three step cases in one simulation (1,646 s of wall time),
+set its length. The step cases were then moved into a suite of their own, ``system_steps``, so that the two halves
+run side by side. Run alone after the move, ``system_steps`` took 832 s of wall time at seed 1 and the lock case
+about 813 s in the runs above, so neither sets a floor near 30 minutes. No full run has been made since that move,
+so the eight-core figure is not measured.
 
 Layout
 ------

@@ -10,7 +10,8 @@ We test at two levels. The hard units (the counter, the matcher, the record writ
 ones each have a testbench of their own under ``dv/unit``, which checks every output cycle by cycle. The top-level
 suites under ``dv/tests`` drive the block through its ports only, as the MACs, the feed handler, the memory, the
 grandmaster and software would. The grandmaster model builds PTP frames as raw payloads under scapy's layers, and
-every Delay_Req the block sends is decoded by tshark's PTP dissector in the suites that see it (``ts_tx``, ``ptp``).
+every Delay_Req the block sends is decoded by tshark's PTP dissector in the suites that see it (``ts_tx``, ``ptp``,
+``sync``, ``sync_var``, ``sync_reset``, ``system`` and ``system_steps``).
 
 Invariants
 ----------
@@ -84,7 +85,7 @@ Cases
      - ``servo:test_lh_servo``, ``servo:test_lh_servo_bounds``
    * - targets 2, 3 and 4 through real PTP frames at a Sync interval of 2^-16 s
      - ``sync:test_target2`` (both signs of 50 ppm, with the target 4 comparison), ``sync_var:test_target3``,
-       ``sync_reset:test_reset_while_locked``
+       ``sync_reset:test_reset_locked.test_reset_while_locked``
    * - the servo's commands meeting register commands on the counter
      - ``tod:test_lh_tod`` (the servo tests of that testbench)
    * - the pulse per second and event capture, and the wrap of the seconds at 2^48
@@ -103,8 +104,8 @@ Cases
        receive, register, counter, matcher, histogram and record writer testbenches (hard resets of one and two
        cycles), ``rec:test_match.test_flush_and_resync_mid_traffic`` (matcher flush and resync),
        ``rec:test_dma.test_ring_reset_mid_traffic`` (ring reset), ``ptp:test_engine.test_restart_in_mid_exchange``
-       (PTP restart), ``ptp:test_engine.test_block_reset_in_mid_exchange``, ``sync_reset:test_reset_while_locked``,
-       and the unit testbenches' reset tests
+       (PTP restart), ``ptp:test_engine.test_block_reset_in_mid_exchange``,
+       ``sync_reset:test_reset_locked.test_reset_while_locked``, and the unit testbenches' reset tests
    * - a new ring size written after the first tail write, while stopped, running, in the error state and during a
        ring reset, and the sizes written before it
      - ``rec:test_ring_size``, see the ring size section below
@@ -316,7 +317,7 @@ out-of-order case to test. Besides the AXI rules of the record writer's section,
      - a failed burst and a failed descriptor read answered in one cycle, with one ``evt_err`` pulse
    * - ``test_ring_reset_meets_error``, ``test_ring_reset_meets_read_error``
      - a failed burst, and then a failed descriptor read, answered in the cycle of the ring reset pulse, which
-       must win (both known issues)
+       must win
    * - ``test_tail_write_while_resetting``
      - a tail write during a ring reset is lost, and fetching starts at descriptor 0 after the next one
 
