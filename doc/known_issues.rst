@@ -122,7 +122,8 @@ Weaknesses
 * The step cases run at seed 1 only. The wrap of the 12-bit slot count, the age-out clamp and 16 steps or sets
   while an entry waits are tested in the matcher's testbench and the model's own tests, not at the top.
 * Since steps no longer age the table, no top-level case makes both scrubbers retire behind line-rate lookups while
-  the memory side is behind. That case (DR-18) is covered by the matcher's and the record writer's testbenches.
+  the memory side is behind. That case (DR-18) is tested only in the matcher's and the record writer's testbenches
+  (``match:test_lh_ab_match.test_scrub_pause`` and ``dma:test_lh_rec_dma.test_scrubbers_behind_lookups``).
 * In the system lock test, line B can stop up to three frames short when line A stops. Those messages are then
   reported one-sided at the drain, as the model expects.
 * Lock gating of the pulse per second while lock is held is checked only in the system test, on one boundary.

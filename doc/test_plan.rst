@@ -16,7 +16,7 @@ every Delay_Req the block sends is decoded by tshark's PTP dissector in the suit
 Invariants
 ----------
 
-The three invariants of the block are checked wherever a test can see them.
+The three invariants of the block are checked in these places.
 
 .. list-table::
    :header-rows: 1
