@@ -48,9 +48,10 @@ its clock to the test. Verilator shows cocotb the values after the edge of a clo
 driver that samples ``ready`` at the rising edge sees each handshake one cycle late.
 
 Suites whose harness and file list are the same share that model, and ``coverage_suite.sh run`` runs each of them
-from it into a folder of its own. The seven top-level suites in the run thus share one build of the whole design, where each
-used to build its own. The C++ compile of a build takes its jobs from the make that runs the target, so
-``make -j2 coverage`` never runs more than two compilers and simulations together.
+from it into a folder of its own. The three top-level suites still in the run (``ptp``, ``rec_long`` and ``top``)
+thus share one build of the whole design, where each used to build its own. The C++ compile of a build takes its
+jobs from the make that runs the target, so ``make -j2 coverage`` never runs more than two compilers and simulations
+together.
 
 A failed assertion stops a Verilator run. The tests not yet run are then reported as failed, and the counts up to
 that point are still written.
@@ -143,8 +144,10 @@ suites. A later full coverage run compared every suite, unit suites included. Wi
 ``rec`` and ``sync_reset`` the other 17 suites (every unit suite, ``ptp``, ``top`` and ``rec_long``) hit 4,603 lines
 and 1,868 arms, the same as all 21, so those four left the coverage run too and save about 630 s of CPU. A suite
 that adds nothing to a subset of the suites adds nothing to all of them, so the merged figures below do not change.
-The seven suites still run in ``make test``. Note that this holds for the tests as they are at
-seed 1, so a change to the top-level scenarios should be measured again before the list is trusted.
+``system_steps``, which holds the step cases moved out of ``system`` after these measurements, is left out with it
+and has not been measured on its own. The eight suites still run in ``make test``. Note that this holds for the
+tests as they are at seed 1, so a change to the top-level scenarios should be measured again before the list is
+trusted.
 
 .. list-table:: Outputs in ``build/coverage/``
    :header-rows: 1
@@ -164,7 +167,7 @@ seed 1, so a change to the top-level scenarios should be measured again before t
      - sources annotated with their counts by ``verilator_coverage``
    * - ``build/<suite>/``
      - one Verilator build, shared by every suite with the same harness and files and named after the first of
-       them (``build/sync_reset`` holds the whole-design harness of the seven top-level suites in the run)
+       them (``build/ptp`` holds the whole-design harness of the three top-level suites in the run)
    * - ``<suite>/``
      - ``sim.log``, ``results.xml``, ``time.txt`` and the suite's own counts
 
@@ -199,7 +202,8 @@ Results
 
 Measured by ``make coverage`` at seed 1 over every registered suite, in the CI run of the tree that added the
 timing path. All 239 tests passed in Verilator. The Verilator builds took 4,255 s and the runs 4,216 s, summed over
-the suites.
+the suites. Later runs give the totals in the README's results table, and this table by unit has not been
+brought up to date with them.
 
 .. list-table::
    :header-rows: 1

@@ -181,15 +181,18 @@ Weaknesses
   ``cover_ring4`` (150 s), and the transmitter's ``cover`` (247 s).
 * The mutant equivalence proofs of M40 and M42 take about four minutes of CPU each.
 * ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
-  measurement that they reach no line or branch arm that the other suites miss. A change to the top-level
-  scenarios needs ``dv/scripts/coverage_gain.py`` run again. That measurement was made before the record writer's
-  scrubber gate and ring-reset changes and has not been repeated since.
-* ``rec`` is left out of ``make coverage`` on the same kind of measurement, made before ``test_irq`` and the
-  large-ring, hard-reset and bad-descriptor tests of ``test_ring_size`` were added. Those tests have not run in
-  Verilator, so any line or branch arm that only they reach (in the interrupt timer, for example) is not counted.
+  measurement that they reach no line or branch arm that the other suites miss. ``system_steps``, which holds the
+  step cases moved out of ``system``, is left out with it and has not been measured on its own. A change to the
+  top-level scenarios needs ``dv/scripts/coverage_gain.py`` run again. That measurement was made before the record
+  writer's scrubber gate and ring-reset changes and has not been repeated since.
+* ``rec``, ``stress``, ``stress_short`` and ``sync_reset`` are left out of ``make coverage`` on the same kind of
+  measurement over every suite. For ``rec`` it was made before ``test_irq`` and the large-ring, hard-reset and
+  bad-descriptor tests of ``test_ring_size`` were added. Those tests have not run in Verilator, so any line or
+  branch arm that only they reach (in the interrupt timer, for example) is not counted.
 * The top-level harness starts its clock and reset low. Verilator gives every port copy of the clock its own random
   start value, so before this a unit could see a rising edge at time 0, ahead of the reset the test drives. Since
-  the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs every other suite there at seed 1.
+  the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs there, at seed 1, every suite that
+  ``make coverage`` does not leave out.
 * The top-level suites compare each Delay_Req's header fields and checksums in the tshark decode, but not its
   originTimestamp, flags, correction or VLAN ID. The transmitter's own testbench compares those, through the same
   decode.
