@@ -215,3 +215,25 @@ async def test_stamp_stale_tags(dut):
     assert late[0].result.time == env.ports[1].lookup(0).time + (73 * 5_368_709 + 128 >> 8)
     env.finish()
     await check_counters(env)
+
+
+@cocotb.test()
+async def test_stamp_stale_tag_bits(dut):
+    """Events whose tag differs from the current frame's in one bit from 6 to 15 are each flagged stale."""
+    env = await bring_up(dut, 20000)
+    from lh_model.frames import build_frame
+
+    env.feeds[2].line_rate()
+    for index in range(70):
+        env.feeds[2].send(build_frame([index], 1, 0, 0).data, lane=env.rng.randint(0, 15))
+    await env.wait_idle()
+    current = 69
+    env.handler.inject(2, current, 0xA00, 73)
+    for bit in range(6, 16):
+        env.handler.inject(2, current ^ (1 << bit), 0xA00 + bit, 73)
+    await env.wait_idle()
+    flags = [e.result.flags for e in env.handler.accepted[2][-11:]]
+    assert flags == [0] + [2] * 10, f"flags {flags}"
+    # the stamps themselves are compared with the model in finish
+    env.finish()
+    await check_counters(env)

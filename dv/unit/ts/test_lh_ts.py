@@ -161,6 +161,38 @@ async def test_stale_tags(dut):
 
 
 @cocotb.test()
+async def test_stale_tag_bits(dut):
+    """Events whose tag differs from the table entry's in a single bit from 6 to 15 are each stale."""
+    bench = StampBench(dut, seed_for(12), max_cycles=3_000)
+    rng = bench.rng
+    random_config(bench)
+    await bench.reset()
+    for _ in range(70):
+        bench.ports[0].add_frame(beats=1, lane=rng.randrange(16))
+    while not bench.ports[0].idle():
+        await bench.tick()
+    await bench.run(6)
+
+    # Tag 69 is current. Each event below reads its entry, and only a full 16-bit compare flags all of them.
+    handler = bench.handlers[0]
+    current = 69
+    fresh_seq = bench.next_seq()
+    handler.add(current, 40, 0, fresh_seq, 1, bench.cycle)
+    flipped = {}
+    for bit in range(6, 16):
+        seq = bench.next_seq()
+        flipped[bit] = seq
+        handler.add(current ^ (1 << bit), 40, 0, seq, 1, bench.cycle)
+    await bench.drain()
+
+    assert bench.stamps[fresh_seq]["flags"] == 0
+    unflagged = [bit for bit, seq in flipped.items() if bench.stamps[seq]["flags"] != FLAG_STALE]
+    assert not unflagged, f"tag bits {unflagged} flipped, yet not flagged stale"
+    bench.check_all_delivered()
+    bench.check_counters()
+
+
+@cocotb.test()
 async def test_sideband_faults(dut):
     """A first beat without its pulse, stray pulses and MAC errors are counted and flagged."""
     bench = StampBench(dut, seed_for(5), max_cycles=5_000)
