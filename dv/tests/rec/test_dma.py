@@ -5,6 +5,7 @@ delivered plus records reported lost equal records produced."""
 import cocotb
 from rec_env import RecBench, conclude, ring_reset, traffic
 
+from lh_model.hist import DUMP_RECORDS, parse_dump
 from lh_model.matcher import LINE_A, LINE_B
 from lh_model.recwriter import ST_BAD, ST_DONE, ST_ERROR, ST_LOSS, ST_RESET, ST_TIMEOUT, RingModel
 
@@ -198,4 +199,42 @@ async def test_bad_descriptors(dut):
     marked = sorted(c.index for c in bench.completions if c.status & ST_BAD)
     if marked[:3] != [1, 3, 4] or counts["CNT_BAD_DESC"] < 3:
         bench.problem(f"BAD on descriptors {marked}, CNT_BAD_DESC {counts['CNT_BAD_DESC']}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ring_reset_in_dump(dut):
+    """A ring reset while both histogram dumps are being written under line-rate traffic: every dump record is
+    delivered or counted lost by its source, and the dump after the restart arrives whole (DR-10)."""
+    bench = RecBench(dut, SEED + 6, write_latency=300, read_latency=300)
+    await bench.start(400_000)
+    await bench.setup_ring(log2=4, buf_timeout=1500)
+    await bench.wait_cycles(700)
+    await traffic(bench, 16)
+    await bench.wait_cycles(900)
+    await bench.hist_snapshot()
+    await bench.wait_cycles(bench.rng.randint(0, 20))
+    await ring_reset(bench, log2=4, buf_timeout=1500)
+    before_restart = len(bench.completions)
+    await bench.wait_traffic()
+
+    # one dump from the request above and one from the snapshot in conclude
+    out, counts = await conclude(bench, allow_lost=True, snapshot=True, hist_records=[2 * DUMP_RECORDS] * 2)
+    cut = 0
+    for feed in range(2):
+        source = 2 + feed
+        early = sum(1 for comp in bench.completions[:before_restart] for rec in comp.records
+                    if rec.source == source)
+        lost = counts["lost"][source]
+        delivered = bench.acc.delivered[source]
+        dut._log.info(f"histogram {feed}: {early} records before the restart, {delivered} delivered, {lost} lost")
+        if 0 < early < DUMP_RECORDS or lost:
+            cut += 1
+        last = bench.acc.by_source[source][-DUMP_RECORDS:]
+        try:
+            parse_dump(last)
+        except ValueError as err:
+            bench.problem(f"histogram {feed}: the dump after the restart is not whole: {err}")
+    if not cut:
+        bench.problem("test set-up: the ring reset did not fall inside either dump")
     bench.finish()
