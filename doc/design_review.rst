@@ -46,7 +46,9 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - A flush swept the table for 4,096 cycles with events held, so held events found their SOF entries overwritten.
      - serious
      - Slot state is in reset flops and clears in one cycle with no backpressure, and the frame tag is 16 bits.
-     - ``rec:test_match.test_flush_and_resync_mid_traffic``, ``match:test_lh_ab_match.test_flush_and_resync_in_traffic``, ``top:test_stamp.test_stamp_stale_tags``, ``ts:test_lh_ts.test_stale_tags``
+     - ``rec:test_match.test_flush_and_resync_mid_traffic``, ``match:test_lh_ab_match.test_flush_and_resync_in_traffic``, ``top:test_stamp.test_stamp_stale_tags``, ``ts:test_lh_ts.test_stale_tags``,
+       and for the tag width ``top:test_stamp.test_stamp_stale_tag_bits`` and ``ts:test_lh_ts.test_stale_tag_bits``
+       (a tag that differs in any one of bits 6 to 15 is stale)
    * - DR-06
      - Pairing and SOF tables in RAM hold garbage after reset, which became bogus records.
      - serious
@@ -71,7 +73,8 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - A ring error or reset during a dump dropped dump records whose bins were already cleared.
      - minor
      - Histogram inputs are not granted while the ring is stopped, and discarded records are counted by source.
-     - ``rec:test_dma.test_full_ring_with_snapshot``, ``dma:test_lh_rec_dma.test_hist_while_stopped``, ``dma:test_lh_rec_dma.test_ring_reset_mid_traffic``
+     - ``rec:test_dma.test_full_ring_with_snapshot``, ``rec:test_dma.test_ring_reset_in_dump``,
+       ``dma:test_lh_rec_dma.test_hist_while_stopped``, ``dma:test_lh_rec_dma.test_ring_reset_mid_traffic``
    * - DR-11
      - The frequency estimate assumed one Sync interval even when a Sync was lost.
      - minor
@@ -89,7 +92,8 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - Steps carry 16 bits of subns.
      - the counter side by ``tod:test_lh_tod.test_random_mix`` (steps with subns), the servo's steps by
        ``servo:test_lh_servo.test_dr13_step_subns``, and tracking of the floating-point servo through the lock from a
-       step by the target 4 figures of ``sync:test_target2``
+       step by the target 4 figures of ``sync:test_target2.test_target2_plus_50ppm`` and
+       ``sync:test_target2.test_target2_minus_50ppm``
    * - DR-14
      - 40-bit bins updated every cycle wrap after 55 minutes.
      - minor
@@ -160,5 +164,5 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - minor
      - Only a stamp that comes from the table and crosses an epoch is marked not exact. An incoming message keeps
        its own stamp, and the skew is invalid across epochs.
-     - ``match:test_lh_ab_match.test_pairs_across_step``, and the flag checks of the three step tests of the
-       system suite under DR-19
+     - ``match:test_lh_ab_match.test_pairs_across_step``, and the flag checks of the three tests of the
+       ``system_steps`` suite under DR-19
