@@ -93,8 +93,18 @@ Weaknesses
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.
-* The merged-request path of the histogram snapshot is checked only in the histogram testbench. At the top, the
-  header of a snapshot that waited for a dump is checked to carry a time at or after its request, not an exact time.
+* At the top, the merged-request path of the histogram snapshot is checked by ``top:test_hist_top`` with a dump
+  held by a stopped ring, for its merged count, ``CNT_MERGED`` and ``STATUS``. The header of a snapshot that waited
+  for a dump is checked to carry a time at or after its request, not an exact time. Merged requests from the period
+  timer are checked only in the histogram testbench.
+* A bin count saturates at 2^40 - 1 in the built block, so no top-level test reaches the saturation of a bin or of a
+  total. The top-level tests check only that both saturation bits of ``STATUS`` and of every dump header stay
+  clear. Saturation is tested in the histogram testbench at a ``CNT_W`` of 5 (``test_saturation``), and the
+  histogram proof runs at 3-bit counts.
+* The top-level tests do not check in which cycle a snapshot cuts a stream of samples, because the cycle in which
+  a matcher offers a sample cannot be seen from the ports. ``rec:test_hist`` checks that each dump holds a
+  contiguous run of the samples and that none is lost, and ``top:test_hist_top`` requests its snapshots only
+  between samples.
 * The scrubber's position cannot be seen from the ports. The top-level tests keep lookups away from entries close to
   their age-out, and only the matcher testbench checks the scrubber cycle by cycle.
 * The rule for when ``o_evt_ready`` falls (every event in flight holds a lane FIFO entry) is checked cycle by cycle

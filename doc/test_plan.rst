@@ -57,6 +57,10 @@ Cases
        (the cover point of the exact coincidence), ``dma:test_lh_rec_dma.test_hist_while_stopped``
    * - real line skew: B trails A by 40 us (every message pairs) and by 50 us (late one-sided records, counted)
      - ``rec_long:test_line_skew.test_skew_40us_pairs``, ``rec_long:test_line_skew.test_skew_50us_late``
+   * - histogram bins as programmed (edges, widths, underflow and overflow, bases at both ends of the 32-bit
+       range) on both feeds, latency and skew samples apart, a dump held by a stopped ring with a waiting and two
+       merged requests, ``ENABLE`` low, and the status and counters read while samples are counted
+     - ``top:test_hist_top``, see the histograms section below
    * - the snapshot time in histogram dump headers
      - ``rec_long:test_snap_time.test_snapshot_times``, ``hist:test_lh_hist.test_short_reset_snapshot_time``
    * - the PTP parser's formats and discards (L2, IPv4 at IHL 5, 6 and 15, IPv6, 0 to 2 VLAN tags of both TPIDs,
@@ -481,6 +485,42 @@ table, so a new register needs one row and no new test.
    * - ``test_map_record_writer_error``
      - a descriptor read answered SLVERR: interrupt bit 1, the error state, code and address, ``CNT_RRESP_ERR``,
        a ring reset under a low strobe that does nothing, and one that clears them
+
+Histograms at the top
+---------------------
+
+The tests in ``test_hist_top`` of the ``top`` suite place every histogram sample on a value of their choice. They
+drive one-beat frames on both ports of a feed in the same cycle and give both events the same delay, so the
+winner's latency is a fixed floor plus its port's receive latency, and the skew is the difference of the two
+receive latencies. The floor is measured once, from a pair with zero receive latencies while both histograms are
+disabled. Each pair's sample is checked against the matcher model's record and every record against the one in
+memory. Every dump is compared with bin counts that the test works out from the binning rules of the histogram
+section. Snapshots are requested only while no sample is in flight, so the contents of each dump are exact. After
+each step the test reads ``STATUS`` and the four counters and compares them with the snapshots, merged requests and
+samples it has sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test_bin_edges_both_feeds``
+     - an empty dump after the disabled calibration pair. Then three settings per feed, with samples one unit
+       either side of bin edges at shifts 0, 1, 3, 4, 10 and 12, in bin 0 below the base and in bin 63 from 64 bins
+       up. Latency bases of 2^31 and 0xFFFF_FF00 lie above every latency, and skew bases of 2^31 - 1 and -2^31 are
+       used at shifts 0, 26 and 31, where a difference wrapped to 32 bits would land in the wrong end bin. Last come
+       pairs without a winner (a skew sample alone), messages on line A alone that age out (a latency sample
+       alone) and pairs won by line B.
+   * - ``test_held_dump_pending_and_merged``
+     - the ring is left stopped, so the first dump cannot leave and its unit stays busy. Samples go on into the
+       other bank while ``CNT_LAT_SAMPLES`` is read 30 times, a second request waits and two more merge into it
+       (a header merged count and ``CNT_MERGED`` of 2), and feed 0 is disabled for four pairs. Once the ring runs,
+       both dumps leave, and two more snapshots show both banks reused from empty. The pair records sent while
+       the ring was stopped are counted in ``CNT_LOST``, the histogram records never.
+
+The module takes 18 s of CPU at seed 1 and 16 s at seed 2, the simulator's build included (``make test-top
+TEST_MODULE=test_hist_top``). Bin saturation and the exact cycle at which a snapshot cuts a stream of samples are
+not checked at the top, as the known issues say.
 
 Cover points
 ------------
