@@ -316,7 +316,8 @@ class TodModel:
             self.stepped_p.add(n)
         if "step_check" in kinds:
             step = kinds["step_check"]
-            shown = self._now_units(n)
+            # Judge the step on the bus time, because the model's counter does not wrap its seconds at 2^48
+            shown = self._now_units(n) % (SEC_MOD * IVAL_PER_SEC)
             delta = step["delta"]
             if step["ns"] >= NS_PER_SEC:
                 self.refusals.append((n + 3, "step ns"))

@@ -52,6 +52,24 @@ def test_step_below_zero_refused():
     assert tod.refusals == [(13, "step below zero")]
 
 
+def test_step_below_zero_after_the_seconds_wrap():
+    tod = TodModel()
+    tod.pulse(10, "set", sec=(1 << 48) - 1, ns=999_999_990, subns=0)
+    # the bus wraps to 0 s between cycles 20 and 21
+    assert tod.now(20).time == Ts((1 << 48) - 1, 999_999_999, 0)
+    assert tod.now(21).time == Ts(0, 2, 0)
+    # at cycle 40 the bus reads 59 ns, so -1 s is below zero
+    assert tod.now(40).time == Ts(0, 59, 0)
+    tod.pulse(40, "step", sec=-1, ns=0, subns=0)
+    # at cycle 50 it reads 89 ns, and -89 ns reaches exactly zero
+    sec, ns, subns = step_fields(-ns_units(89))
+    tod.pulse(50, "step", sec=sec, ns=ns, subns=subns)
+    assert tod.now(56).time == Ts(0, 107, 0)
+    assert tod.now(57).time == Ts(0, 21, 0) and tod.now(57).stepped
+    assert tod.refusals == [(43, "step below zero")]
+    assert tod.cnt_step == 1
+
+
 def test_busy_refusal():
     tod = TodModel()
     tod.pulse(10, "step", sec=0, ns=100, subns=0)
