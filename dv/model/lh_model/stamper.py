@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from .tod import BYTE_TIME_DEFAULT, Ts, bytes_to_ival, ival_to_rlat
+from .tod import BYTE_TIME_DEFAULT, IVAL_PER_SEC, SEC_MOD, Ts, bytes_to_ival, ival_to_rlat
 
 TAG_BITS = 16
 SOF_DEPTH = 64
@@ -12,6 +12,8 @@ STAMP_LATENCY = 4
 SOF_WRITE_DELAY = 3
 N_FEED_PORTS = 4
 N_PORTS = 5
+# times in 2^-16 ns wrap with the seconds at 2^48, as in the shared adder
+TIME_MOD = SEC_MOD * IVAL_PER_SEC
 
 
 @dataclass
@@ -63,7 +65,7 @@ class ReceivePort:
         units = bus_time.units() + bytes_to_ival(lane, self.byte_time) - self.rx_latency
         if units < 0:
             return None
-        return Ts.from_units(units)
+        return Ts.from_units(units % TIME_MOD)
 
     def first_beat(self, bus_time, epoch, sideband, lane=0, cycle=0):
         """A frame's first beat in `cycle`. Returns the frame tag and the table entry written for it.
@@ -105,7 +107,7 @@ def stamp_event(entry, tag, seq, end_off, decision_time, decision_epoch, byte_ti
     epoch_cross = entry.epoch != decision_epoch and not stale
     time = None
     if entry.time is not None:
-        time = entry.time + bytes_to_ival(end_off, byte_time)
+        time = Ts.from_units((entry.time.units() + bytes_to_ival(end_off, byte_time)) % TIME_MOD)
     lat_valid = time is not None and not (sof_bad or stale or epoch_cross)
     latency = 0
     if lat_valid:

@@ -26,6 +26,19 @@ def test_sof_below_zero_is_not_ok():
     assert not entry.ok
 
 
+def test_sof_and_stamp_wrap_with_the_seconds():
+    last = (1 << 48) - 1
+    port = ReceivePort(0)
+    # lane 15 moves the SOF time past the wrap
+    _, entry = port.first_beat(Ts(last, 999_999_998, 0), 2, True, 15, cycle=0)
+    assert entry.ok and entry.time == Ts(0, 2, 52_429)
+    # a message 100 bytes into a frame that started 10 ns before the wrap
+    _, entry = port.first_beat(Ts(last, 999_999_990, 0), 2, True, 0, cycle=10)
+    stamp = stamp_event(entry, 1, 7, 100, Ts(0, 40, 0), 2)
+    assert stamp.time == Ts(0, 22, 0) and stamp.flags == 0
+    assert stamp.lat_valid and stamp.latency == 18 << 8
+
+
 def test_table_write_visible_from_c_plus_4():
     port = ReceivePort(0)
     port.first_beat(Ts(1, 0, 0), 0, True, 0, cycle=100)
