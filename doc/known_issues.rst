@@ -214,6 +214,22 @@ Weaknesses
 * At the top, no test checks that ``RING_TAIL`` posts the tail on a write with every strobe low, or that the
   engine's ``RESTART`` ignores a write with its byte's strobe low. The other command bits are checked under a
   low strobe.
+* The interface page says a one-sided record carries its latency-valid flag in bit 2, while the matcher's section
+  puts it in the bit of the message's line (bit 3 for line B). The reference model and the record checks follow the
+  matcher's section.
+* The reference model's AXI memory, which the top-level record tests use, does not check ``AxCACHE``, ``AxLOCK``,
+  ``AxPROT``, single-beat descriptor reads, the limit of eight reads in flight, ``RREADY`` held high or when
+  ``BREADY`` rises. The record writer's unit testbench checks the attributes, the read length and ``RREADY`` with a
+  memory model of its own.
+* For a table stamp that is not exact, the matcher model leaves the record's seconds and skew open, although the
+  matcher's section gives the rebuilt seconds for every entry. For an exact stamp it expects the stamp's own seconds,
+  which the rebuild gives only while the stamp is not ahead of the bus. A stamp ahead of the bus across a second
+  boundary (a byte time set far above the wire's) would be rebuilt 256 s early, and the model would report it.
+* The matcher model compares an entry's install slot with the slot of the mark at full width. The section compares
+  the 12-bit age with the mark's age held to 4,096 slots, so the two differ only for an entry that waited 4.19 ms or
+  more across a wrap of the epoch.
+* The engine model fixes a Delay_Req's timeout when the request is made. The test that lowers ``DREQ_TIMEOUT``
+  under an outstanding request therefore checks a bound, not the cycle the engine's section now gives.
 * The top-level full-time check follows a UTC change through the time model's bus history, which keeps 4,000
   cycles. A test that reads ``TIME_NS`` more than 4,000 cycles after a UTC write since the last reset fails with
   an error from the model, so the register tests keep their time reads within that.
