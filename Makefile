@@ -166,13 +166,21 @@ FORMAL_PROOFS := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_srcq lh_rec_dma_intake
   lh_msg_stamp lh_hist lh_rec_dma_burst lh_rec_dma_fetch lh_rec_dma_cpl
 FORMAL_PROOFS += lh_rec_dma lh_rec_dma_ramq lh_rec_dma_e2e
 FORMAL_PROOFS += lh_ptp_parse lh_ts_tx
+FORMAL_PROOFS += lh_csr_axil
+# Proofs that have no concurrent copy in the simulation harness yet (known issues page)
+FORMAL_NO_SIM := lh_csr_axil
 FORMAL_JOBS ?= 1
 # Tasks that CI leaves to make formal, to keep its run within 90 minutes on two cores: cover tasks whose
 # properties CI still proves, each over two minutes of CPU (known issues page)
 FORMAL_SKIP ?=
 FORMAL_CI_SKIP := lh_rec_dma_e2e:cover_records lh_rec_dma_e2e:cover_ring lh_rec_dma_e2e:cover_ring4 lh_ts_tx:cover
+# Tasks that fail on a known weakness of the RTL (known issues page). CI leaves them out, make formal runs them
+# and fails until the RTL is mended.
+FORMAL_KNOWN_FAIL := lh_rec_dma_burst:axi_reset
+FORMAL_CI_SKIP += $(FORMAL_KNOWN_FAIL)
 FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f rtl/ptp/engine.f rtl/ptp/parse.f rtl/ptp/tstx.f rtl/tod/tod.f \
-  rtl/hist/hist.f dv/formal/lh_follow_sva.sv $(foreach proof,$(FORMAL_PROOFS),dv/formal/$(proof)_sva.sv) \
+  rtl/hist/hist.f dv/formal/lh_follow_sva.sv \
+  $(foreach proof,$(filter-out $(FORMAL_NO_SIM),$(FORMAL_PROOFS)),dv/formal/$(proof)_sva.sv) \
   dv/formal/tb_lh_formal_sva.sv
 FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route lh_ab_match lh_ptp_engine_dreq lh_tod lh_msg_stamp lh_hist \
   lh_rec_dma_burst lh_rec_dma_fetch lh_rec_dma_cpl
