@@ -3,10 +3,13 @@ Formal proofs
 
 We prove with SymbiYosys the properties that simulation is least likely to break on its own: that
 queues lose, duplicate and reorder nothing, that every record is either delivered or counted, that an
-arbiter serves a waiting requester within a bound, and that the matcher's table reads see the newest
-write at any distance. ``make formal`` runs every proof and then runs the same properties as concurrent
+arbiter serves a waiting requester within a bound, that the matcher's table reads see the newest
+write at any distance, and that the record writer's AW and W ports and the AXI4-Lite register port keep the
+protocol's handshake rules. ``make formal`` runs every proof and then runs the same properties as concurrent
 assertions in the simulator. It fails if any proof task ends in anything but a pass, including a
-counterexample, an undecided induction, a time-out or a missing tool, and if the simulation fails.
+counterexample, an undecided induction, a time-out or a missing tool, and if the simulation fails. One task,
+the burst writer's ``axi_reset``, fails on a weakness of the RTL that the known issues page lists. ``make formal``
+runs it and fails, and ``make formal-ci`` leaves it out (``FORMAL_KNOWN_FAIL`` in the Makefile).
 
 How a proof is built
 --------------------
@@ -29,7 +32,8 @@ fixed address or slot.
 Every proof task runs in prove mode, so a pass is a k-induction proof for all traces of any length from
 reset, not a bounded check. The depth in the tables is the induction length. The two checks of
 ``lh_rec_dma_e2e`` are the exception: they run in bmc mode, so a pass there covers only the traces of at
-most that many cycles from reset. The checkers also assert
+most that many cycles from reset. The burst writer's ``axi_reset`` also runs in bmc mode, because a failure
+of its one rule shows within a few cycles of reset. The checkers also assert
 the invariants that the induction step needs (pointer and count agreement, where the followed item sits
 in storage), and these are proved like the rest. Each proof has a cover task as well, which must reach
 every cover statement of its checker within the stated depth. It shows that the interesting cases (a
@@ -230,6 +234,24 @@ steps or sets in one slot.
      - cover, 36
      - pass
      - 62
+   * - ``lh_rec_dma_burst``
+     - ``axi``
+     - as built
+     - prove, 4
+     - pass
+     - 5
+   * - ``lh_rec_dma_burst``
+     - ``axi_reset``
+     - as built
+     - bmc, 4
+     - fail (known issue)
+     - 5
+   * - ``lh_rec_dma_burst``
+     - ``cover_axi``
+     - as built
+     - cover, 24
+     - pass
+     - 17
    * - ``lh_rec_dma_fetch``
      - ``prove``
      - as built (8-entry cache, 16-bit ring indices, any power-of-two ring, resized while unused)
@@ -321,6 +343,18 @@ steps or sets in one slot.
      - cover, 32
      - pass
      - 247 (CPU)
+   * - ``lh_csr_axil``
+     - ``prove``
+     - as built
+     - prove, 4
+     - pass
+     - 1
+   * - ``lh_csr_axil``
+     - ``cover``
+     - as built
+     - cover, 10
+     - pass
+     - 1
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -355,6 +389,12 @@ the one proof, on the shared eight-core machine with at most one other run of ou
 CPU seconds of each task. The transmitter's cover task takes 247 seconds of CPU, more than the two minutes a proof task is
 allowed in CI. In a run of its own its last cover (a report exactly T + 22 counted cycles after its request) was
 reached at step 30 after 187 seconds, and writing that trace took most of the remaining 53 seconds.
+
+The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_csr_axil`` rows were measured with
+``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
+``FORMAL_SKIP`` and ``FORMAL_JOBS=1``, on the shared eight-core machine. They give each task's wall-clock seconds.
+Run alone with ``sby``, ``axi`` took about 3.5 s of CPU, ``cover_axi`` about 14 s and each ``lh_csr_axil`` task
+under 1 s.
 
 Properties
 ----------
@@ -576,6 +616,53 @@ happens only when no burst holds records. A followed record reaches the head of 
 one pop, and if it leaves as a beat it is on W with its data in the next cycle. So every record the unit
 takes is either written in exactly one burst or reported on ``o_discard``. The top counts a discard as
 lost with its source and weight, which the proof does not cover.
+
+Record writer's AW and W ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``axi`` task of ``lh_rec_dma_burst`` checks the AXI4 rules at the burst writer's AW and W ports, which are
+the record writer's write ports. Once AWVALID is high without AWREADY, it is high in the next cycle with AWADDR
+and AWLEN unchanged. WVALID holds in the same way, with WDATA, WSTRB and WLAST. A data burst starts on a beat
+boundary and ends at or before the next 256-byte boundary, so it never crosses 4 KB, and a write-back is one
+beat. No W beat is offered while no issued burst waits for one.
+
+The bursts are followed like the queue entries of the other proofs. The prover picks any command as it issues,
+and the checker notes its AWLEN and address and how many issued bursts have not yet had their WLAST taken. The
+command stays on AW as issued until its handshake. Once exactly those bursts have finished, the next W beats
+belong to the followed burst. It gets AWLEN + 1 beats, with WLAST high on the last of them only. Because the
+pick is free, this holds for every burst, so the W bursts come in AW order with the lengths that AW gave. AXI4
+lets W beats come before their AW handshake, and the cover task reaches that case.
+
+The task assumes that a descriptor which the fetch does not mark bad has a 256-byte aligned buffer. That is
+the fetch's check on arrival, which no proof covers. For the induction the checker also proves that the bursts
+not yet finished on W are the queued write commands plus a last beat on W, that every queued command has 1 to
+8 beats (a write-back exactly one), that the open buffer's address is beat aligned, and where the followed
+command waits. The cover task reaches a full 8-beat burst, a stalled AW, a stalled W beat, W beats ahead of
+their AW handshake and a write-back behind other bursts.
+
+The ``axi_reset`` task checks that AWVALID and WVALID are low in every cycle of reset, as AXI4 and the reset
+section of the interface page ask. It fails at step 2. Reset is released for one cycle, in which a write-back
+issues while AWREADY is low, and is asserted again in the next cycle. AWVALID is expected low in that cycle
+and is high, because ``aw_valid_r`` is cleared only by the clock edge at the end of the first reset cycle.
+The known issues page lists this.
+
+Register port
+~~~~~~~~~~~~~
+
+``lh_csr_axil`` is proved as built, with the master's side of the AXI4-Lite port free, so the master need not
+even hold its valids. The checker counts the address and data handshakes not yet written and the writes not
+yet answered. At most one write is in progress, and AWREADY and WREADY are high only when there is room. The
+register write comes in exactly the cycle in which both handshakes are in, with the address of the AW
+handshake and the data and strobes of the W handshake. BVALID is high exactly while a performed write waits
+for its response, so it holds until BREADY and every write gets exactly one response.
+
+A read passes through decode, select and return. The register groups see exactly one read request per AR
+handshake, in the next cycle and with its address. RVALID is high exactly in the return phase, with the data
+the groups gave in the select cycle, unchanged until RREADY. Every response is OKAY. In every cycle of reset
+the three readies and both valids are low. From the second cycle out of reset an idle channel is ready, so a
+lone request is never held off. For the induction the checker proves that the unit's held flags, valids,
+readies and held words agree with its own. The cover task reaches AW before W, W before AW, both in one cycle,
+a stalled and a taken response on B and on R, and a read and a write answered in one cycle.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -924,7 +1011,8 @@ Deliberate test bugs
 
 To show that the parser and transmitter proofs can fail, one deliberate test bug was applied to a copy of the
 RTL for each, and the proof task was run on that copy by hand. The formal simulation was also run at seed 1 on a
-copy of the tree with both bugs in. The product files stay unchanged, and ``make formal`` does not run these.
+copy of the tree with both bugs in. The register port and the burst writer's ``axi`` task were tried the same
+way, against the prover only. The product files stay unchanged, and ``make formal`` does not run these.
 
 .. list-table::
    :header-rows: 1
@@ -944,6 +1032,17 @@ copy of the tree with both bugs in. The product files stay unchanged, and ``make
      - the base case fails at step 1 on the settle count invariant. With that invariant taken out of the
        copy's checker, a bounded run of 20 steps fails at step 15 on ``a_first_beat_bound``. The simulation fails
        on both
+   * - ``lh_csr_axil``
+     - ``rvalid_nxt = rd_select_r || (rvalid_r && !r_fire)`` becomes ``rd_select_r || rvalid_r``, so RVALID
+       never falls
+     - the induction fails on ``a_r_exact``, ``a_rvalid_r`` and ``a_ar_ready_idle``, so the task does not pass
+   * - ``lh_rec_dma_burst`` ``axi``
+     - ``aw_len_r <= 8'(len) - 8'd1`` becomes ``aw_len_r <= 8'(len)``, so AWLEN is one beat too long
+     - the base case fails at step 3 on ``a_track_aw``
+   * - ``lh_rec_dma_burst`` ``axi``
+     - ``w_rec_last`` is also set at beat 6, so a 7- or 8-beat burst ends early
+     - the induction fails on ``a_track_last`` (the base case of 4 steps is too short for a burst of seven beats),
+       so the task does not pass
 
 The main FIFO, completion and end-to-end checks were run in the same way against one deliberate one-line test
 bug each, listed in ``dv/formal/planted.tsv``. ``make formal-planted`` (``dv/formal/planted.sh``) applies each
@@ -1003,4 +1102,12 @@ clear, which is stronger than the top gives. The burst writer's addresses and bu
 by its own assertions in the unit tests.
 
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not
-yet include them.
+yet include them. The burst writer's ``axi`` checks and the ``lh_csr_axil`` checker have no copy there yet
+(``FORMAL_NO_SIM`` in the Makefile). The burst writer's own assertions check the AW and W hold rules and the
+256-byte bound in simulation, and the register port's own assertions check its hold rules and one response per
+request, but the WLAST count per burst is checked only by the prover.
+
+The descriptor fetch's AR port has no proof of the AXI4 rules. Its own assertions check that ARVALID and
+ARADDR hold in simulation. The register groups behind ``lh_csr_axil`` have no proof. The state machines of
+the PTP engine's receive side, the servo sequencer and the pulse per second, and the FIFOs of the PTP engine's
+queue and the pulse per second, have no proof either.

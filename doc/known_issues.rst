@@ -48,6 +48,15 @@ Checks not run
 Weaknesses
 ----------
 
+* The record writer's AWVALID and WVALID can be high in the first cycle of reset, against AXI4 and the reset
+  section of the interface page. The burst writer's ``axi_reset`` proof task finds it at step 2: reset is released
+  for one cycle, in which a write-back issues while AWREADY is low, and is asserted again in the next cycle.
+  AWVALID is expected low there and is high, because ``aw_valid_r`` and ``w_valid_r`` are cleared only by the clock
+  edge at the end of that cycle. The register port gates its handshake outputs with the reset for this reason,
+  and the record writer's ports do not. An interconnect that is not reset with the block can take an AW in that
+  cycle and then wait for W beats that never come. The descriptor fetch's ARVALID is built the same way, which we
+  found by reading and did not prove. The task stays in ``make formal``, which fails on it, and CI leaves it out
+  until the RTL is mended.
 * While the record writer's main FIFO holds 16 records or more, both scrubbers pause, also while the ring has no
   free buffer. Pending entries then wait, and their age-out takes effect only when the backlog has drained.
 * The matchers age entries on the elapsed count in 1.024 us slots and compare every wait below 4.19 ms exactly. An
@@ -145,8 +154,12 @@ Weaknesses
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
 * The formal proofs cover the counter (with its elapsed count), the stampers, the histograms, the Delay_Req
-  scheduler, the PTP parser, the Delay_Req transmitter, the matcher, and every unit of the record writer with its
-  main FIFO at depths 4 and 8, each on its own with the assumptions the formal page lists. The engine past its
+  scheduler, the PTP parser, the Delay_Req transmitter, the matcher, every unit of the record writer with its
+  main FIFO at depths 4 and 8, the AXI4 rules at the record writer's AW and W ports, and the AXI4-Lite register
+  port, each on its own with the assumptions the formal page lists. The AR port and the register groups have no
+  proof. The AW and W proof assumes that a descriptor the fetch does not mark bad has a 256-byte aligned buffer.
+  The AW and W checks and the register port's checker have no concurrent copy in the formal simulation yet, so
+  the WLAST count per burst is checked only by the prover. The engine past its
   Delay_Req scheduler, the servo and the pulse per second have no proof. The stamper proof checks when each stamp
   leaves and whose it is, not its time or flags. The histogram proof runs at 8 bins and 3-bit counts and follows
   bin counts, not the header's totals, flags or time. The counter proof checks the slew bound on each cycle's
