@@ -239,7 +239,7 @@ steps or sets in one slot.
      - as built
      - prove, 4
      - pass
-     - 5
+     - 4
    * - ``lh_rec_dma_burst``
      - ``axi_reset``
      - as built
@@ -251,7 +251,7 @@ steps or sets in one slot.
      - as built
      - cover, 24
      - pass
-     - 17
+     - 16
    * - ``lh_rec_dma_fetch``
      - ``prove``
      - as built (8-entry cache, 16-bit ring indices, any power-of-two ring, resized while unused)
@@ -354,7 +354,7 @@ steps or sets in one slot.
      - as built
      - cover, 10
      - pass
-     - 1
+     - 2
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
@@ -393,8 +393,8 @@ reached at step 30 after 187 seconds, and writing that trace took most of the re
 The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_csr_axil`` rows were measured with
 ``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
 ``FORMAL_SKIP`` and ``FORMAL_JOBS=1``, on the shared eight-core machine. They give each task's wall-clock seconds.
-Run alone with ``sby``, ``axi`` took about 3.5 s of CPU, ``cover_axi`` about 14 s and each ``lh_csr_axil`` task
-under 1 s.
+SymbiYosys gave process times of 3, 4 and 14 s for ``axi``, ``axi_reset`` and ``cover_axi`` in the same run, and
+1 and 2 s for the two ``lh_csr_axil`` tasks.
 
 Properties
 ----------
