@@ -176,7 +176,7 @@ FORMAL_SKIP ?=
 FORMAL_CI_SKIP := lh_rec_dma_e2e:cover_records lh_rec_dma_e2e:cover_ring lh_rec_dma_e2e:cover_ring4 lh_ts_tx:cover
 # Tasks that fail on a known weakness of the RTL (known issues page). CI leaves them out, make formal runs them
 # and fails until the RTL is mended.
-FORMAL_KNOWN_FAIL := lh_rec_dma_burst:axi_reset
+FORMAL_KNOWN_FAIL :=
 FORMAL_CI_SKIP += $(FORMAL_KNOWN_FAIL)
 FORMAL_SIM_FILES := rtl/pkg/lh_pkg.sv rtl/common/common.f rtl/dma/dma.f rtl/ts/ts.f rtl/match/match.f rtl/ptp/engine.f rtl/ptp/parse.f rtl/ptp/tstx.f rtl/tod/tod.f \
   rtl/hist/hist.f dv/formal/lh_follow_sva.sv \

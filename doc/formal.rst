@@ -7,9 +7,12 @@ arbiter serves a waiting requester within a bound, that the matcher's table read
 write at any distance, and that the record writer's AW and W ports and the AXI4-Lite register port keep the
 protocol's handshake rules. ``make formal`` runs every proof and then runs the same properties as concurrent
 assertions in the simulator. It fails if any proof task ends in anything but a pass, including a
-counterexample, an undecided induction, a time-out or a missing tool, and if the simulation fails. One task,
-the burst writer's ``axi_reset``, fails on a weakness of the RTL that the known issues page lists. ``make formal``
-runs it and fails, and ``make formal-ci`` leaves it out (``FORMAL_KNOWN_FAIL`` in the Makefile).
+counterexample, an undecided induction, a time-out or a missing tool, and if the simulation fails. The burst
+writer's ``axi_reset`` task found AWVALID and WVALID high in the first cycle of a reset, because they came straight
+from flops that the reset clears only at the end of that cycle. Every valid output of the block is now gated with
+the reset, as the register port's were, and the task passes. A task that fails on a known weakness of the RTL
+would go in ``FORMAL_KNOWN_FAIL`` in the Makefile, which ``make formal`` runs and ``make formal-ci`` leaves out.
+None does at present.
 
 How a proof is built
 --------------------
@@ -244,8 +247,8 @@ steps or sets in one slot.
      - ``axi_reset``
      - as built
      - bmc, 4
-     - fail (known issue)
-     - 5
+     - pass (failed before the valids were gated with the reset)
+     - 1
    * - ``lh_rec_dma_burst``
      - ``cover_axi``
      - as built
@@ -394,7 +397,8 @@ The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_cs
 ``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
 ``FORMAL_SKIP`` and ``FORMAL_JOBS=1``, on the shared eight-core machine. They give each task's wall-clock seconds.
 SymbiYosys gave process times of 3, 4 and 14 s for ``axi``, ``axi_reset`` and ``cover_axi`` in the same run, and
-1 and 2 s for the two ``lh_csr_axil`` tasks.
+1 and 2 s for the two ``lh_csr_axil`` tasks. That ``axi_reset`` figure is from its failing run. After the valids
+were gated it passed in 1 s of wall time, run alone the same way.
 
 Properties
 ----------
@@ -641,10 +645,11 @@ command waits. The cover task reaches a full 8-beat burst, a stalled AW, a stall
 their AW handshake and a write-back behind other bursts.
 
 The ``axi_reset`` task checks that AWVALID and WVALID are low in every cycle of reset, as AXI4 and the reset
-section of the interface page ask. It fails at step 2. Reset is released for one cycle, in which a write-back
-issues while AWREADY is low, and is asserted again in the next cycle. AWVALID is expected low in that cycle
-and is high, because ``aw_valid_r`` is cleared only by the clock edge at the end of the first reset cycle.
-The known issues page lists this.
+section of the interface page ask. Before the valids were gated with the reset it failed at step 2. Reset was
+released for one cycle, in which a write-back issued while AWREADY was low, and asserted again in the next
+cycle. AWVALID was high in that cycle, because ``aw_valid_r`` is cleared only by the clock edge at the end of the
+first reset cycle. The burst writer now drives AWVALID and WVALID low whenever the reset is low, and the task
+passes.
 
 Register port
 ~~~~~~~~~~~~~

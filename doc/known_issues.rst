@@ -48,15 +48,6 @@ Checks not run
 Weaknesses
 ----------
 
-* The record writer's AWVALID and WVALID can be high in the first cycle of reset, against AXI4 and the reset
-  section of the interface page. The burst writer's ``axi_reset`` proof task finds it at step 2: reset is released
-  for one cycle, in which a write-back issues while AWREADY is low, and is asserted again in the next cycle.
-  AWVALID is expected low there and is high, because ``aw_valid_r`` and ``w_valid_r`` are cleared only by the clock
-  edge at the end of that cycle. The register port gates its handshake outputs with the reset for this reason,
-  and the record writer's ports do not. An interconnect that is not reset with the block can take an AW in that
-  cycle and then wait for W beats that never come. The descriptor fetch's ARVALID is built the same way, which we
-  found by reading and did not prove. The task stays in ``make formal``, which fails on it, and CI leaves it out
-  until the RTL is mended.
 * While the record writer's main FIFO holds 16 records or more, both scrubbers pause, also while the ring has no
   free buffer. Pending entries then wait, and their age-out takes effect only when the backlog has drained.
 * The matchers age entries on the elapsed count in 1.024 us slots and compare every wait below 4.19 ms exactly. An

@@ -110,6 +110,9 @@ Cases
        ``rec:test_dma.test_ring_reset_mid_traffic`` (ring reset), ``ptp:test_engine.test_restart_in_mid_exchange``
        (PTP restart), ``ptp:test_engine.test_block_reset_in_mid_exchange``,
        ``sync_reset:test_reset_locked.test_reset_while_locked``, and the unit testbenches' reset tests
+   * - every valid output, the event readies and the register port's readies low in each reset cycle
+     - the top's assertion ``a_quiet_in_reset`` in every top-level test, and the burst writer's ``axi_reset``
+       proof task for AWVALID and WVALID
    * - a new ring size written after the first tail write, while stopped, running, in the error state and during a
        ring reset, and the sizes written before it
      - ``rec:test_ring_size``, see the ring size section below

@@ -300,7 +300,7 @@ module lh_rec_dma_burst
     end
   end
 
-  assign o_axi_awvalid = aw_valid_r;
+  assign o_axi_awvalid = aw_valid_r && i_rst_n;
   assign o_axi_awaddr  = aw_addr_r;
   assign o_axi_awlen   = aw_len_r;
 
@@ -434,7 +434,7 @@ module lh_rec_dma_burst
     end
   end
 
-  assign o_axi_wvalid = w_valid_r;
+  assign o_axi_wvalid = w_valid_r && i_rst_n;
   assign o_axi_wdata  = w_data_r;
   assign o_axi_wstrb  = w_strb_r;
   assign o_axi_wlast  = w_last_r;

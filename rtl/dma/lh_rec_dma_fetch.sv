@@ -92,7 +92,7 @@ module lh_rec_dma_fetch (
     end
   end
 
-  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_arvalid = ar_valid_r && i_rst_n;
   assign o_axi_araddr = ar_addr_r;
 
   // Response check

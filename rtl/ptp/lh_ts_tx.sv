@@ -283,7 +283,7 @@ module lh_ts_tx
     end
   end
 
-  assign o_tx_tvalid = state_r == ST_SEND;
+  assign o_tx_tvalid = (state_r == ST_SEND) && i_rst_n;
   assign o_tx_tdata = frame_r[STREAM_W-1:0];
   assign o_tx_tlast = beats_left_r == 3'd1;
   assign o_tx_tkeep = o_tx_tlast ? last_keep_r : '1;

@@ -564,6 +564,12 @@ module lh_tsu (
     a_no_event_in_reset :
     assert property (@(posedge i_clk) (!i_rst_n ##1 !i_rst_n) |-> !o_evt_ready[lane]);
   end
+
+  // Every valid output and every ready of the event and register ports is low in each reset cycle
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(|o_feed_tag_valid) && !o_tim_tx_tvalid && !(|o_stamp_valid)
+      && !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid && !o_csr_bvalid && !o_csr_rvalid && !(|o_evt_ready)
+      && !o_csr_awready && !o_csr_wready && !o_csr_arready);
 `endif
 
 endmodule

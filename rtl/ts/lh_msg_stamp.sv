@@ -284,7 +284,7 @@ module lh_msg_stamp
     add_subns_diff_2_r   <= add_subns_diff_1_r;
   end
 
-  assign o_stamp_valid = stamp_valid;
+  assign o_stamp_valid = stamp_valid && i_rst_n;
   assign o_stamp.tag = add_info_2_r.side.tag;
   assign o_stamp.seq = add_info_2_r.side.seq;
   assign o_stamp.stamp = stamp_time;

@@ -333,7 +333,7 @@ module lh_ts_rx
     logic                       rd_valid_r;
     sof_entry_t                 sof_entry;
 
-    assign o_tag_valid = cap_valid_r;
+    assign o_tag_valid = cap_valid_r && i_rst_n;
     assign o_tag = cap_tag_r;
 
     assign sof_entry.sof = sof_time;
