@@ -145,9 +145,9 @@ suites. A later full coverage run compared every suite, unit suites included. Wi
 and 1,868 arms, the same as all 21, so those four left the coverage run too and save about 630 s of CPU. A suite
 that adds nothing to a subset of the suites adds nothing to all of them, so the merged figures below do not change.
 ``system_steps``, which holds the step cases moved out of ``system`` after these measurements, is left out with it
-and has not been measured on its own. The eight suites still run in ``make test``. Note that this holds for the
+and was first measured on its own in the release run below. The eight suites still run in ``make test``. Note that this holds for the
 tests as they are at seed 1, so a change to the top-level scenarios should be measured again before the list is
-trusted.
+trusted. It was measured again on the release commit, with all eight, as the results below give.
 
 .. list-table:: Outputs in ``build/coverage/``
    :header-rows: 1
@@ -200,10 +200,10 @@ package, the same-second arm of ``stamp_older`` in ``lh_ab_match.sv`` and the ei
 Results
 -------
 
-Measured by ``make coverage`` at seed 1 over every registered suite, in the CI run of the tree that added the
-timing path. All 239 tests passed in Verilator. The Verilator builds took 4,255 s and the runs 4,216 s, summed over
-the suites. Later runs give the totals in the README's results table, and this table by unit has not been
-brought up to date with them.
+Measured by ``make coverage`` at seed 1 in the two-core ``.ci/run`` of the release commit named in the README, with
+the exclusions above and without the eight suites in ``dv/coverage/unsupported.txt``. 312 tests passed in
+Verilator and 2 failed, both known issues of the servo testbench. The Verilator builds took 692 s and the runs
+1,057 s of CPU, summed over the suites.
 
 .. list-table::
    :header-rows: 1
@@ -214,29 +214,29 @@ brought up to date with them.
      - branch arms hit
      - branch arms
    * - common
-     - 131 / 131
+     - 132 / 132
      - 100.0%
-     - 62 / 62
+     - 64 / 64
      - 100.0%
    * - csr
-     - 885 / 885
+     - 887 / 887
      - 100.0%
-     - 510 / 510
+     - 514 / 514
      - 100.0%
    * - dma
-     - 561 / 567
-     - 98.9%
-     - 244 / 251
-     - 97.2%
+     - 564 / 565
+     - 99.8%
+     - 244 / 248
+     - 98.4%
    * - hist
      - 241 / 241
      - 100.0%
      - 84 / 86
      - 97.7%
    * - match
-     - 428 / 428
+     - 431 / 431
      - 100.0%
-     - 126 / 126
+     - 117 / 117
      - 100.0%
    * - pkg
      - 19 / 19
@@ -249,19 +249,19 @@ brought up to date with them.
      - 39 / 39
      - 100.0%
    * - ptp
-     - 1002 / 1014
-     - 98.8%
-     - 333 / 336
-     - 99.1%
+     - 996 / 1,006
+     - 99.0%
+     - 331 / 333
+     - 99.4%
    * - servo
-     - 659 / 665
-     - 99.1%
-     - 291 / 301
-     - 96.7%
+     - 662 / 665
+     - 99.5%
+     - 299 / 301
+     - 99.3%
    * - tod
-     - 369 / 369
+     - 391 / 391
      - 100.0%
-     - 107 / 107
+     - 111 / 111
      - 100.0%
    * - ts
      - 192 / 192
@@ -269,23 +269,37 @@ brought up to date with them.
      - 77 / 77
      - 100.0%
    * - total
-     - 4622 / 4646
+     - 4,650 / 4,664
+     - 99.7%
+     - 1,884 / 1,894
      - 99.5%
-     - 1877 / 1899
-     - 98.8%
 
 The total meets the 90% target.
+
+Which suites are left out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the same commit, ``make coverage`` was also run with an empty list of left-out suites, so that every one of the
+25 suites ran in Verilator at seed 1 (45.8 minutes of wall time at ``-j2``, 4,092 s of CPU in the runs). Then
+``coverage_gain.py`` compared the merges. The 17 suites that ``make coverage`` keeps hit 4,650 lines and 1,884
+branch arms, exactly the lines and arms that all 25 hit, so the eight left out (``sync``, ``sync_var``, ``system``,
+``system_steps``, ``stress``, ``stress_short``, ``rec`` and ``sync_reset``) add nothing at seed 1. They took 3,125 s
+of the 4,092 s of run CPU. Among the top-level suites alone, ``rec`` and ``system_steps`` do hit lines that no
+other top-level suite reaches (the record writer's completion interrupt and ring-size paths, and a servo sequencer
+step), and the unit testbenches reach those lines too.
 
 Not yet hit
 -----------
 
-These arms were not taken by any suite in the earlier run of the feed-path units, and each one needs a test. The
-arms left in the timing-path units (about 40 in the servo and the PTP units) have not been listed one by one yet:
+The run above left these lines and arms:
 
-- record writer: a ring size of one entry (``ring_log2`` of 0) and the clamp at 16 bits, a ring reset while
-  stopped, loss records of two feeds in one cycle, the saturation of the open-buffer and flush timers, and an
-  interrupt count of 0;
-- histograms: the saturation of a merged bin and of the 40-bit total.
+- record writer: the saturation of the open-buffer and flush timers in the burst unit, and an interrupt count of 0
+  in the completion unit;
+- histograms: the saturation of a merged count and of the 40-bit total;
+- PTP parser: the beat index at its maximum (a frame longer than the index counts), and the lines of
+  ``used_bytes``, a constant function that runs at elaboration only;
+- servo: a sample dropped for its epoch and discarded in the same cycle, which adds 2 to ``CNT_DROP_EPOCH``;
+- the ``default`` arms of the state machines of the record writer, the Delay_Req transmitter and the servo core.
 
 The ``default`` arm of the record writer's state machine has no way in from reset, because its four states fill
 the two state bits.

@@ -46,6 +46,10 @@ the assertions about them are not vacuous.
 Results
 -------
 
+On the release commit named in the README, ``make -j2 formal`` passed all 60 tasks and then the formal simulation
+at seeds 1 and 2, in 28.9 minutes of wall time and 43.4 minutes of CPU, beside the release's other runs. The
+table below keeps the per-task figures of the earlier runs it names.
+
 The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with
 the proofs running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the
 same table after a run. The matcher's figures were measured by the script that ``make formal`` runs for each

@@ -15,9 +15,9 @@ Checks not run
 --------------
 
 * ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen meet every check on the
-  current RTL. ``lh_ab_match`` does not route: in two attempts with the port minimum delays taken from the clock
+  release commit. ``lh_ab_match`` does not route: in two attempts with the port minimum delays taken from the clock
   tree, detailed routing left 13,461 and 16,972 violations (best figures after global routing +423.7 ps setup and
-  +20.0 ps hold), and the release run on the final RTL left 8,150. 97% of them lie at the pins of its 128x64
+  +20.0 ps hold), and the runs on the release commit and on the commit before it left 8,150 each. 97% of them lie at the pins of its 128x64
   register file macros, whose LEF view puts the M4 supply bars 0.024 um past the signal pins, below M4's 0.04 um
   end-to-end spacing. Building the payload from 64x64 macros, or a corrected 128x64 view, has not been tried.
 * Port minimum delays are referenced to one flop's clock pin of each unit, so skew inside the unit (8 to 26 ps in
@@ -28,22 +28,19 @@ Checks not run
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
-  unit's own text did not change. The PTP parser kept 34.2 ps in one earlier run, then 438.3 ps, 265.3 ps and, in
-  the last run on the current RTL, 148.4 ps, which misses the 150 ps margin the README's timing row asks for by
-  1.6 ps. Its own text has not changed throughout. Its routed layout keeps positive setup slack at both corners.
-  The synthesis tool's own layout estimate is not the figure we hold the reset-to-ready path to. In the routed
-  register block that path keeps 376.1 ps at the slow corner.
-* Release 1.0 is not marked. ``make pnr`` fails on ``lh_ab_match``. The checks in the README's results table ran on
-  the same RTL, but not all on one commit: the full ``make test``, coverage, ``mutants-ci`` and ``formal-ci`` ran on
-  a commit whose matcher model had a sort fault, mended afterwards with its one failing test run again alone, and
-  the step cases were then moved into ``system_steps``. ``dv/scripts/coverage_gain.py`` was not run again.
+  unit's own text did not change. The PTP parser kept 34.2 ps in one earlier run, then 438.3, 265.3, 148.4 and
+  374.2 ps, and on the release commit 50.5 ps, which misses the 150 ps margin the README's timing row asks for by
+  99.5 ps. Its synthesized text has not changed throughout (only assertions outside synthesis did). Its routed
+  layout keeps 1238.3 ps of setup slack at WC. The miss is listed here, and no third attempt was made.
+* The synthesis tool's own layout estimate misses the clock by 18 ps on the release commit, on the path from
+  ``i_rst_n`` to ``o_axi_wvalid``, because every valid output is now gated with the reset and the one reset net
+  reaches every unit of the block. We do not hold the reset paths to that estimate. In the routed units they keep
+  370.0 ps (register block) and 438.9 ps or more (the units with gated valids) at the slow corner. A chip that takes
+  the reset from a synchronizer would place and time that net on its own, which this block's flow does not do.
+* Release 1.0 is not marked. Every check in the README's results table ran on one commit, and two of them miss:
+  ``make pnr`` fails on ``lh_ab_match``, and in ``make synth`` the PTP parser keeps less than the 150 ps margin.
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
   ``lh_hist`` is laid out at ``CNT_W = 20``.
-* Three fixes came after every figure in the README's results table: the servo registers' high-word latches now
-  reset to the servo's reset state, the servo keeps its last written addend through a restart, and its command
-  fields hold when ``enable`` falls in a commit cycle. Since them only ``make lint``, ``make elab`` and the
-  ``csr``, ``servo_csr``, ``servo`` and ``pps`` suites at seed 1 have run. The top-level suites, coverage, mutants,
-  synthesis, layout and the gate-level run have not run on this RTL.
 
 Weaknesses
 ----------
@@ -194,15 +191,10 @@ Weaknesses
   proof's ``d4`` (126 s), the end-to-end ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
   ``cover_ring4`` (150 s), and the transmitter's ``cover`` (247 s).
 * The mutant equivalence proofs of M40 and M42 take about four minutes of CPU each.
-* ``sync``, ``sync_var`` and ``system`` run at one seed and are left out of ``make coverage``, on a seed-1
-  measurement that they reach no line or branch arm that the other suites miss. ``system_steps``, which holds the
-  step cases moved out of ``system``, is left out with it and has not been measured on its own. A change to the
-  top-level scenarios needs ``dv/scripts/coverage_gain.py`` run again. That measurement was made before the record
-  writer's scrubber gate and ring-reset changes and has not been repeated since.
-* ``rec``, ``stress``, ``stress_short`` and ``sync_reset`` are left out of ``make coverage`` on the same kind of
-  measurement over every suite. For ``rec`` it was made before ``test_irq`` and the large-ring, hard-reset and
-  bad-descriptor tests of ``test_ring_size`` were added. Those tests have not run in Verilator, so any line or
-  branch arm that only they reach (in the interrupt timer, for example) is not counted.
+* Eight suites (``sync``, ``sync_var``, ``system``, ``system_steps``, ``stress``, ``stress_short``, ``rec`` and
+  ``sync_reset``) are left out of ``make coverage``, because on the release commit they add no line or branch arm
+  at seed 1 to the 17 suites that stay, as a coverage run of all 25 showed (the coverage page). A later change to
+  the top-level scenarios needs that run and ``dv/scripts/coverage_gain.py`` again before the list can be trusted.
 * The top-level harness starts its clock and reset low. Verilator gives every port copy of the clock its own random
   start value, so before this a unit could see a rising edge at time 0, ahead of the reset the test drives. Since
   the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs there, at seed 1, every suite that
