@@ -221,6 +221,17 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
      - 4,970 s (82.8 min)
      - 9,824 s (163.7 core-min)
      - test 4,937 s, 6,102 s; coverage 1,757 s, 1,738 s; mutants-ci 143 s, 142 s; formal-ci 1,828 s, 1,812 s
+   * - the release commit, with the new top-level and unit tests, the AXI port proofs and the reset gating of the
+       valid outputs, beside the release's layout, formal, mutant and coverage runs on the other six cores
+     - 2
+     - 5,526 s (92.1 min)
+     - 10,965 s (182.7 core-min)
+     - test 5,502 s, 7,007 s; coverage 1,780 s, 1,766 s; mutants-ci 167 s, 166 s; formal-ci 2,008 s, 2,003 s
+   * - the same commit, on the other six cores, beside the end of that two-core run
+     - 6
+     - 2,042 s (34.0 min)
+     - 11,967 s (199.5 core-min)
+     - test 2,011 s, 7,513 s; coverage 1,603 s, 1,990 s; mutants-ci 204 s, 202 s; formal-ci 1,755 s, 2,232 s
 
 The first of those runs failed on the stress suite, which the record writer change had broken. The second and
 third passed. The eight-core run failed only in ``make mutants-ci``, on three mutant rows whose lines a proof-size
@@ -230,8 +241,8 @@ The two-core run then passed every step (802 tests passed and none failed) in 73
 90-minute limit, and the eight-core run took 25.0 minutes, under the 30-minute one. The same work took less CPU
 on two cores than on eight.
 
-The last two rows ran at once, one pinned to two cores and the other to the remaining six, so no eight-core run of
-that commit was made. Both failed only on
+The two rows before the release commit's ran at once, one pinned to two cores and the other to the remaining six,
+so no eight-core run of that commit was made. Both failed only on
 ``system:test_system.test_register_steps_and_set_keep_pairs_under_line_rate`` (852 passed, 1 failed, the test now in
 ``system_steps``), at its final comparison, on a sort in the matcher model that the mark's new slot flag had broken.
 The model was mended, and that test then passed alone (374 s of CPU at seed 1). The two-core run took 82.8 minutes,
@@ -239,8 +250,14 @@ under the 90-minute limit. The six-core run took 32.9 minutes, above the 30 minu
 one job, the ``system`` suite with the lock case and the three step cases in one simulation (1,646 s of wall time),
 set its length. The step cases were then moved into a suite of their own, ``system_steps``, so that the two halves
 run side by side. Run alone after the move, ``system_steps`` took 832 s of wall time at seed 1 and the lock case
-about 813 s in the runs above, so neither sets a floor near 30 minutes. No full run has been made since that move,
-so the eight-core figure is not measured.
+about 813 s in the runs above, so neither sets a floor near 30 minutes. The CI run that landed the commit after that
+move took 1,443 s (24.1 minutes) in all on the eight-core build machine. Its step times were not kept.
+
+The release commit's two-core run passed every step (984 tests passed, and the 4 that failed are the servo
+testbench's two known failing tests at both seeds) in 92.1 minutes, over the 90-minute limit. It ran while the
+release's layouts, proofs, mutant runs and the coverage run of all suites kept the other six cores busy, and then
+beside the six-core run, and its simulations took up to about half again as much CPU as alone: the top suite took
+269 s at seed 1 there, against 176 s in a run of that suite by itself on the same commit's tests.
 
 Layout
 ------
@@ -360,8 +377,9 @@ finds x constants in ``lh_ab_match``, ``lh_csr``, ``lh_pps``, ``lh_ptp_engine``,
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr`` on the current RTL and constraints, in a clean tree, every unit laid out
-again. ``lh_ab_match`` was laid out in the same run, on its final RTL, after its two attempts (see below). Seventeen of the 18 layouts meet every check, and
+The figures below come from ``make pnr`` on the release commit named in the README, in a clean clone, every unit
+laid out again, three at a time with two cores each (``PNR_JOBS=3 PNR_CORES=2``). ``lh_ab_match`` was laid out in
+the same run, after its two attempts (see below). Seventeen of the 18 layouts meet every check, and
 ``lh_ab_match`` does not route (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
 layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
 adds. Against the earlier 50 ps minimum delays, 16 of the 17 units have 3% to 30% fewer cells (8,666 fewer in
@@ -398,14 +416,14 @@ with 1,759 hold buffers added at clock tree synthesis, which has not been looked
      - yes
      - met
    * - ``lh_servo``
-     - 17,587
+     - 17,445
      - 0
-     - 2,280
+     - 2,263
      - 47.6
-     - 683.1
-     - 17.9
-     - 1224.6
-     - 25.0
+     - 663.9
+     - 16.5
+     - 1218.0
+     - 32.7
      - 0
      - 0
      - yes
@@ -424,14 +442,14 @@ with 1,759 hold buffers added at clock tree synthesis, which has not been looked
      - yes
      - met
    * - ``lh_csr``
-     - 31,886
+     - 32,303
      - 0
-     - 3,735
-     - 28.2
-     - 376.1
-     - 17.7
-     - 456.8
-     - 30.4
+     - 3,772
+     - 28.5
+     - 370.0
+     - 16.5
+     - 451.8
+     - 31.9
      - 0
      - 0
      - yes
@@ -463,27 +481,27 @@ with 1,759 hold buffers added at clock tree synthesis, which has not been looked
      - yes
      - met
    * - ``lh_msg_stamp``
-     - 18,519
+     - 18,545
      - 0
-     - 2,652
+     - 2,654
      - 45.0
-     - 410.6
+     - 373.9
      - 16.5
-     - 482.7
-     - 38.0
+     - 466.6
+     - 37.8
      - 0
      - 0
      - yes
      - met
    * - ``lh_ts_tx``
-     - 16,448
+     - 16,667
      - 0
-     - 2,396
-     - 48.2
-     - 902.8
-     - 17.5
-     - 1442.3
-     - 21.4
+     - 2,407
+     - 48.4
+     - 449.1
+     - 14.4
+     - 502.7
+     - 24.6
      - 0
      - 0
      - yes
@@ -502,14 +520,14 @@ with 1,759 hold buffers added at clock tree synthesis, which has not been looked
      - yes
      - met
    * - ``lh_ts_rx_feed``
-     - 8,892
+     - 8,952
      - 2
-     - 1,748
+     - 1,749
      - 44.0
-     - 955.2
-     - 18.4
-     - 1374.1
-     - 34.3
+     - 438.9
+     - 19.1
+     - 498.6
+     - 34.9
      - 0
      - 0
      - yes
@@ -541,27 +559,27 @@ with 1,759 hold buffers added at clock tree synthesis, which has not been looked
      - yes
      - met
    * - ``lh_rec_dma_burst``
-     - 7,175
+     - 7,230
      - 0
-     - 883
-     - 50.2
-     - 111.3
-     - 19.6
-     - 340.9
-     - 36.1
+     - 885
+     - 50.3
+     - 112.9
+     - 19.7
+     - 331.9
+     - 36.4
      - 0
      - 0
      - yes
      - met
    * - ``lh_rec_dma_fetch``
-     - 4,461
+     - 4,520
      - 0
-     - 604
-     - 45.9
-     - 766.0
-     - 19.1
-     - 1269.1
-     - 35.6
+     - 606
+     - 46.1
+     - 441.6
+     - 20.1
+     - 498.4
+     - 29.8
      - 0
      - 0
      - yes
@@ -607,8 +625,14 @@ with 1,759 hold buffers added at clock tree synthesis, which has not been looked
      - met
 
 The path from ``i_rst_n`` to the AXI4-Lite ready outputs of ``lh_csr`` (``o_csr_awready``, ``o_csr_wready`` and
-``o_csr_arready`` are gated by the reset) keeps 376.1 ps at the slow corner in the routed layout. The synthesis
-estimate gave 3 ps for it.
+``o_csr_arready`` are gated by the reset) keeps 370.0 ps at the slow corner in the routed layout. The valid outputs
+of the record writer's burst and fetch units, the receive units, the stampers and the Delay_Req transmitter are
+gated by the reset as well, so that they are low in every reset cycle. That path is the worst setup path at the
+slow corner of ``lh_rec_dma_fetch`` (441.6 ps, to ``o_axi_arvalid``), ``lh_ts_tx`` (449.1 ps, to ``o_tx_tvalid``)
+and ``lh_ts_rx_feed`` (438.9 ps, to ``o_tag_valid``). Before the gating these three units kept 766.0, 902.8 and
+955.2 ps at that corner, so the gating cost them 324 to 516 ps, and each still keeps over 400 ps.
+The whole-design synthesis estimate misses the clock by 18 ps on the same kind of path (``i_rst_n`` to
+``o_axi_wvalid``), where one reset net reaches every unit.
 
 ``lh_ab_match`` misses in both of its attempts, made under the first figures of the new minimum delays (34 and 26
 ps). Hold repair now fits: it adds 2,744 buffers in the first attempt and 2,912 in the second at clock tree
@@ -632,7 +656,10 @@ flops are not where routing fails. The remedy lies with the payload's macro, eit
 matcher's table and the layout settings. The stacked placement did not help, so its script and die were taken out
 again, and ``make pnr`` lays the matcher out as in the first attempt.
 
-The ``make pnr`` run behind the table above laid the matcher out once more, on its final RTL (the elapsed-count
-age-out, 128-bit payload) and the final minimum delays, with no other change. Global routing left +445.6 ps of
-setup slack, detailed routing ended with 8,150 violations after three rounds, again at the macro pins, and the final
-report stopped at extraction as before.
+The ``make pnr`` run behind the table above laid the matcher out once more, on the release commit (the
+elapsed-count age-out, 128-bit payload) and the final minimum delays, with no other change. Clock tree synthesis
+added 2,775 hold buffers, global routing left +445.6 ps of setup slack, detailed routing ended with 8,150
+violations after three rounds (mostly M4 spacing and end-of-line faults, again at the macro pins), and the final
+report stopped at extraction, which found 862 shorts or touching nets. These are the same figures as in the run on
+the commit before, so the matcher's layout is reproducible. The better of the two attempts (13,461 violations)
+remains the best figure of an attempt, and 8,150 the best figure of any run.
