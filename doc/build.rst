@@ -257,7 +257,8 @@ The release commit's two-core run passed every step (984 tests passed, and the 4
 testbench's two known failing tests at both seeds) in 92.1 minutes, over the 90-minute limit. It ran while the
 release's layouts, proofs, mutant runs and the coverage run of all suites kept the other six cores busy, and then
 beside the six-core run, and its simulations took up to about half again as much CPU as alone: the top suite took
-269 s at seed 1 there, against 176 s in a run of that suite by itself on the same commit's tests.
+269 s at seed 1 there, against 176 s when it ran by itself on the commit before the last tests joined it (three
+tests fewer, about 20 s of CPU).
 
 Layout
 ------
