@@ -171,9 +171,12 @@ FORMAL_PROOFS += lh_csr_axil
 FORMAL_NO_SIM := lh_csr_axil
 FORMAL_JOBS ?= 1
 # Tasks that CI leaves to make formal, to keep its run within 90 minutes on two cores: cover tasks whose
-# properties CI still proves, each over two minutes of CPU (known issues page)
+# properties CI still proves, of more than half a minute of CPU each, and the larger sizes of proofs that CI runs
+# at a smaller size (known issues page)
 FORMAL_SKIP ?=
 FORMAL_CI_SKIP := lh_rec_dma_e2e:cover_records lh_rec_dma_e2e:cover_ring lh_rec_dma_e2e:cover_ring4 lh_ts_tx:cover
+FORMAL_CI_SKIP += lh_ab_match:cover lh_rec_dma_burst:cover lh_ptp_parse:cover
+FORMAL_CI_SKIP += lh_ram_1r1w:tile128x64 lh_rec_dma_e2e:ring4 lh_rec_dma_ramq:d8
 # Tasks that fail on a known weakness of the RTL (known issues page). CI leaves them out, make formal runs them
 # and fails until the RTL is mended.
 FORMAL_KNOWN_FAIL :=
