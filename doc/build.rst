@@ -53,8 +53,10 @@ Targets
      - the SymbiYosys proofs and a simulation of the same properties, see the formal page
    * - ``make formal-ci``
      - ``make formal`` less the tasks in ``FORMAL_CI_SKIP``, which its summary lists as ``SKIPPED``. These are the
-       cover tasks of the record writer's end-to-end proof and of the Delay_Req transmitter proof, each more than
-       two minutes of CPU. Their proof tasks still run, and ``make formal`` runs every task.
+       cover tasks of the record writer's end-to-end proof, the Delay_Req transmitter, the matcher, the burst
+       writer and the PTP parser, whose proof tasks still run, and the larger sizes of three proofs that still run
+       at a smaller size (the 128x64 tile of ``lh_ram_1r1w``, the four-entry ring of the end-to-end proof and the
+       main FIFO at depth 8). ``make formal`` runs every task.
    * - ``make formal-planted``
      - the deliberate test bugs of ``dv/formal/planted.tsv`` against the newer proofs, each on its own copy of the
        RTL (outside CI)
@@ -69,8 +71,9 @@ Targets
 
 CI runs ``.ci/run``, which installs its packages, then runs ``make lint`` and ``make elab``, and then ``make test``,
 ``make coverage``, ``make mutants-ci`` and ``make formal-ci`` side by side, each into its own log under ``build/ci``.
-It prints the end of each log and fails if any of them fails. ``make synth``, ``make pnr`` and ``make gls`` run
-outside CI.
+It prints the end of each log and fails if any of them fails. In CI, ``make test`` runs ``top`` and ``rec_long``
+at seed 1 and ``stress`` at seeds 1 and 2 (``test_ARGS`` in ``.ci/steps.mk``), fewer seeds than ``make test``
+alone. ``make synth``, ``make pnr`` and ``make gls`` run outside CI.
 
 The four side-by-side steps run under one make (``.ci/steps.mk``) with ``-j`` set to the number of cores, and
 every simulation, Verilator compile, mutant row and proof below them takes a job slot from that make. So on two
@@ -176,6 +179,9 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
 * The top-level monitors read nets as bit strings and write the feed and event valids only when they change, and
   the system suite's time-bus check compares integers. Run test by test, the system suite at seed 1 took 1,081 s
   against 1,365 s in the last two-core CI run, and ``make test-top`` at seeds 1 and 2 went from 358 s to 314 s.
+* After the release commit's two-core run took 92.1 minutes, CI runs ``top`` and ``rec_long`` at seed 1 and
+  ``stress`` at seeds 1 and 2, and leaves six more proof tasks to ``make formal``. In that run these took about
+  670 s (the seeds) and 540 s (the proof tasks) of CPU.
 
 .. list-table:: Full ``.ci/run`` in a clean clone, each pinned to its cores with taskset
    :header-rows: 1

@@ -39,6 +39,9 @@ Checks not run
   the reset from a synchronizer would place and time that net on its own, which this block's flow does not do.
 * Release 1.0 is not marked. Every check in the README's results table ran on one commit, and two of them miss:
   ``make pnr`` fails on ``lh_ab_match``, and in ``make synth`` the PTP parser keeps less than the 150 ps margin.
+* CI runs ``top`` and ``rec_long`` at seed 1 and ``stress`` at seeds 1 and 2, fewer seeds than ``make test``, and
+  leaves ten proof tasks to ``make formal``, so that it fits in 90 minutes on two cores. The release commit ran
+  every seed and every task.
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
   ``lh_hist`` is laid out at ``CNT_W = 20``.
 
