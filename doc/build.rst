@@ -238,6 +238,12 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
      - 2,042 s (34.0 min)
      - 11,967 s (199.5 core-min)
      - test 2,011 s, 7,513 s; coverage 1,603 s, 1,990 s; mutants-ci 204 s, 202 s; formal-ci 1,755 s, 2,232 s
+   * - with fewer seeds for three suites and ten proof tasks left to ``make formal`` in CI (commit ``ce6404b``,
+       whose CI is the current one), alone on the machine
+     - 2
+     - 5,307 s (88.5 min)
+     - 10,510 s (175.2 core-min)
+     - test 5,272 s, 6,837 s; coverage 1,838 s, 1,833 s; mutants-ci 227 s, 222 s; formal-ci 1,594 s, 1,584 s
 
 The first of those runs failed on the stress suite, which the record writer change had broken. The second and
 third passed. The eight-core run failed only in ``make mutants-ci``, on three mutant rows whose lines a proof-size
@@ -264,7 +270,11 @@ testbench's two known failing tests at both seeds) in 92.1 minutes, over the 90-
 release's layouts, proofs, mutant runs and the coverage run of all suites kept the other six cores busy, and then
 beside the six-core run, and its simulations took up to about half again as much CPU as alone: the top suite took
 269 s at seed 1 there, against 176 s when it ran by itself on the commit before the last tests joined it (three
-tests fewer, about 20 s of CPU).
+tests fewer, about 20 s of CPU). After the cuts the two-core run passed every step (926 tests passed, the same 4 known failures, and
+50 proof tasks with 10 left to ``make formal``) in 88.5 minutes, under the 90-minute limit by 1.5 minutes. It ran
+alone, but the same simulations took up to 14% more CPU than in the release commit's run (``system_steps`` 963 s
+against 850 s), so the margin depends on the machine's speed on the day. No eight-core run of these commits was
+made.
 
 Layout
 ------

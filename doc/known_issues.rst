@@ -41,7 +41,8 @@ Checks not run
   ``make pnr`` fails on ``lh_ab_match``, and in ``make synth`` the PTP parser keeps less than the 150 ps margin.
 * CI runs ``top`` and ``rec_long`` at seed 1 and ``stress`` at seeds 1 and 2, fewer seeds than ``make test``, and
   leaves ten proof tasks to ``make formal``, so that it fits in 90 minutes on two cores. The release commit ran
-  every seed and every task.
+  every seed and every task. The two-core run of the current CI took 88.5 minutes, only 1.5 minutes under the
+  limit, and the eight-core length of the current CI has not been measured (the build page).
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
   ``lh_hist`` is laid out at ``CNT_W = 20``.
 
