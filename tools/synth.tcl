@@ -1,8 +1,8 @@
-# Synthesis at the slow corner: gatesyn tools/synth.tcl TOP OUT_DIR SDC FILELIST
+# Synthesis at the slow corner: gatesyn tools/synth.tcl TOP OUT_DIR SDC FILELIST [EXTRA_SDC]
 # Reads the design from a file list (nested -f lists allowed), maps to ASAP7 RVT slow-corner cells and the
 # register file macros, and writes the netlist, area, and worst paths per unit.
 
-lassign $argv top out_dir sdc file_list
+lassign $argv top out_dir sdc file_list extra_sdc
 
 proc read_file_list {path} {
   set files {}
@@ -50,6 +50,9 @@ read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}[read_file_list $fi
 set_reset_inputs i_rst_n
 link_design $top
 read_sdc $sdc
+if {$extra_sdc ne ""} {
+  read_sdc $extra_sdc
+}
 
 synthesize -effort medium
 write_verilog $out_dir/$top.v

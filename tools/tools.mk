@@ -21,8 +21,8 @@ ELAB_CMD = $(SYN_TOOL) lint --top $(1) --rules chip --no-latches \
 ELAB_CHECK = $(PYTHON) tools/elab_check.py --waivers tools/elab_waivers.txt
 
 # Synthesis at the slow corner with the register file macros' Liberty views.
-# $(call SYNTH_CMD,top,output folder,sdc,file list)
-SYNTH_CMD = $(SYN_TOOL) tools/synth.tcl $(1) $(2) $(3) $(4)
+# $(call SYNTH_CMD,top,output folder,sdc,file list[,second sdc read after the first])
+SYNTH_CMD = $(SYN_TOOL) tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
 
 # Report of the worst paths grouped by unit, from the synthesis log
 SYNTH_REPORT = $(PYTHON) tools/synth_units.py
