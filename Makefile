@@ -12,6 +12,7 @@ KNOWN_ISSUES := dv/known_issues.txt
 LINT_WAIVERS := lint/verilator_waivers.vlt
 SLANG_WAIVERS := lint/slang_waivers.f
 SDC := syn/constraints.sdc
+SYNTH_SDC := syn/synth_whole.sdc
 
 # Python from the project's virtual environment when there is one
 VENV ?= $(BUILD)/venv
@@ -250,7 +251,7 @@ SYNTH_OUT := $(BUILD)/synth/$(SYNTH_TOP)
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
-	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_OUT),$(SDC),$(SYNTH_FILES)) 2>&1 | tee $(SYNTH_OUT)/synth.log
+	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_OUT),$(SDC),$(SYNTH_FILES),$(SYNTH_SDC)) 2>&1 | tee $(SYNTH_OUT)/synth.log
 	$(SYNTH_REPORT) $(SYNTH_OUT)/synth.log | tee $(SYNTH_OUT)/units.txt
 
 # Gate-level test of the synthesized block, started from X. GLS_NETLIST may name a netlist made elsewhere.
@@ -262,9 +263,9 @@ include dv/tests/gls/gls.mk
 gls_RUNS := $(foreach seed,$(gls_SEEDS),$(GLS_OUT)/seed$(seed))
 
 # The netlist is copied out only once synthesis has ended well, so a failed run leaves none behind
-$(GLS_OUT)/$(TOP).v: $(RTL_SOURCES) $(SDC) tools/synth.tcl
+$(GLS_OUT)/$(TOP).v: $(RTL_SOURCES) $(SDC) $(SYNTH_SDC) tools/synth.tcl
 	@mkdir -p $(GLS_OUT)/synth
-	$(call SYNTH_CMD,$(TOP),$(GLS_OUT)/synth,$(SDC),$(TOP_FILES)) > $(GLS_OUT)/synth/synth.log 2>&1
+	$(call SYNTH_CMD,$(TOP),$(GLS_OUT)/synth,$(SDC),$(TOP_FILES),$(SYNTH_SDC)) > $(GLS_OUT)/synth/synth.log 2>&1
 	cp $(GLS_OUT)/synth/$(TOP).v $@
 
 gls: $(GLS_NETLIST)
