@@ -532,7 +532,8 @@ class EngineModel:
 
     The test feeds it in cycle order: ``message(desc, m, bus_epoch)`` for a parser descriptor pulsed in cycle m,
     with the bus epoch the engine holds in its decision cycle; ``tx_sent(seq, cycle)`` and
-    ``tx_done(seq, t3, epoch, ok, cycle)`` for the transmitter's reports; ``restart(cycle)``. ``advance(cycle)``
+    ``tx_done(seq, t3, epoch, ok, cycle)`` for the transmitter's reports; ``restart(cycle)``;
+    ``configure(cycle, changes)`` for register values that reach the engine in `cycle`. ``advance(cycle)``
     runs the Delay_Req timer, due time, timeout and request up to and including that cycle, given the
     transmitter's busy state through ``tx_busy_until`` (the last busy cycle, None while a report is awaited).
     Within one cycle a restart comes first, then a decision, then the transmitter's reports, then ``advance``.
@@ -549,6 +550,7 @@ class EngineModel:
         self.lfsr = LFSR_RESET
         self.log = []
         self.tx_busy_until = -1  # last cycle the transmitter is busy, None while a report is awaited
+        self.timeout_from = 0  # first cycle of the timeout value in force
         self._clear(reload=False)
 
     def _clear(self, reload=True):
@@ -561,7 +563,6 @@ class EngineModel:
         self.due_cycle = None
         self.req_state = REQ_IDLE
         self.req = None  # dict(cycle, trigger, seq, t3, epoch)
-        self.timeout_at = None
         self.exch_pending = None
         self.exch_current = None
         self.last_decide = None
@@ -580,6 +581,17 @@ class EngineModel:
         self.cleared_at = cycle
         self.measurements = [meas for meas in self.measurements if meas.cycle <= cycle]
 
+    def configure(self, cycle, changes):
+        """Register values that reach the engine's configuration in `cycle`. Enabling starts the engine as a
+        restart does."""
+        self.advance(cycle - 1)
+        for key, value in changes.items():
+            if key == "enable" and value and not self.cfg.enable:
+                self.restart(cycle)
+            setattr(self.cfg, key, value)
+            if key == "dreq_timeout":
+                self.timeout_from = cycle
+
     def count(self, name):
         self.counts[name] = (self.counts[name] + 1) & 0xFFFF_FFFF
 
@@ -597,8 +609,9 @@ class EngineModel:
             events = []
             if self.timer_at is not None:
                 events.append((self.timer_at, 0))
-            if self.timeout_at is not None:
-                events.append((self.timeout_at, 1))
+            timeout = self._timeout_cycle()
+            if timeout is not None:
+                events.append((timeout, 1))
             if self.due:
                 request = self._request_cycle()
                 if request is not None:
@@ -614,7 +627,6 @@ class EngineModel:
                     self.due = True
                     self.due_cycle = at
             elif kind == 1:
-                self.timeout_at = None
                 self._lose(at)
             else:
                 self._make_request(at)
@@ -625,7 +637,13 @@ class EngineModel:
             self.log.append((at, "lost", self.req))
             self.req_state = REQ_IDLE
             self.req = None
-            self.timeout_at = None
+
+    def _timeout_cycle(self):
+        """The cycle in which the outstanding request reaches the timeout in force, None without one. A value
+        that reaches the engine at or below the request's age ends it in that cycle."""
+        if self.req_state == REQ_IDLE or not self.cfg.dreq_timeout:
+            return None
+        return max(self.req["cycle"] + self.cfg.dreq_timeout, self.timeout_from)
 
     def _request_cycle(self):
         """First cycle after the due time with the transmitter not busy, None while that is not known."""
@@ -640,8 +658,6 @@ class EngineModel:
         self.req = dict(cycle=at, trigger=self.last_seq.get(SYNC, 0), seq=None, t3=None, epoch=None)
         self.requests.append(at)
         self.tx_busy_until = None
-        if self.cfg.dreq_timeout:
-            self.timeout_at = at + self.cfg.dreq_timeout
 
     def tx_sent(self, seq, cycle):
         self.advance(cycle - 1)
@@ -662,7 +678,6 @@ class EngineModel:
                 self.log.append((cycle, "abandoned", self.req))
                 self.req_state = REQ_IDLE
                 self.req = None
-                self.timeout_at = None
 
     # Messages
     def decide_cycle(self, m):
@@ -758,7 +773,6 @@ class EngineModel:
         req = self.req
         self.req_state = REQ_IDLE
         self.req = None
-        self.timeout_at = None
         t4 = self._time(msg.body_sec, msg.body_ns, -msg.correction)
         sm = None if t4 is None else ts_sub(t4, req["t3"])
         if sm is None:

@@ -296,6 +296,44 @@ def test_engine_timeout_abandon_and_restart():
     assert engine.counts["SYNC"] == 4
 
 
+def test_engine_timeout_changed_under_request():
+    engine = EngineModel(EngineConfig(own_port=OWN, dreq_every=1, dreq_timeout=0))
+    sync = lambda seq: _desc(PtpMsg(SYNC, seq_id=seq, src_port=GM, log_interval=-28), Ts(0, 5, 0))  # noqa: E731
+
+    def lost():
+        return [entry[0] for entry in engine.log if entry[1] == "lost"]
+
+    # lowered to 20 in cycle 65 under a request of cycle 15: lost in 65, not at 35
+    engine.message(sync(1), 10, 0)
+    engine.tx_sent(0, 16)
+    engine.tx_done(0, Ts(0, 9, 0), 0, True, 40)
+    engine.configure(65, {"dreq_timeout": 20})
+    engine.advance(64)
+    assert lost() == []
+    engine.advance(65)
+    assert lost() == [65]
+
+    # raised to 40 in cycle 320 under a request of cycle 305 that the old value would end in 325: lost at age 40
+    engine.message(sync(2), 300, 0)
+    engine.advance(305)
+    assert engine.requests[-1] == 305
+    engine.tx_sent(1, 306)
+    engine.tx_done(1, Ts(0, 9, 0), 0, True, 310)
+    engine.configure(320, {"dreq_timeout": 40})
+    engine.advance(400)
+    assert lost() == [65, 345]
+
+    # set to 0 under a request: no timeout
+    engine.message(sync(3), 500, 0)
+    engine.advance(505)
+    assert engine.requests[-1] == 505
+    engine.tx_sent(2, 506)
+    engine.tx_done(2, Ts(0, 9, 0), 0, True, 510)
+    engine.configure(512, {"dreq_timeout": 0})
+    engine.advance(100_000)
+    assert lost() == [65, 345] and engine.counts["DREQ_LOST"] == 2
+
+
 def test_probe_structs_unpack():
     msg = PtpMsg(DELAY_RESP, seq_id=0xBEEF, domain=9, src_port=GM, flags=0x0200, correction=-(5 << 16),
                  log_interval=-7, body_sec=(1 << 47) + 3, body_ns=999_999_999, req_port=OWN, length=54)

@@ -489,10 +489,7 @@ class PtpBench:
                 elif kind == "restart":
                     self.engine.restart(cycle)
                 elif kind == "cfg":
-                    for key, value in payload.items():
-                        if key == "enable" and value and not self.engine.cfg.enable:
-                            self.engine.restart(cycle)
-                        setattr(self.engine.cfg, key, value)
+                    self.engine.configure(cycle, payload)
         self.engine.advance(limit)
         self.model_cycle = max(self.model_cycle, limit)
 

@@ -5,11 +5,13 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from ptp_env import ENG, ENG_COUNTER_BASE, OWN_CLOCK, OWN_PORT_NUMBER, TSTX, PtpBench, TxConfig
 
 from lh_model.ptp import ENGINE_COUNTERS, SYNC, EngineConfig, PtpMsg, Transport, frame_for, port_id
+from lh_model.regs import regs
 from lh_model.tod import Ts
 
 L_FAST = -18  # Sync every 2^-18 s (1,272 cycles), Delay_Req delays of 0 to 1,023 cycles
 GM_DEFAULTS = dict(log_interval=L_FAST, delay_ms=700 << 16, delay_sm=650 << 16, correction_max=3000 << 16)
 OTHER_GM = port_id(0x00AA_BBFF_FECC_DDEE, 2)
+R = regs()
 
 
 async def make_bench(dut, watchdog, engine=None, tx_cfg=None, offset_ns=12_345.5, **gm):
@@ -218,12 +220,25 @@ DELAY_RESP = ENG_COUNTER_BASE + 4 * ENGINE_COUNTERS.index("DELAY_RESP")
 LOWERED_AGE = 500  # age of the unanswered request when the timeout is lowered
 LOWERED_TIMEOUT = 300
 LOWERED_BOUND = 28  # cycles from the register write by which the status and counter reads have returned
+# For a DREQ_TIMEOUT write whose later handshake is in cycle h: the request is lost in h + 2, DREQ_LOST and
+# evt_dreq_lost move in h + 4, and the enabled interrupt bit raises o_irq two cycles later.
+LOWERED_LOST = 2
+LOWERED_COUNTED = 4
+LOWERED_IRQ = 6
+
+
+def _high(handle):
+    try:
+        return int(handle.value) == 1
+    except ValueError:
+        return False
 
 
 @cocotb.test()
 async def test_lowered_timeout_ends_outstanding_request(dut):
     """A Delay_Req left unanswered with the timeout off, then DREQ_TIMEOUT written below its age: the request ends
-    as lost at once rather than at the next due time, and the next Delay_Req completes normally."""
+    as lost in the cycle the new value arrives rather than at the next due time, and the next Delay_Req completes
+    normally."""
     bench = await make_bench(dut, 60_000, engine=dict(dreq_every=4), two_step=True)
     gm = bench.gm
     env = bench.env
@@ -236,6 +251,12 @@ async def test_lowered_timeout_ends_outstanding_request(dut):
     gm.resp_policy = policy
     gm.start_syncs(16, first_cycle=env.cycle() + 2)
 
+    # only the Delay_Req lost bit drives the interrupt pin
+    irq_high = []
+    env.cycle_hooks.append(lambda edge: irq_high.append(edge - 1) if _high(dut.irq) else None)
+    await bench.write("LH_GLOBAL_IRQ_STATUS", 0xFFFF)
+    await bench.write("LH_GLOBAL_IRQ_ENABLE", R.LH_IRQ_DREQ_LOST_MASK)
+
     # the second request goes out and is never answered
     while len(gm.dreqs) < 2:
         await RisingEdge(dut.clk)
@@ -245,22 +266,38 @@ async def test_lowered_timeout_ends_outstanding_request(dut):
     status = await bench.read(ENG["STATUS"])
     lost = await bench.read(DREQ_LOST)
     bench.expect(status & STATUS_REQ_OUTSTANDING, f"request of cycle {asked} not outstanding: STATUS {status:#x}")
+    bench.expect(not irq_high, f"o_irq high in cycles {irq_high[:4]} before the timeout was lowered")
 
     # the timeout lowered below the request's age
     await bench.configure_engine(restart=False, dreq_timeout=LOWERED_TIMEOUT)
     written = env.csr_writes[-1].cycle
-    status = await bench.read(ENG["STATUS"])
-    seen_lost = await bench.read(DREQ_LOST)
+    reads = []
+    for addr in (ENG["STATUS"], DREQ_LOST):
+        value = await bench.read(addr)
+        reads.append((env.csr_reads[-1].ar_cycle + 1, addr, value))
     read_at = env.cycle()
     requests = len(gm.dreqs)
-    # The engine's section does not give the cycle in which such a request ends, so we check a bound rather than
-    # a cycle: the request must have ended by the first reads after the write.
     bench.expect(read_at <= written + LOWERED_BOUND, f"test set-up: reads took until cycle {read_at}")
     bench.expect(requests == 2, "test set-up: the next request came before the reads")
-    bench.expect(not status & (STATUS_REQ_STATE | STATUS_REQ_OUTSTANDING),
-                 f"request of cycle {asked} still outstanding {read_at - written} cycles after DREQ_TIMEOUT was "
-                 f"lowered to {LOWERED_TIMEOUT} at age {written - asked}: STATUS {status:#x}")
-    bench.expect(seen_lost == lost + 1, f"DREQ_LOST {seen_lost} after the timeout was lowered, {lost} before")
+
+    # each read against the cycle in which the register block sampled it
+    for sampled, addr, value in reads:
+        if addr == DREQ_LOST:
+            want = lost + int(sampled >= written + LOWERED_COUNTED)
+            bench.expect(value == want, f"DREQ_LOST {value} sampled in cycle {sampled}, {lost} before the timeout "
+                                        f"was lowered in cycle {written}, expected {want}")
+        else:
+            bench.expect(sampled >= written + LOWERED_COUNTED, f"test set-up: STATUS sampled in cycle {sampled}, "
+                                                               f"before the loss is counted")
+            bench.expect(not value & (STATUS_REQ_STATE | STATUS_REQ_OUTSTANDING),
+                         f"request of cycle {asked} still outstanding in cycle {sampled}, {sampled - written} "
+                         f"cycles after DREQ_TIMEOUT was lowered to {LOWERED_TIMEOUT} at age {written - asked}: "
+                         f"STATUS {value:#x}")
+    rise = irq_high[0] if irq_high else None
+    bench.expect(rise == written + LOWERED_IRQ,
+                 f"o_irq rose in cycle {rise}, expected {written + LOWERED_IRQ} for the request lost in cycle "
+                 f"{written + LOWERED_LOST} (DREQ_TIMEOUT write handshake in cycle {written})")
+    await bench.write("LH_GLOBAL_IRQ_ENABLE", 0)
 
     # the next request completes normally within the new timeout
     responses = await bench.read(DELAY_RESP)
@@ -272,6 +309,11 @@ async def test_lowered_timeout_ends_outstanding_request(dut):
     bench.expect(await bench.read(DREQ_LOST) == lost + 1, "the next Delay_Req was lost")
     bench.expect(not status & STATUS_REQ_OUTSTANDING, f"the next request still outstanding: STATUS {status:#x}")
     gm.stop_syncs()
+    await bench.settle()
+    model_lost = [entry[0] for entry in bench.engine.log if entry[1] == "lost" and entry[2]["cycle"] == asked]
+    bench.expect(model_lost == [written + LOWERED_LOST],
+                 f"the engine model ends the request of cycle {asked} in cycles {model_lost}, expected "
+                 f"{written + LOWERED_LOST}")
     await bench.finish("dreq_timeout_lowered")
 
 
