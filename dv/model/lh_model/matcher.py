@@ -8,7 +8,7 @@ the specification fixes and can be compared with a record read from memory.
 from dataclasses import dataclass, field
 
 from . import records as r
-from .tod import Ts, ival_to_rival
+from .tod import IVAL_PER_SEC, SEC_MOD, Ts, ival_to_rival
 
 WINDOW = 4096
 SEQ_MOD = 1 << 32
@@ -23,6 +23,8 @@ SLOT_BITS = 12
 SLOT_MOD = 1 << SLOT_BITS
 AGE_OUT_LIMIT_NS = 2_097_151
 AGE_OUT_DEFAULT_NS = 100_000
+# A table entry keeps the low 8 bits of its stamp's seconds
+ENTRY_SEC_MOD = 256
 
 EMPTY = 0
 PENDING = 1
@@ -98,16 +100,30 @@ class ExpRecord:
             elif name in ("stamp_a", "stamp"):
                 got_ts = rec[name]
                 sec, ns, subns = want
-                if sec is not None and got_ts.sec != sec:
-                    diffs.append(f"{name} seconds {got_ts.sec} != {sec}")
+                if sec is not None and not _allowed(got_ts.sec, sec):
+                    diffs.append(f"{name} seconds {got_ts.sec} != {_show(sec)}")
                 if (got_ts.ns, got_ts.subns) != (ns, subns):
                     diffs.append(f"{name} {got_ts.ns}+{got_ts.subns:#06x} != {ns}+{subns:#06x}")
                 continue
             else:
                 got = rec[name]
-            if got != want:
-                diffs.append(f"{name} {got} != {want}")
+            if not _allowed(got, want):
+                diffs.append(f"{name} {got} != {_show(want)}")
         return diffs
+
+
+def _allowed(got, want):
+    """A field matches one value, or any of a frozenset of values where the bench knows the time only that well."""
+    return got in want if isinstance(want, frozenset) else got == want
+
+
+def _show(want):
+    return "{" + ", ".join(str(value) for value in sorted(want)) + "}" if isinstance(want, frozenset) else str(want)
+
+
+def _one_or_set(values):
+    values = frozenset(values)
+    return next(iter(values)) if len(values) == 1 else values
 
 
 def _all(*conditions):
@@ -194,10 +210,25 @@ def _mark_key(mark):
     return mark if isinstance(mark, tuple) else (mark, False)
 
 
-def marked(installed, mark):
-    """An entry installed before the slot of the mark (None while no mark is valid), or in that slot when the mark
-    is crowded, is taken as older than the last step or set. None when the install slot is known only to a range
-    whose slots disagree. A mark given as a bare count is not crowded."""
+def older_than_mark(installed, mark_slot, now, crowded):
+    """The mark rule on slots: the entry's age A = (now - installed) mod 4,096 against the mark's age
+    M = min(now - mark_slot, 4,096). The entry is older than the last step or set when A > M, or A = M with the
+    mark crowded."""
+    age = (now - installed) % SLOT_MOD
+    mark_age = min(now - mark_slot, SLOT_MOD)
+    return age > mark_age or (age == mark_age and crowded)
+
+
+# install slots times judging slots above which an open range is not worth walking
+MARK_RANGE_LIMIT = 1 << 16
+
+
+def marked(installed, mark, now=None):
+    """Whether a table entry is taken as older than the last step or set (mark None while no mark is valid). The
+    rule compares the entry's 12-bit age with the mark's age held to 4,096 slots, both at the elapsed count `now`
+    of the judging cycle (a count or a (low, high) range). Without a count, the install slot is compared with the
+    slot of the mark at full width, which is the same rule while both ages are below 4,096 slots. None when the
+    ranges allow both outcomes. A mark given as a bare count is not crowded."""
     if mark is None:
         return False
     if installed is None:
@@ -205,22 +236,48 @@ def marked(installed, mark):
     count, crowded = mark if isinstance(mark, tuple) else (mark, False)
     slot = elapsed_slot(count)
     low, high = installed
-    outcomes = set()
-    if low < slot:
-        outcomes.add(True)
-    if low <= slot <= high:
-        outcomes.add(crowded)
-    if high > slot:
-        outcomes.add(False)
-    return _decide(outcomes)
+    if now is None:
+        outcomes = set()
+        if low < slot:
+            outcomes.add(True)
+        if low <= slot <= high:
+            outcomes.add(crowded)
+        if high > slot:
+            outcomes.add(False)
+        return _decide(outcomes)
+    now_low, now_high = _slots(now)
+    # the judging cycle comes after the install and shows the mark, so slots below both are only range overlap
+    now_low = max(now_low, low, slot)
+    now_high = max(now_high, now_low)
+    if (high - low + 1) * (now_high - now_low + 1) > MARK_RANGE_LIMIT:
+        return None
+    return _decide(older_than_mark(installed_slot, slot, now_slot, crowded)
+                   for installed_slot in range(low, high + 1)
+                   for now_slot in range(now_low, now_high + 1) if now_slot >= installed_slot)
+
+
+def rebuilt_seconds(sec, bus_sec):
+    """Seconds that the matcher rebuilds from the low 8 bits of `sec` on the bus seconds: the latest value at or
+    before the bus seconds with those low bits. The second value is below zero when the stamp is ahead of a bus
+    that has not yet passed 255 s, where the 48-bit field wraps."""
+    raw = bus_sec - (bus_sec - sec) % ENTRY_SEC_MOD
+    return raw % SEC_MOD, raw
+
+
+def _seconds_set(bus_sec):
+    if bus_sec is None:
+        return None
+    return (bus_sec,) if isinstance(bus_sec, int) else tuple(sorted(bus_sec))
 
 
 class MatcherModel:
     """One feed's matcher. ``lookup``, ``visit`` and ``scrub`` return lists of ExpRecord.
 
     The operations take the bus epoch that an entry is rebuilt with (None: the entry's own), the elapsed count in
-    ns (a number, or a (low, high) range where the caller knows it only that well) and the mark in force (a count,
-    or None while no mark is valid). An entry installed without a count ages only by sequence.
+    ns (a number, or a (low, high) range where the caller knows it only that well), the mark in force (a count,
+    or None while no mark is valid) and the bus seconds that a table stamp's seconds are rebuilt on (a number or
+    a set, None to leave the rebuild to the stamp's own seconds). An entry installed without a count ages only by
+    sequence.
     """
 
     def __init__(self, feed, window=WINDOW, age_out_ns=AGE_OUT_DEFAULT_NS):
@@ -272,8 +329,9 @@ class MatcherModel:
 
     # operations
 
-    def lookup(self, msg, bus_epoch=None, now=None, mark=None):
-        """Look up one message. `now` is the elapsed count when the lookup resolves, kept if it installs."""
+    def lookup(self, msg, bus_epoch=None, now=None, mark=None, bus_sec=None):
+        """Look up one message. `now` is the elapsed count when the lookup resolves, kept if it installs and used to
+        judge the stamp of the entry it meets."""
         self.counts["lookups"] += 1
         seq = msg.seq % SEQ_MOD
         slot = seq % self.window
@@ -298,7 +356,7 @@ class MatcherModel:
                     self.entry[slot] = seq
                     self.installed[slot] = None
                     self.pending -= 1
-                    out.append(self._pair(entry, msg, bus_epoch, mark, installed))
+                    out.append(self._pair(entry, msg, bus_epoch, mark, installed, now, bus_sec))
                 else:
                     self.counts["dup"] += 1
                     out.append(self._solo(msg, r.REASON_DUPLICATE, incoming=True, bus_epoch=bus_epoch))
@@ -306,7 +364,7 @@ class MatcherModel:
                 self.counts["aged_seq"] += 1
                 self.pending -= 1
                 rec = self._solo(entry, r.REASON_AGED_SEQ, incoming=False, bus_epoch=bus_epoch, mark=mark,
-                                 installed=installed)
+                                 installed=installed, now=now, bus_sec=bus_sec)
                 # an entry already out of the window before this lookup may have met the scrubber first
                 if before[1] and serial_diff(before[0], entry.seq) >= self.window:
                     rec.reasons = (r.REASON_AGED_SEQ, r.REASON_AGED)
@@ -341,19 +399,19 @@ class MatcherModel:
         aged = aged_range(installed, now, self.threshold if threshold is None else threshold)
         return possible if aged is None else aged
 
-    def scrub(self, slot, now=None, bus_epoch=None, mark=None, threshold=None):
+    def scrub(self, slot, now=None, bus_epoch=None, mark=None, threshold=None, bus_sec=None):
         """One scrubber visit to `slot` at the elapsed count `now`."""
         if not self.retireable(slot, now, threshold):
             return []
-        return [self.retire(slot, bus_epoch, mark)]
+        return [self.retire(slot, bus_epoch, mark, now, bus_sec)]
 
-    def visit(self, now=None, bus_epoch=None, mark=None, threshold=None):
+    def visit(self, now=None, bus_epoch=None, mark=None, threshold=None, bus_sec=None):
         """One scrubber visit at the pointer, which then moves on by one."""
         slot = self.pointer
         self.pointer = (slot + 1) % self.window
-        return self.scrub(slot, now, bus_epoch, mark, threshold)
+        return self.scrub(slot, now, bus_epoch, mark, threshold, bus_sec)
 
-    def retire(self, slot, bus_epoch=None, mark=None):
+    def retire(self, slot, bus_epoch=None, mark=None, now=None, bus_sec=None):
         entry = self.entry[slot]
         installed = self.installed[slot]
         self.counts["aged"] += 1
@@ -361,46 +419,63 @@ class MatcherModel:
         self.entry[slot] = None
         self.installed[slot] = None
         self.pending -= 1
-        return self._solo(entry, r.REASON_AGED, incoming=False, bus_epoch=bus_epoch, mark=mark, installed=installed)
+        return self._solo(entry, r.REASON_AGED, incoming=False, bus_epoch=bus_epoch, mark=mark, installed=installed,
+                          now=now, bus_sec=bus_sec)
 
     def pending_entries(self):
         return [(slot, self.entry[slot]) for slot in range(self.window) if self.state[slot] == PENDING]
 
-    def retire_all(self, older_than_ns=None, bus_epoch=None, mark=None):
+    def retire_all(self, older_than_ns=None, bus_epoch=None, mark=None, now=None, bus_sec=None):
         """Retire every pending entry (stamped before a time, if given) as the scrubber would, in slot order."""
         out = []
         for slot, entry in self.pending_entries():
             if older_than_ns is None or self.out_of_window(entry.seq) or (
                 entry.stamp is not None and entry.ns_total() < older_than_ns
             ):
-                out.append(self.retire(slot, bus_epoch, mark))
+                out.append(self.retire(slot, bus_epoch, mark, now, bus_sec))
         return out
 
     # records
 
     @staticmethod
-    def _ts_fields(msg, exact):
+    def _stamp(msg, incoming, exact, bus_sec):
+        """The stamp a record carries for `msg` as (seconds, ns, subns), and the set of its values in 2^-16 ns for
+        the skew. A table stamp's seconds are rebuilt on the bus seconds, and where those are known only to a set,
+        the seconds are the frozenset of their rebuilds. Without bus seconds a table stamp keeps its own seconds when
+        it is exact and leaves them open otherwise (None)."""
         if msg.stamp is None:
-            return None
-        return (msg.stamp.sec if exact else None, msg.stamp.ns, msg.stamp.subns)
+            return None, None
+        stamp = msg.stamp
+        rest = (stamp.ns << 16) + stamp.subns
+        if incoming:
+            return (stamp.sec, stamp.ns, stamp.subns), {stamp.units()}
+        if bus_sec is None:
+            return (stamp.sec if exact else None, stamp.ns, stamp.subns), ({stamp.units()} if exact else None)
+        fields, units = set(), set()
+        for seconds in _seconds_set(bus_sec):
+            field, raw = rebuilt_seconds(stamp.sec, seconds)
+            fields.add(field)
+            # below zero the 48-bit seconds wrap, and which stamp is the later is open
+            units.update({field * IVAL_PER_SEC + rest, raw * IVAL_PER_SEC + rest})
+        return (_one_or_set(fields), stamp.ns, stamp.subns), units
 
     @staticmethod
-    def _exact(msg, incoming, bus_epoch, installed=None, mark=None):
+    def _exact(msg, incoming, bus_epoch, installed=None, mark=None, now=None):
         """An incoming message keeps its own stamp. A table stamp is exact when the entry's epoch is the bus
-        epoch and the entry was installed after the slot of the mark, or in it when the mark is not crowded."""
+        epoch and the mark rule does not take the entry as older than the last step or set."""
         if incoming or bus_epoch is None:
             return True
         if msg.epoch is None:
             return None
         if msg.epoch != bus_epoch:
             return False
-        older = marked(installed, mark)
+        older = marked(installed, mark, now)
         return None if older is None else not older
 
-    def _pair(self, entry, msg, bus_epoch, mark=None, installed=None):
+    def _pair(self, entry, msg, bus_epoch, mark=None, installed=None, now=None, bus_sec=None):
         a, b = (entry, msg) if entry.line == LINE_A else (msg, entry)
-        a_exact = self._exact(a, a is msg, bus_epoch, installed, mark)
-        b_exact = self._exact(b, b is msg, bus_epoch, installed, mark)
+        a_exact = self._exact(a, a is msg, bus_epoch, installed, mark, now)
+        b_exact = self._exact(b, b is msg, bus_epoch, installed, mark, now)
         same_epoch = None if None in (a.epoch, b.epoch) else a.epoch == b.epoch
         stamp_valid = a_exact
         skew_valid = _all(a_exact, b_exact, same_epoch, a.flags == 0 and b.flags == 0)
@@ -417,14 +492,16 @@ class MatcherModel:
         flags |= (b.flags & 7) << r.RF_FLAGS_B
         if stamp_valid is False:
             self.counts["stamp_invalid"] += 1
+        stamp_a, a_units = self._stamp(a, a is msg, a_exact, bus_sec)
+        _, b_units = self._stamp(b, b is msg, b_exact, bus_sec)
         skew = None
-        if a.stamp is not None and b.stamp is not None and a_exact and b_exact:
-            skew = ival_to_rival(b.stamp - a.stamp)
+        if a_units is not None and b_units is not None:
+            skew = _one_or_set(ival_to_rival(b_value - a_value) for a_value in a_units for b_value in b_units)
         fields = {
             "epoch": a.epoch,
             "flags": flags,
             "seq": a.seq % SEQ_MOD,
-            "stamp_a": self._ts_fields(a, a_exact),
+            "stamp_a": stamp_a,
             "skew": skew,
             "lat_a": a.latency,
             "lat_b": b.latency,
@@ -438,8 +515,8 @@ class MatcherModel:
         return ExpRecord(r.REC_PAIR, self.feed, a.seq % SEQ_MOD, fields, (), (a, b), lat_sample + skew_sample,
                          free_flags=free, installed=installed)
 
-    def _solo(self, msg, reason, incoming, bus_epoch, mark=None, installed=None):
-        exact = self._exact(msg, incoming, bus_epoch, installed, mark)
+    def _solo(self, msg, reason, incoming, bus_epoch, mark=None, installed=None, now=None, bus_sec=None):
+        exact = self._exact(msg, incoming, bus_epoch, installed, mark, now)
         line_b = msg.line == LINE_B
         flags = int(bool(exact)) << r.RF_STAMP_VALID
         flags |= int(msg.lat_valid) << (r.RF_LAT_B_VALID if line_b else r.RF_LAT_A_VALID)
@@ -452,7 +529,7 @@ class MatcherModel:
             "epoch": msg.epoch,
             "flags": flags,
             "seq": msg.seq % SEQ_MOD,
-            "stamp": self._ts_fields(msg, exact),
+            "stamp": self._stamp(msg, incoming, exact, bus_sec)[0],
             "latency": msg.latency,
             "reserved_w5": 0,
             "reserved_w7": 0,
@@ -528,15 +605,18 @@ class ScrubFollower:
 
     The callbacks describe operations started in cycles first to last. `elapsed(first, last)` gives the lowest and
     highest elapsed count (ns) that they work with, `thresholds(first, last)` the lowest and highest age-out
-    threshold (slots) of visits, and `views(first, last)` the set of (bus epoch, mark) pairs that their records
-    may be made with, the mark being None while none is valid. Lookups need `lookup_cycle` on each message.
+    threshold (slots) of visits, `views(first, last)` the set of (bus epoch, mark) pairs that their records
+    may be made with, the mark being None while none is valid, and `seconds(first, last)` the set of bus seconds
+    that their table stamps may be rebuilt on (None leaves the rebuild to each stamp's own seconds). Lookups need
+    `lookup_cycle` on each message.
     """
 
-    def __init__(self, model, elapsed, thresholds, views, limit=40):
+    def __init__(self, model, elapsed, thresholds, views, limit=40, seconds=None):
         self.model = model
         self.elapsed = elapsed
         self.thresholds = thresholds
         self.views = views
+        self.seconds = seconds or (lambda first, last: None)
         self.limit = limit
         self.expected = []
         self.errors = []
@@ -577,7 +657,7 @@ class ScrubFollower:
                        f"every operation the model placed")
         return self.expected
 
-    def _either(self, rec, msg, views, entry=None):
+    def _either(self, rec, msg, views, entry=None, now=None, bus_sec=None):
         """The bus epoch and the mark may change while the record is made: the record may be made with any of
         `views`."""
         model = self.model
@@ -586,14 +666,14 @@ class ScrubFollower:
         for epoch, mark in views[1:]:
             if rec.rtype == r.REC_PAIR:
                 stored = next(m for m in rec.messages if m is not msg)
-                options.append(model._pair(stored, msg, epoch, mark, rec.installed))
+                options.append(model._pair(stored, msg, epoch, mark, rec.installed, now, bus_sec))
             elif entry is not None:
                 options.append(model._solo(entry, rec.reasons[0], incoming=False, bus_epoch=epoch, mark=mark,
-                                           installed=rec.installed))
+                                           installed=rec.installed, now=now, bus_sec=bus_sec))
             else:
                 incoming = rec.messages[0] is msg
                 options.append(model._solo(rec.messages[0], rec.reasons[0], incoming=incoming, bus_epoch=epoch,
-                                           mark=mark, installed=rec.installed))
+                                           mark=mark, installed=rec.installed, now=now, bus_sec=bus_sec))
         model.counts = counts
         return EitherRecord(options)
 
@@ -602,9 +682,11 @@ class ScrubFollower:
         cycle = msg.lookup_cycle
         views = self._views(cycle, cycle)
         epoch, mark = views[0]
-        recs = model.lookup(msg, bus_epoch=epoch, now=self.elapsed(cycle, cycle), mark=mark)
+        now = self.elapsed(cycle, cycle)
+        bus_sec = self.seconds(cycle, cycle)
+        recs = model.lookup(msg, bus_epoch=epoch, now=now, mark=mark, bus_sec=bus_sec)
         if len(views) > 1:
-            recs = [self._either(rec, msg, views) for rec in recs]
+            recs = [self._either(rec, msg, views, now=now, bus_sec=bus_sec) for rec in recs]
         slot = msg.seq % model.window
         if model.state[slot] == PENDING and model.entry[slot] is msg:
             self.installed_op[slot] = self.ops
@@ -668,11 +750,12 @@ class ScrubFollower:
                            f"cycles free of lookups (cycles {first} to {last})")
                 self.budget = 0
             views = self._views(first, last)
+            bus_sec = self.seconds(first, last)
             entry = model.entry[slot]
             model.pointer = (slot + 1) % model.window
-            exp = model.retire(slot, bus_epoch=views[0][0], mark=views[0][1])
+            exp = model.retire(slot, bus_epoch=views[0][0], mark=views[0][1], now=now, bus_sec=bus_sec)
             if len(views) > 1:
-                exp = self._either(exp, None, views, entry)
+                exp = self._either(exp, None, views, entry, now, bus_sec)
             self.visits += steps
             self.retired.append((slot, rec["seq"]))
             self.expected.append(exp)

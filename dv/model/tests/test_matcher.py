@@ -319,6 +319,72 @@ def test_sixteen_sets_bring_the_epoch_back_but_the_mark_does_not():
     assert solo.fields["flags"] & 1 and solo.fields["stamp"][0] == 5
 
 
+def test_table_stamp_seconds_are_rebuilt_on_the_bus_seconds():
+    # an A-first pair across a set from second 5 to second 1,000: A's seconds rebuilt to 773, whose low 8 bits are 5
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=2, sec=5, ns=1000), now=5000)
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=3, sec=1000, ns=1400), bus_epoch=3, now=9000, mark=8000, bus_sec=1000)
+    assert flags_of(rec) == 0
+    assert rec.fields["stamp_a"] == (773, 1000, 0x10)
+    assert rec.fields["skew"] == 0x7FFF_FFFF and rec.sample[2] is False
+    # a B-first pair: A keeps its own stamp, and B's rebuilt stamp gives the skew
+    m.lookup(msg(10, LINE_B, epoch=2, sec=5, ns=1400), now=5000)
+    (rec,) = m.lookup(msg(10, LINE_A, epoch=3, sec=3, ns=1000), bus_epoch=3, now=9000, mark=8000, bus_sec=3)
+    assert rec.fields["stamp_a"] == (3, 1000, 0x10)
+    # B rebuilt to 5 - 256 wraps the 48-bit seconds, so the sign of the saturated skew is open
+    assert rec.fields["skew"] == frozenset({-(1 << 31), (1 << 31) - 1})
+    # an exact entry still takes the rebuild, which is its own seconds unless it is ahead of the bus
+    m.lookup(msg(11, LINE_A, epoch=3, sec=7, ns=999_999_000), now=9100)
+    (rec,) = m.lookup(msg(11, LINE_B, epoch=3, sec=8, ns=500), bus_epoch=3, now=9200, mark=8000, bus_sec=8)
+    assert flags_of(rec) == 0b11 and rec.fields["stamp_a"] == (7, 999_999_000, 0x10)
+    assert rec.fields["skew"] == (1500 << 16) >> 8
+    # a retired entry is rebuilt on the bus seconds too, here to 556 on either of two bus seconds
+    m.lookup(msg(12, LINE_A, epoch=2, sec=300, ns=1000), now=5000)
+    (solo,) = m.retire_all(bus_epoch=3, mark=8000, bus_sec={556, 557})
+    assert solo.fields["stamp"] == (556, 1000, 0x10) and not solo.fields["flags"] & 1
+
+
+def test_rebuilt_seconds_set_is_compared_as_a_set():
+    m = MatcherModel(0)
+    m.lookup(msg(14, LINE_A, epoch=2, sec=44, ns=1000), now=5000)
+    (solo,) = m.retire_all(bus_epoch=3, mark=8000, bus_sec={299, 300})
+    assert solo.fields["stamp"] == (frozenset({44, 300}), 1000, 0x10)
+    hdr = dict(source=0, reason=r.REASON_AGED, epoch=2, flags=solo.fields["flags"])
+    good = r.Record(r.REC_SOLO, 0, dict(hdr=hdr, seq=14, stamp=Ts(300, 1000, 0x10), latency=100, reserved_w5=0,
+                                        reserved_w7=0))
+    assert solo.compare(good) == []
+    good.fields["stamp"] = Ts(45, 1000, 0x10)
+    assert solo.compare(good) == ["stamp seconds 45 != {44, 300}"]
+
+
+def test_mark_rule_compares_the_12_bit_age_with_the_held_mark_age():
+    # installed in slot 100, the step in slot 200, judged in slot 4,246: the entry's age reads 50 slots and the
+    # mark's 4,046, so the entry counts as younger than the step, though it was installed before it
+    judged = 4246 * 1024
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=3), now=100 * 1024)
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=3), bus_epoch=3, now=judged, mark=200 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0b11
+    # at full width, as without a count, it is older than the step
+    m.lookup(msg(10, LINE_A, epoch=3), now=100 * 1024)
+    (rec,) = m.lookup(msg(10, LINE_B, epoch=3), bus_epoch=3, mark=200 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0
+    # within 4,096 slots both give the same
+    m.lookup(msg(11, LINE_A, epoch=3), now=100 * 1024)
+    (rec,) = m.lookup(msg(11, LINE_B, epoch=3), bus_epoch=3, now=4000 * 1024, mark=200 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0
+    # the mark's age is held to 4,096 slots: a step 5,000 slots back and an entry 4,100 slots old (age 4)
+    m.lookup(msg(12, LINE_A, epoch=3), now=1000 * 1024)
+    (rec,) = m.lookup(msg(12, LINE_B, epoch=3), bus_epoch=3, now=5100 * 1024, mark=100 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0b11
+    # equal ages: the crowded mark decides
+    for seq, crowded in ((13, False), (14, True)):
+        m.lookup(msg(seq, LINE_A, epoch=3), now=(200 * 1024, 200 * 1024 + 1023))
+        (rec,) = m.lookup(msg(seq, LINE_B, epoch=3), bus_epoch=3, now=300 * 1024, mark=(200 * 1024 + 5, crowded),
+                          bus_sec=5)
+        assert flags_of(rec) == (0 if crowded else 0b11)
+
+
 # Line A is looked up every third cycle and line B trails by 31 cycles; the other cycles are free for the
 # scrubber. The elapsed count enters a new slot in cycle 45, which ages every entry installed before it at an
 # age-out below one slot, and the bus steps in cycle 60, which marks every entry installed in that slot.

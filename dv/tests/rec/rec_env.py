@@ -5,6 +5,7 @@ adds the AXI memory model, a software ring driver that reads records through the
 histogram models fed from the stamp model, and the end-of-test checks.
 """
 
+import bisect
 import itertools
 import os
 import sys
@@ -84,6 +85,8 @@ class RecBench:
         self.bus_log = {}  # cycle -> (bus time in whole ns, epoch), every 16 cycles
         self.count_log = {}  # cycle -> elapsed count of the time model, every 16 cycles
         self.mark_log = [(0, None)]  # (first cycle, mark or None) of the time model's elapsed mark
+        self.sec_edges = []  # cycles in which the bus seconds changed, with the seconds from then on
+        self.sec_values = []
         self.bus_history = BusHistory()
         self.bvalid_rises = []
         self.csr_bvalid_prev = 0
@@ -356,7 +359,8 @@ class RecBench:
                 if entry.stamp is not None and now_ns - entry.ns_total() > age + sweep_ns:
                     order.popleft()
                     out.append(model.retire(slot, bus_epoch=self._bus(msg.accept_cycle)[1],
-                                            mark=self.mark_at(msg.accept_cycle)))
+                                            mark=self.mark_at(msg.accept_cycle),
+                                            bus_sec=self.bus_seconds(entry.lookup_cycle, msg.lookup_cycle)))
                     continue
                 break
             slot = msg.seq % 4096
@@ -365,20 +369,26 @@ class RecBench:
                 if age - 50 <= entry_age <= age + sweep_ns:
                     ambiguous += 1
             recs = model.lookup(msg, bus_epoch=self._bus(msg.lookup_cycle)[1],
-                                now=self.elapsed_span(msg.lookup_cycle + 1), mark=self.mark_at(msg.lookup_cycle + 2))
+                                now=self.elapsed_span(msg.lookup_cycle + 1), mark=self.mark_at(msg.lookup_cycle + 2),
+                                bus_sec=self.bus_seconds(msg.lookup_cycle, msg.lookup_cycle))
             out.extend(recs)
             if model.state[slot] == 1 and model.entry[slot] is msg:
                 order.append((slot, msg))
         for cmd in cmd_at.get(len(msgs), []):
             model.flush(resync=cmd.kind == "resync")
         if final_retire:
-            out.extend(model.retire_all(bus_epoch=self._bus(self.cycle() - 32)[1], mark=self.mark_at(self.cycle() - 32)))
+            since = max((m.lookup_cycle for m in msgs), default=self.cycle())
+            out.extend(model.retire_all(bus_epoch=self._bus(self.cycle() - 32)[1], mark=self.mark_at(self.cycle() - 32),
+                                        bus_sec=self.bus_seconds(since, self.cycle())))
         return out, model, ambiguous
 
     def _note_time(self, edge):
         if not self.env.rst_low(edge):
             time, epoch = self.env.tod.bus(edge)
             self.bus_history.add(edge, time, epoch)
+            if not self.sec_values or self.sec_values[-1] != time.sec:
+                self.sec_edges.append(edge)
+                self.sec_values.append(time.sec)
             if edge % 16 == 0:
                 self.bus_log[edge] = (time.sec * 1_000_000_000 + time.ns, epoch)
             # the counter's elapsed count and mark of the cycle before, as the matcher's registered copy
@@ -420,6 +430,14 @@ class RecBench:
             counts.append(self.count_log.get(base, 0))
             counts.append(counts[-1] + 4 * (end - base))
         return counts[0], counts[3]
+
+    def bus_seconds(self, first, last, margin=6):
+        """Every bus seconds value that the table stamps of operations started in cycles first to last may be
+        rebuilt on (the bus two cycles later), with `margin` cycles either side for the router model."""
+        low = bisect.bisect_right(self.sec_edges, first + 1 - margin)
+        high = bisect.bisect_right(self.sec_edges, last + 3 + margin)
+        values = set(self.sec_values[max(0, low - 1):max(high, low, 1)])
+        return values or {0}
 
     def mark_at(self, cycle):
         """The mark in force in `cycle` (None while no mark is valid)."""

@@ -45,7 +45,8 @@ STATUS_NAMES = ("LH_DMA_STATUS", "LH_DMA_RING_HEAD", "LH_TOD_STATUS", "LH_GLOBAL
 
 class LooseRecord(ExpRecord):
     """An expected record whose entry's rebuild epoch is not known to the cycle: the stamp-valid and skew-valid
-    flags and the stamp's seconds may take either value, every other field must match."""
+    flags may take either value, every other field must match. The rebuilt seconds and the skew do not depend on
+    the flags, since the model rebuilds them on the bus seconds."""
 
     def compare(self, rec):
         diffs = super().compare(rec)
@@ -57,12 +58,6 @@ class LooseRecord(ExpRecord):
             got = rec["hdr"]["flags"]
             loose_bits = (1 << r.RF_STAMP_VALID) | (1 << r.RF_SKEW_VALID)
             self.fields["flags"] = (want & ~loose_bits) | (got & loose_bits)
-            for name in ("stamp_a", "stamp"):
-                if self.fields.get(name) is not None:
-                    _, ns, subns = self.fields[name]
-                    self.fields[name] = (None, ns, subns)
-            if "skew" in self.fields:
-                self.fields["skew"] = None
             return super().compare(rec)
         finally:
             self.fields = saved
@@ -332,17 +327,18 @@ class FlushAwareModel(MatcherModel):
     """The matcher model, noting at each flush the pending entries that the scrubber may already have retired
     (out of the window, or past the age-out), whose one-sided records are then optional."""
 
-    def __init__(self, feed, optional, age_ns, now_ns):
+    def __init__(self, feed, optional, age_ns, now_ns, seconds):
         super().__init__(feed)
         self.optional = optional
         self.age_ns = age_ns
         self.now_ns = now_ns
+        self.seconds = seconds  # bus seconds that an entry retired before the flush may be rebuilt on
 
     def flush(self, resync=False):
         for _, entry in self.pending_entries():
             old = entry.stamp is not None and self.now_ns() - entry.ns_total() > self.age_ns - 50
             if self.out_of_window(entry.seq) or old:
-                rec = self._solo(entry, r.REASON_AGED, incoming=False, bus_epoch=None)
+                rec = self._solo(entry, r.REASON_AGED, incoming=False, bus_epoch=None, bus_sec=self.seconds(entry))
                 rec.__class__ = LooseRecord
                 self.optional.append(rec)
         super().flush(resync)
@@ -354,8 +350,9 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
     optional = []
     age = bench.age_out_ns[feed]
     sweep_ns = 2 * SCRUB_SWEEP * NS_PER_CYCLE
-    now = {"ns": 0}
-    model = FlushAwareModel(feed, optional, age, lambda: now["ns"])
+    now = {"ns": 0, "cycle": 0}
+    model = FlushAwareModel(feed, optional, age, lambda: now["ns"],
+                            lambda entry: bench.bus_seconds(entry.lookup_cycle, now["cycle"]))
     out = []
     ambiguous = 0
     cmd_at = {}
@@ -364,6 +361,7 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
     order = deque()
     for index, msg in enumerate(msgs):
         now["ns"] = bench._bus_ns(msg.lookup_cycle)
+        now["cycle"] = msg.lookup_cycle
         for cmd in cmd_at.get(index, []):
             model.flush(resync=cmd.kind == "resync")
             order.clear()
@@ -375,7 +373,8 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
                 continue
             if entry.stamp is not None and now_ns - entry.ns_total() > age + sweep_ns:
                 order.popleft()
-                out.append(model.retire(slot, bus_epoch=bench._bus(msg.accept_cycle)[1]))
+                out.append(model.retire(slot, bus_epoch=bench._bus(msg.accept_cycle)[1],
+                                        bus_sec=bench.bus_seconds(entry.lookup_cycle, msg.lookup_cycle)))
                 continue
             break
         slot = msg.seq % 4096
@@ -383,13 +382,16 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
             entry_age = now_ns - model.entry[slot].ns_total()
             if age - 50 <= entry_age <= age + sweep_ns:
                 ambiguous += 1
-        out.extend(model.lookup(msg, bus_epoch=bench._bus(msg.lookup_cycle)[1]))
+        out.extend(model.lookup(msg, bus_epoch=bench._bus(msg.lookup_cycle)[1],
+                                bus_sec=bench.bus_seconds(msg.lookup_cycle, msg.lookup_cycle)))
         if model.state[slot] == 1 and model.entry[slot] is msg:
             order.append((slot, msg))
     for cmd in cmd_at.get(len(msgs), []):
         model.flush(resync=cmd.kind == "resync")
     if final_retire:
-        out.extend(model.retire_all(bus_epoch=bench._bus(bench.cycle() - 32)[1]))
+        since = max((m.lookup_cycle for m in msgs), default=bench.cycle())
+        out.extend(model.retire_all(bus_epoch=bench._bus(bench.cycle() - 32)[1],
+                                    bus_sec=bench.bus_seconds(since, bench.cycle())))
     return out, optional, model, ambiguous
 
 

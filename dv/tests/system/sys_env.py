@@ -389,7 +389,8 @@ class StepRecBench(RecBench):
         if any(c.feed == feed for c in self.commands):
             raise TestbenchError("the step bench does not place matcher commands")
         follower = ScrubFollower(MatcherModel(feed, age_out_ns=self.age_out_ns[feed]), self.elapsed_span,
-                                 lambda first, last: self.thresholds(feed, first, last), self.views)
+                                 lambda first, last: self.thresholds(feed, first, last), self.views,
+                                 seconds=self.bus_seconds)
         expected = follower.run(msgs, self.delivered(feed), self.cycle())
         self.followers.append(follower)
         for text in follower.errors:
