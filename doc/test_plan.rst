@@ -69,6 +69,10 @@ Cases
      - ``ptp:test_parse`` at the top, ``ptp_parse:test_lh_ptp_parse`` in the parser's testbench
    * - the PTP engine's exchanges and discards, restart, and a block reset in mid-exchange
      - ``ptp:test_engine``
+   * - ``DREQ_TIMEOUT`` lowered below the age of an outstanding Delay_Req: the cycle in which the request is lost
+       (by the Delay_Req lost interrupt on ``o_irq``), ``DREQ_LOST`` and ``STATUS`` against the cycles the register
+       block samples them, and the next request answered
+     - ``ptp:test_engine.test_lowered_timeout_ends_outstanding_request``
    * - the engine's message rules and its t1, ms, coarse and sm arithmetic on random traffic against models written
        from its section, restarts and enable low at random cycles, range errors, and its event pulses checked
        against the counters in every cycle
@@ -140,6 +144,9 @@ Cases
      - ``match:test_lh_ab_match.test_pairs_across_step``, ``match:test_lh_ab_match.test_sixteen_sets``,
        ``match:test_lh_ab_match.test_sixteen_sets_in_sixteen_slots``,
        ``match:test_lh_ab_match.test_one_set_keeps_slot_exact``, ``match:test_lh_ab_match.test_two_changes_in_one_slot``
+   * - the seconds of a pending entry rebuilt on the bus after a set to 300.5 s, which differ from the stamp's own
+       (256 against 0), and the skew saturated against them
+     - ``rec:test_match.test_far_set_rebuilds_pending_seconds``
    * - the elapsed count through addend changes, steps, sets, slews and resets, and its mark
      - ``tod:test_lh_tod.test_elapsed_from_reset``, ``tod:test_lh_tod.test_elapsed_follows_addend``,
        ``tod:test_lh_tod.test_elapsed_step_free``, ``tod:test_lh_tod.test_elapsed_reset``,
@@ -178,9 +185,10 @@ then the trailing lines catch up, so every message has a partner. Each case chec
 * every partnered message is reported by a pair record, and there is no one-sided record and no scrubber
   retirement,
 * no record is dropped and no loss record is written,
-* a pair across a step that was made by B's lookup has ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` clear, and one made
-  by A's lookup has A's own stamp, full seconds included, with ``RF_STAMP_VALID`` set and ``RF_SKEW_VALID`` clear.
-  Pairs of both kinds must occur at every step,
+* a pair across a step that was made by B's lookup has ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` clear, with A's
+  seconds rebuilt on the bus and the skew taken against them, and one made by A's lookup has A's own stamp, full
+  seconds included, with ``RF_STAMP_VALID`` set and ``RF_SKEW_VALID`` clear. Pairs of both kinds must occur at
+  every step,
 * the skew histograms hold exactly the pair records with a valid skew,
 * a full scrubber round fitted after the lag and the age-out, counted as the cycles without a lookup less the
   paused cycles that ``CNT_SCRUB_PAUSE`` reports,

@@ -216,3 +216,38 @@ async def test_set_while_pending(dut):
             bench.problem(f"test set-up: feed {feed} model gives {len(pairs)} pairs, {len(invalid)} of "
                           f"{len(expected)} records with the stamp invalid")
     bench.finish()
+
+
+@cocotb.test()
+async def test_far_set_rebuilds_pending_seconds(dut):
+    """A set to 300.5 s while line A's copies are pending from second 0: each pair record carries A's seconds
+    rebuilt on the bus, 256 (the latest second at or before 300 whose low 8 bits are A's 0), not A's own 0, and
+    a skew saturated positive, since B's seconds are the later by more than one."""
+    bench = RecBench(dut, SEED + 6)
+    await bench.start(400_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    for feed in range(2):
+        await bench.write(bench.match_reg(feed, "CTRL"), 0)
+    for feed in range(2):
+        for chunk in frames_of(0x5000 + feed, 2):
+            bench.send(feed, LINE_A, chunk, lanes=LANES)
+    await bench.wait_traffic()
+    await bench.wait_cycles(40)
+    await bench.set_time(300, 500_000_000)
+    await bench.wait_cycles(40)
+    for feed in range(2):
+        for chunk in frames_of(0x5000 + feed, 2):
+            bench.send(feed, LINE_B, chunk, lanes=LANES)
+    await bench.wait_traffic()
+    for feed in range(2):
+        await bench.write(bench.match_reg(feed, "CTRL"), 0x100)
+    out, _ = await conclude(bench, age_check=False)
+    for feed in range(2):
+        expected = out[feed][0]
+        pairs = [e for e in expected if e.rtype == 1]
+        rebuilt = [e for e in pairs if e.fields["stamp_a"][0] == 256 and e.fields["skew"] == 0x7FFF_FFFF]
+        if len(pairs) != 64 or len(rebuilt) != len(pairs) or len(expected) != len(pairs):
+            bench.problem(f"test set-up: feed {feed} model gives {len(pairs)} pairs, {len(rebuilt)} with A's "
+                          f"seconds rebuilt to 256, {len(expected)} records")
+    bench.finish()
