@@ -512,6 +512,9 @@ class MatcherModel:
         elif b.winner:
             lat_sample = (b.lat_valid, b.latency if b.lat_valid else 0)
         skew_sample = (skew_valid, skew if skew_valid else 0)
+        if skew_valid and isinstance(skew, frozenset):
+            # the bench knows the rebuild only to a set, so the record's own skew decides the sample
+            skew_sample = (None, 0)
         return ExpRecord(r.REC_PAIR, self.feed, a.seq % SEQ_MOD, fields, (), (a, b), lat_sample + skew_sample,
                          free_flags=free, installed=installed)
 
