@@ -609,8 +609,9 @@ class ScrubFollower:
     The callbacks describe operations started in cycles first to last. `elapsed(first, last)` gives the lowest and
     highest elapsed count (ns) that they work with, `thresholds(first, last)` the lowest and highest age-out
     threshold (slots) of visits, `views(first, last)` the set of (bus epoch, mark) pairs that their records
-    may be made with, the mark being None while none is valid, and `seconds(first, last)` the set of bus seconds
-    that their table stamps may be rebuilt on (None leaves the rebuild to each stamp's own seconds). Lookups need
+    may be made with, the mark being None while none is valid, and `seconds(first, last, msg)` the set of bus
+    seconds that their table stamps may be rebuilt on (None leaves the rebuild to each stamp's own seconds), where
+    `msg` is the message looked up or retired, whose acceptance bounds the cycles from below. Lookups need
     `lookup_cycle` on each message.
     """
 
@@ -619,7 +620,7 @@ class ScrubFollower:
         self.elapsed = elapsed
         self.thresholds = thresholds
         self.views = views
-        self.seconds = seconds or (lambda first, last: None)
+        self.seconds = seconds or (lambda first, last, msg: None)
         self.limit = limit
         self.expected = []
         self.errors = []
@@ -686,7 +687,7 @@ class ScrubFollower:
         views = self._views(cycle, cycle)
         epoch, mark = views[0]
         now = self.elapsed(cycle, cycle)
-        bus_sec = self.seconds(cycle, cycle)
+        bus_sec = self.seconds(cycle, cycle, msg)
         recs = model.lookup(msg, bus_epoch=epoch, now=now, mark=mark, bus_sec=bus_sec)
         if len(views) > 1:
             recs = [self._either(rec, msg, views, now=now, bus_sec=bus_sec) for rec in recs]
@@ -753,8 +754,8 @@ class ScrubFollower:
                            f"cycles free of lookups (cycles {first} to {last})")
                 self.budget = 0
             views = self._views(first, last)
-            bus_sec = self.seconds(first, last)
             entry = model.entry[slot]
+            bus_sec = self.seconds(first, last, entry)
             model.pointer = (slot + 1) % model.window
             exp = model.retire(slot, bus_epoch=views[0][0], mark=views[0][1], now=now, bus_sec=bus_sec)
             if len(views) > 1:

@@ -360,7 +360,8 @@ class RecBench:
                     order.popleft()
                     out.append(model.retire(slot, bus_epoch=self._bus(msg.accept_cycle)[1],
                                             mark=self.mark_at(msg.accept_cycle),
-                                            bus_sec=self.bus_seconds(entry.lookup_cycle, msg.lookup_cycle)))
+                                            bus_sec=self.bus_seconds(entry.lookup_cycle, msg.lookup_cycle,
+                                                                     floor=entry.accept_cycle + ACCEPT_TO_LOOKUP)))
                     continue
                 break
             slot = msg.seq % 4096
@@ -370,7 +371,8 @@ class RecBench:
                     ambiguous += 1
             recs = model.lookup(msg, bus_epoch=self._bus(msg.lookup_cycle)[1],
                                 now=self.elapsed_span(msg.lookup_cycle + 1), mark=self.mark_at(msg.lookup_cycle + 2),
-                                bus_sec=self.bus_seconds(msg.lookup_cycle, msg.lookup_cycle))
+                                bus_sec=self.bus_seconds(msg.lookup_cycle, msg.lookup_cycle,
+                                                         floor=msg.accept_cycle + ACCEPT_TO_LOOKUP))
             out.extend(recs)
             if model.state[slot] == 1 and model.entry[slot] is msg:
                 order.append((slot, msg))
@@ -379,7 +381,7 @@ class RecBench:
         if final_retire:
             since = max((m.lookup_cycle for m in msgs), default=self.cycle())
             out.extend(model.retire_all(bus_epoch=self._bus(self.cycle() - 32)[1], mark=self.mark_at(self.cycle() - 32),
-                                        bus_sec=self.bus_seconds(since, self.cycle())))
+                                        bus_sec=self.bus_seconds(since, self.cycle(), floor=since)))
         return out, model, ambiguous
 
     def _note_time(self, edge):
@@ -431,10 +433,16 @@ class RecBench:
             counts.append(counts[-1] + 4 * (end - base))
         return counts[0], counts[3]
 
-    def bus_seconds(self, first, last, margin=6):
+    def bus_seconds(self, first, last, margin=6, floor=None):
         """Every bus seconds value that the table stamps of operations started in cycles first to last may be
-        rebuilt on (the bus two cycles later), with `margin` cycles either side for the router model."""
-        low = bisect.bisect_right(self.sec_edges, first + 1 - margin)
+        rebuilt on (the bus two cycles later), with `margin` cycles either side for the router model. `floor` is
+        the earliest cycle the operation can have started in, such as a message's acceptance plus the shortest
+        path to its lookup. Without it, a lookup just after a second boundary would also be taken on the
+        second before, which rebuilds a stamp of the new second 256 s early."""
+        start = first + 1 - margin
+        if floor is not None:
+            start = max(start, floor + 3)
+        low = bisect.bisect_right(self.sec_edges, start)
         high = bisect.bisect_right(self.sec_edges, last + 3 + margin)
         values = set(self.sec_values[max(0, low - 1):max(high, low, 1)])
         return values or {0}

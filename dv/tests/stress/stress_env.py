@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "rec"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "top"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from rec_env import NS_PER_CYCLE, SCRUB_SWEEP, RecBench  # noqa: E402
+from rec_env import ACCEPT_TO_LOOKUP, NS_PER_CYCLE, SCRUB_SWEEP, RecBench  # noqa: E402
 from lh_model import records as r  # noqa: E402
 from lh_model.hist import HistConfig, HistModel  # noqa: E402
 from lh_model.matcher import ExpRecord, MatcherModel, compare_records  # noqa: E402
@@ -352,7 +352,8 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
     sweep_ns = 2 * SCRUB_SWEEP * NS_PER_CYCLE
     now = {"ns": 0, "cycle": 0}
     model = FlushAwareModel(feed, optional, age, lambda: now["ns"],
-                            lambda entry: bench.bus_seconds(entry.lookup_cycle, now["cycle"]))
+                            lambda entry: bench.bus_seconds(entry.lookup_cycle, now["cycle"],
+                                                            floor=entry.accept_cycle + ACCEPT_TO_LOOKUP))
     out = []
     ambiguous = 0
     cmd_at = {}
@@ -374,7 +375,8 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
             if entry.stamp is not None and now_ns - entry.ns_total() > age + sweep_ns:
                 order.popleft()
                 out.append(model.retire(slot, bus_epoch=bench._bus(msg.accept_cycle)[1],
-                                        bus_sec=bench.bus_seconds(entry.lookup_cycle, msg.lookup_cycle)))
+                                        bus_sec=bench.bus_seconds(entry.lookup_cycle, msg.lookup_cycle,
+                                                                  floor=entry.accept_cycle + ACCEPT_TO_LOOKUP)))
                 continue
             break
         slot = msg.seq % 4096
@@ -383,7 +385,8 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
             if age - 50 <= entry_age <= age + sweep_ns:
                 ambiguous += 1
         out.extend(model.lookup(msg, bus_epoch=bench._bus(msg.lookup_cycle)[1],
-                                bus_sec=bench.bus_seconds(msg.lookup_cycle, msg.lookup_cycle)))
+                                bus_sec=bench.bus_seconds(msg.lookup_cycle, msg.lookup_cycle,
+                                                          floor=msg.accept_cycle + ACCEPT_TO_LOOKUP)))
         if model.state[slot] == 1 and model.entry[slot] is msg:
             order.append((slot, msg))
     for cmd in cmd_at.get(len(msgs), []):
@@ -391,7 +394,7 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
     if final_retire:
         since = max((m.lookup_cycle for m in msgs), default=bench.cycle())
         out.extend(model.retire_all(bus_epoch=bench._bus(bench.cycle() - 32)[1],
-                                    bus_sec=bench.bus_seconds(since, bench.cycle())))
+                                    bus_sec=bench.bus_seconds(since, bench.cycle(), floor=since)))
     return out, optional, model, ambiguous
 
 

@@ -20,7 +20,7 @@ from lh_model.tod import Ts  # noqa: E402
 
 from env import TestbenchError  # noqa: E402
 from probes import ELAPSED, MEAS, SERVO_CMD, TOD_BUS, TOD_STS, read_int  # noqa: E402
-from rec_env import NS_PER_CYCLE, RecBench  # noqa: E402
+from rec_env import ACCEPT_TO_LOOKUP, NS_PER_CYCLE, RecBench  # noqa: E402
 
 # the counter shows a step taken in cycle k on the bus from k + 7
 STEP_TO_BUS = 7
@@ -385,12 +385,17 @@ class StepRecBench(RecBench):
         marks = self.elapsed.marks_between(first - 2, last + ELAPSED_MARGIN)
         return {(epoch, mark) for epoch in epochs for mark in marks}
 
+    def rebuild_seconds(self, first, last, msg):
+        """Bus seconds that a record of an operation started in cycles first to last may be rebuilt on. The
+        operation comes after the lookup of `msg`, which is at least eight cycles after its event."""
+        return self.bus_seconds(first, last, margin=ELAPSED_MARGIN, floor=msg.accept_cycle + ACCEPT_TO_LOOKUP)
+
     def model_feed(self, feed, msgs, allow_missing=0, **kwargs):
         if any(c.feed == feed for c in self.commands):
             raise TestbenchError("the step bench does not place matcher commands")
         follower = ScrubFollower(MatcherModel(feed, age_out_ns=self.age_out_ns[feed]), self.elapsed_span,
                                  lambda first, last: self.thresholds(feed, first, last), self.views,
-                                 seconds=self.bus_seconds)
+                                 seconds=self.rebuild_seconds)
         expected = follower.run(msgs, self.delivered(feed), self.cycle())
         self.followers.append(follower)
         for text in follower.errors:
