@@ -127,7 +127,7 @@ lane's FIFO could not hold the events already in flight plus one more. An accept
      - the stamp, ``{seconds[47:0], ns[31:0], subns[15:0]}``
    * - ``o_stamp_epoch``
      - 4
-     - the step epoch of the frame's SOF time
+     - the step epoch of the stamp, which the message stamper's section gives
    * - ``o_stamp_flags``
      - 3
      - bit 0 SOF bad, bit 1 stale tag, bit 2 epoch crossing
@@ -216,7 +216,8 @@ A time in a record takes three words: ns, seconds bits 31:0, then seconds bits 4
    * - 1
      - the skew is valid (pairs)
    * - 2, 3
-     - line A's and line B's decision latency is valid (a one-sided record uses 2 for its only latency)
+     - line A's and line B's decision latency is valid. A one-sided record of either line uses bit 2 for its only
+       latency and leaves bit 3 clear.
    * - 4, 5
      - line A's and line B's copy was the winner
    * - 6

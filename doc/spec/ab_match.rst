@@ -193,11 +193,15 @@ and is retired up to 4.19 ms late.
 Records
 -------
 
-A table entry keeps only the low 8 bits of its stamp's seconds and the low 30 bits of its ns (ns are below 10^9,
-so none are lost). When an entry goes into a record, the full seconds are rebuilt from the time on ``i_tod`` in
-cycle c + 2, for the operation of cycle c: the rebuilt seconds are the latest value at or before the bus seconds
-whose low 8 bits match. This is exact while the entry is younger than 256 s and no step or set has happened since
-it was stamped. An incoming message always keeps its own full stamp.
+A table entry keeps only the low 8 bits of its stamp's seconds and the low 30 bits of its ns (ns are below 10^9, so
+none are lost). When an entry goes into a record, the full seconds are rebuilt from the bus seconds S on ``i_tod``
+in cycle c + 2, for the operation of cycle c. The rebuilt seconds are the one value from S - 254 to S + 1 whose low
+8 bits match. So a stamp up to 254 s behind the bus is rebuilt exactly, and so is a stamp that is ahead of the bus
+but still within the next second. The second case comes up when a stamp lies just past a second boundary that the
+bus has not reached yet, which a byte time set above the wire's or a receive latency set below the real one can
+cause. For example, with S = 1,000 (low bits 232), stored low bits 233 give 1,001, and stored low bits 235 give 747.
+The rebuild is exact only while no step or set has happened since the stamp was taken, which the exactness rule
+below checks. An incoming message always keeps its own full stamp.
 
 **Exactness.** An incoming message is always exact. A table entry's stamp (the pending entry of a pair, or the
 entry of an aged-by-sequence or aged record) is judged on ``i_tod`` and ``i_elapsed`` of cycle c + 2, the cycle
@@ -298,9 +302,12 @@ entry for aged by sequence and aged.
    * - ``RF_SKEW_VALID`` (1)
      - A and B are exact, have the same epoch, and have all three stamp flags clear
      - 0
-   * - ``RF_LAT_A_VALID`` (2), ``RF_LAT_B_VALID`` (3)
-     - A's and B's ``lat_valid``
-     - x's ``lat_valid`` in the bit of x's line, 0 in the other
+   * - ``RF_LAT_A_VALID`` (2)
+     - A's ``lat_valid``
+     - x's ``lat_valid``, whatever x's line, since the record has one latency
+   * - ``RF_LAT_B_VALID`` (3)
+     - B's ``lat_valid``
+     - 0
    * - ``RF_WIN_A`` (4), ``RF_WIN_B`` (5)
      - A's and B's winner flag
      - x's winner flag in the bit of x's line, 0 in the other
@@ -315,6 +322,10 @@ A pair whose table stamp is not exact, or whose messages carry different epochs 
 pair record, with the skew marked invalid, so the histogram skips it. A B-first pair across a step (B pending from
 before it, A arriving after it) therefore keeps A's own exact stamp, and only its skew is invalid. An A-first pair
 across a step reports A's stamp not exact.
+
+A message stamped from an invalid SOF entry, for example just after a hard reset, carries the decision epoch and
+a stamp of the end offset alone, as the message stamper's section gives. Its record's epoch and exactness bits
+therefore follow the rules above like those of any other message, and its ``sof_bad`` flag is passed on.
 
 ``cnt_stamp_invalid`` counts the records that leave with ``RF_STAMP_VALID`` clear. Note that the matcher never
 clears ``RF_STAMP_VALID`` for the stamp flags of a message, which are passed on in ``RF_FLAGS_A`` and ``RF_FLAGS_B``.
@@ -433,7 +444,7 @@ Limits
 * The mark rule judges an entry by its install slot, not by the time of its stamp. A message that is stamped
   before 16 steps or sets and installed after the last of them, in a later slot or in its slot when it is alone
   there, keeps an exact stamp in the wrong epoch.
-* The rebuilt seconds are exact for entries younger than 256 s.
+* The rebuilt seconds are exact for stamps whose seconds lie from S - 254 to S + 1, S being the bus seconds.
 * A change of ``age_out_ns`` applies to visits started from the cycle it shows on ``i_cfg``.
 
 Implementation

@@ -104,7 +104,8 @@ carry-save adders reduce the products and the rounding bias to a sum word and a 
 two words, which leaves that cycle a single 47-bit add. The multiples follow ``i_byte_time`` two cycles behind, so
 an event accepted in cycle *a* uses the byte time on ``i_byte_time`` in cycle *a* - 2, whether or not reset came
 between. The stamp's epoch is the
-entry's epoch. The decision time is the bus time of cycle *a*, and the decision epoch is the bus epoch of cycle *a*.
+entry's epoch, except for an invalid entry (below). The decision time is the bus time of cycle *a*, and the
+decision epoch is the bus epoch of cycle *a*.
 
 The entry is checked as follows, and the flags ride on the stamp and the message.
 
@@ -129,10 +130,14 @@ The entry is checked as follows, and the flags ride on the stamp and the message
      - a step or set came between the frame and the decision
 
 The last two rows can apply together. ``stale`` is never set with another flag, and an invalid entry gives
-``sof_bad`` alone, because the rest of such an entry says nothing about this event's frame. The time and epoch fields
-are still computed from whatever the read returned. For a stale entry that is the other frame's SOF time plus this
-event's offset, for a frame without its pulse it is the time taken with lane 0, and for an invalid entry it has no
-meaning.
+``sof_bad`` alone, because the rest of such an entry says nothing about this event's frame. For a stale entry the
+stamp is the other frame's SOF time plus this event's offset, in that frame's epoch, and for a frame without its
+pulse it is the time taken with lane 0.
+
+An invalid entry is read as SOF time 0 in the decision epoch, whatever the RAM returned. The stamp is then the
+offset alone, with seconds 0 (192 ns for an end offset of 600 at the default byte time), and its epoch is the
+decision epoch. The SOF RAM holds arbitrary data after power-up, and without this a stamp taken just after a hard
+reset would carry an arbitrary epoch into its record.
 
 A frame tag repeats after 65,536 frames. An event that late finds the newer frame's entry with the same tag bits, and
 gets that frame's time with no flag. At the worst-case frame rate this takes 1.76 ms.

@@ -225,8 +225,10 @@ The open buffer closes when
 Records still unassigned when a buffer closes by timeout go into the next buffer.
 
 A closed buffer is written back once every data burst into it has been answered and every
-earlier buffer's write-back has been issued. The B response of the write-back advances
-``RING_HEAD`` and counts one completion, whatever its response.
+earlier buffer's write-back has been issued. A write-back whose B handshake is in cycle t
+advances ``RING_HEAD`` and counts one completion in ``cnt_completions`` in cycle t + 1,
+whatever its response. Status is sampled in the decode cycle of a register read, so a
+``RING_HEAD`` read accepted in cycle t or later returns the new index.
 
 With a free descriptor available, a record is in memory and its buffer written back within
 2 x ``FLUSH_TIME`` + ``BUF_TIMEOUT`` + 2 x (memory write latency) + 20 cycles of being offered.
@@ -238,7 +240,8 @@ Completions are counted as pending from their write-back response on, and a time
 cycles in which at least one completion is pending. ``evt_done`` pulses for one cycle, one cycle
 after a cycle in which
 
-* a write-back response brings the pending count to ``IRQ_COUNT`` (0 acts as 1),
+* the pending count, with a write-back response of that cycle counted in, is at or above
+  ``IRQ_COUNT`` (0 acts as 1),
 * a write-back response completes a descriptor with ``DESC_CTRL_IRQ``, or
 * ``IRQ_TIME`` is not 0, completions are pending and the timer has reached ``IRQ_TIME``.
 
@@ -246,8 +249,13 @@ A pulse clears the pending count and the timer, and it also covers a write-back 
 arrives in the cycle the timer fires. So a lone completion whose response arrives in cycle t, with
 ``IRQ_COUNT`` above 1, pulses in cycle t + ``IRQ_TIME`` + 2, and further responses before then
 share that pulse. With ``IRQ_TIME`` at 0 only the count and the descriptor bit raise the
-interrupt. The pending count saturates at 255, and neither it nor the timer is cleared by a ring
-reset.
+interrupt. Neither the pending count nor the timer is cleared by a ring reset.
+
+The count is compared in every cycle, not only when a response arrives. Software that lowers
+``IRQ_COUNT`` to the pending count or below therefore gets a pulse at once, even when no further
+completion comes. A register write whose last handshake is in cycle h reaches the unit in cycle
+h + 2, and ``evt_done`` then pulses in cycle h + 3. The pending count never passes 254, because
+the count pulses once it reaches ``IRQ_COUNT``, which is at most 255.
 
 ``evt_err`` pulses two cycles after an error response (once when a B and an R error arrive in
 the same cycle), and ``evt_drop`` one cycle after each cycle with a drop.
@@ -272,6 +280,11 @@ Ring states
        back. Only a ring reset leaves it.
    * - ``RESETTING``
      - Entered on a ring reset from any other state. It ends in ``STOPPED``.
+
+An error response whose handshake is in cycle t, while the state is ``RUNNING``, makes the state
+``ERROR`` in cycle t + 2. Data bursts and descriptor reads that were decided in cycle t + 1 or
+earlier still go out, so every data burst and descriptor read of the running ring is first
+presented on AW or AR in cycle t + 2 at the latest. Write-backs go on in ``ERROR``.
 
 A ring reset pulse is taken in any state except ``RESETTING`` and changes the state in the next
 cycle. It clears the error code and error address. It wins over an error response in the same

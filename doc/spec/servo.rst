@@ -250,7 +250,9 @@ estimates again.
 
 ``step_wait`` clears when the counter refuses the step (``evt_servo_refused``, counted in
 ``cnt_step_refused``), or when it has taken it (``evt_servo_taken``) and the bus then shows ``stepped``.
-Measurements during the wait are dropped as above, because they may straddle the step.
+Measurements during the wait are dropped as above, because they may straddle the step. The wait also
+ends when ``enable`` goes low, since a disabled servo ignores the counter's answers. With ``enable`` first
+0 in cycle e, ``step_wait`` reads 0 from cycle e + 2, and a rising ``enable`` later starts from it clear.
 
 Bus steps that the servo did not command
 ----------------------------------------
@@ -262,6 +264,11 @@ that ends a ``step_wait`` is such a step. It puts the servo in START with ``inte
 time (but not a holdover entry, see Holdover) is not committed and its measurement counts in
 ``cnt_drop_epoch`` instead of ``cnt_update``, because its epoch is no longer the bus epoch. The datapath
 still counts as busy until that update's commit cycle would have come.
+
+For a measurement accepted in cycle a, a bus step in cycle a + 158 or earlier discards its update as
+above. A bus step in cycle a + 159, the last cycle before the results show, comes after the update, as a
+restart pulse in that cycle does. The update's commands, status and ``cnt_update`` show in cycle a + 160
+as usual, and the step's START and ``cnt_extern_step`` show from cycle a + 161.
 
 Holdover
 --------
