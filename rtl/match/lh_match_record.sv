@@ -35,6 +35,7 @@ module lh_match_record
 
   // Stage three: views of the entry and the incoming message
   logic      [  SEC_LO_W-1:0]             sec_back;
+  logic                                   sec_ahead;
   rec_msg_t                               entry_view;
   rec_msg_t                               msg_view;
   rec_msg_t                               first_view;
@@ -121,13 +122,15 @@ module lh_match_record
   logic                                   stamp_invalid_r;
   logic      [           1:0]             sent_r;
 
-  // Rebuild the entry's seconds from the bus
+  // Rebuild the entry's seconds from the bus. A stamp can be up to a second ahead of the bus when the
+  // byte time or receive latency is set off the wire's, so the window runs from 254 s back to 1 s ahead.
   assign sec_back = i_sec[SEC_LO_W-1:0] - i_req.entry.sec_lo;
+  assign sec_ahead = &sec_back;
 
   always_comb begin
     entry_view.line        = i_req.entry.line;
     entry_view.seq         = {i_req.entry.seq_hi, i_req.idx};
-    entry_view.stamp.sec   = i_sec - 48'(sec_back);
+    entry_view.stamp.sec   = sec_ahead ? i_sec + 48'd1 : i_sec - 48'(sec_back);
     entry_view.stamp.ns    = 32'(i_req.entry.ns);
     entry_view.stamp.subns = i_req.entry.subns;
     entry_view.epoch       = i_req.entry.epoch;
@@ -339,12 +342,11 @@ module lh_match_record
       skew_ok = 1'b0;
       flags[RF_STAMP_VALID] = stamp_valid;
       flags[RF_LINE_B] = (first.line == LINE_B);
+      flags[RF_LAT_A_VALID] = first.lat_valid;
       if (first.line == LINE_A) begin
-        flags[RF_LAT_A_VALID] = first.lat_valid;
         flags[RF_WIN_A] = first.winner;
         flags[RF_FLAGS_A+:3] = first.flags;
       end else begin
-        flags[RF_LAT_B_VALID] = first.lat_valid;
         flags[RF_WIN_B] = first.winner;
         flags[RF_FLAGS_B+:3] = first.flags;
       end

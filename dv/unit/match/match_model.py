@@ -410,8 +410,9 @@ class MatchModel:
 
     def _entry_view(self, cyc, idx, entry) -> View:
         tod = self.tods[cyc + REBUILD_TOD_LEAD]
-        back = (tod.sec - entry["sec_lo"]) % 256
-        sec = (tod.sec - back) & SEC_MASK
+        # the one value from 254 s behind the bus to 1 s ahead of it with the stored low bits
+        ahead = (entry["sec_lo"] - tod.sec + 254) % 256 - 254
+        sec = (tod.sec + ahead) & SEC_MASK
         return View(entry["line"], (entry["seq_hi"] << 12) | idx, sec, entry["ns"], entry["subns"],
                     entry["epoch"], entry["latency"], entry["lat_valid"], entry["winner"],
                     entry["flags"], int(self.entry_exact(cyc, entry)))
@@ -429,13 +430,12 @@ class MatchModel:
             self.stamp_invalid_due.append(out)
 
     def _record_solo(self, cyc, view: View, reason, msgs):
-        flags = (view.exact << RF_STAMP_VALID) | (view.line << RF_LINE_B)
+        # the record's one latency has its valid flag in bit 2 whatever the line
+        flags = (view.exact << RF_STAMP_VALID) | (view.line << RF_LINE_B) | (view.lat_valid << RF_LAT_A_VALID)
         if view.line == LINE_A:
-            flags |= (view.lat_valid << RF_LAT_A_VALID) | (view.winner << RF_WIN_A)
-            flags |= view.flags << RF_FLAGS_A
+            flags |= (view.winner << RF_WIN_A) | (view.flags << RF_FLAGS_A)
         else:
-            flags |= (view.lat_valid << RF_LAT_B_VALID) | (view.winner << RF_WIN_B)
-            flags |= view.flags << RF_FLAGS_B
+            flags |= (view.winner << RF_WIN_B) | (view.flags << RF_FLAGS_B)
         rec = pack([(0, 32), (view.latency, 32), (0, 32),
                     (rec_ts(view.sec, view.ns, view.subns), 96), (view.seq, 32),
                     (self._hdr(flags, reason, view.epoch, REC_SOLO), 32)])

@@ -1259,3 +1259,47 @@ async def test_sixteen_sets_in_sixteen_slots(dut):
     assert rec_flag(b_first, RF_STAMP_VALID) and not rec_flag(b_first, RF_SKEW_VALID), hex(b_first)
     assert rec_flag(control, RF_STAMP_VALID) and rec_flag(control, RF_SKEW_VALID), hex(control)
     await bench.finish()
+
+
+@cocotb.test()
+async def test_stamp_ahead_of_bus(dut):
+    """Table stamps just past a second boundary that the bus has not reached, and stamps 254 s behind the bus,
+    keep their own seconds in pair and one-sided records. A one-sided record of either line carries its
+    latency-valid flag in bit 2."""
+    bench = Bench(dut, "stamp_ahead", 5_000)
+    bench.scrub_en = 0
+    bench.ns = NS_PER_SEC - 2_000
+    await bench.reset()
+    base = 0x0300_0000
+    specs = []
+    for offset in range(8):
+        first = (LINE_A, LINE_B)[offset % 2]
+        specs.append(Spec(first, base + offset, winner=1, delay_ns=-(3_000 + 700 * offset)))
+        specs.append(Spec(1 - first, base + offset, delay_ns=300))
+    behind = [Spec(LINE_B, base + 100, winner=1, delay_ns=254 * NS_PER_SEC - 3_000),
+              Spec(LINE_A, base + 101, winner=1, delay_ns=-4_000),
+              Spec(LINE_B, base + 102, winner=1, delay_ns=-5_000)]
+    await bench.send_all(specs + behind)
+    start_sec = bench.sec
+    # Evict the three entries by sequence, before the bus reaches the next second
+    for spec in behind:
+        await bench.send(Spec(LINE_A, spec.seq + WINDOW, delay_ns=100))
+    await bench.drain()
+    assert bench.sec == start_sec, "the bus crossed the second boundary"
+
+    stamps = {}
+    for seq, packed in bench.stamps:
+        stamps.setdefault(seq, set()).add(packed)
+    ahead = 0
+    for _, kind, rec in bench.records:
+        seq = (rec >> 32) & SEQ_MASK
+        stamp = (rec >> 64) & ((1 << 96) - 1)
+        assert stamp in stamps[seq], f"{seq:#x}: record stamp {stamp:#026x} was never sent"
+        assert rec_flag(rec, RF_STAMP_VALID), f"{seq:#x}: {rec >> 16 & 0xFFFF:#x}"
+        sec = ((stamp >> 32) & 0xFFFF_FFFF) | ((stamp >> 80) << 32)
+        ahead += int(sec == start_sec + 1)
+        if kind == ("solo", REASON_AGED_SEQ):
+            assert rec_flag(rec, 2) and not rec_flag(rec, 3), f"{seq:#x}: {rec >> 16 & 0xFFFF:#x}"
+    assert kinds(bench) == Counter({("pair",): 8, ("solo", REASON_AGED_SEQ): 3}), kinds(bench)
+    assert ahead == 6, f"{ahead} records with a stamp ahead of the bus's second"
+    await bench.finish()
