@@ -248,12 +248,14 @@ module lh_msg_stamp
   assign read_flags.epoch_cross = i_sof_rd_valid && tag_match &&
       (i_sof_rd_data.epoch != read_side_r.decision_epoch);
 
+  // An invalid entry reads as time 0 in the decision epoch. The RAM holds whatever it held at power-up,
+  // and its epoch would otherwise reach the records.
   always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
       sum_info_r.side <= read_side_r;
-      sum_info_r.sof_epoch <= i_sof_rd_data.epoch;
+      sum_info_r.sof_epoch <= i_sof_rd_valid ? i_sof_rd_data.epoch : read_side_r.decision_epoch;
       sum_info_r.flags <= read_flags;
-      sum_sof_time_r <= i_sof_rd_data.sof;
+      sum_sof_time_r <= i_sof_rd_valid ? i_sof_rd_data.sof : '0;
       sum_offset_r <= IVAL_W'(offset_product[PROD_W-1:ROUND_SHIFT]);
     end
   end

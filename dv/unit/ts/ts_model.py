@@ -239,7 +239,11 @@ class StampLaneModel:
                 flags |= FLAG_EPOCH
         stamp = None
         stamp_epoch = None
-        if valid and entry is not None and entry["sof"] is not None:
+        if not valid:
+            # an invalid entry reads as SOF time 0 in the decision epoch
+            stamp = int_to_ts(offset_interval(evt["end_off"], byte_time))
+            stamp_epoch = epoch
+        elif entry is not None and entry["sof"] is not None:
             stamp = int_to_ts(ts_to_int(entry["sof"]) + offset_interval(evt["end_off"], byte_time))
             stamp_epoch = entry["epoch"]
         lat_valid = False
