@@ -524,6 +524,13 @@ in the tests without discards).
      - ``DESC_CTRL_IRQ`` with ``IRQ_TIME`` at 0: pending completions below ``IRQ_COUNT`` never
        pulse, a flagged buffer pulses one cycle after its response and restarts the count, and
        flagged bad descriptors pulse too
+   * - ``test_irq_count_lowered``
+     - ``IRQ_COUNT`` lowered to the pending count and to 0 with ``IRQ_TIME`` off, each pulsing one cycle
+       after the unit sees it, 255 completions at a count of 255, and ``RING_HEAD`` against every
+       write-back response to the cycle
+   * - ``test_error_stop_latency``
+     - a data burst error and a descriptor read error in traffic: the state and every new AW and AR
+       around the response, to the cycle
    * - ``test_min_latency``
      - write and read responses in the first cycle allowed, with random ready on AW, W and B
    * - ``test_short_reset_drop_times``

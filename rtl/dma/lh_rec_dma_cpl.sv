@@ -379,9 +379,11 @@ module lh_rec_dma_cpl
 
   assign o_berr_addr = {berr_hi_r + 32'(berr_carry_r), berr_lo_r};
 
-  // Interrupt moderation
+  // Interrupt moderation. The count is compared in every cycle, so lowering IRQ_COUNT below the pending
+  // count pulses at once instead of waiting for the next response.
   assign irq_threshold = (i_irq_count == '0) ? 8'd1 : i_irq_count;
-  assign irq_by_count = b_wb && (((irq_pending_r + 1'b1) >= irq_threshold) || t_irq_r[done_slot]);
+  assign irq_by_count = (b_wb && (((irq_pending_r + 1'b1) >= irq_threshold) || t_irq_r[done_slot]))
+      || (irq_pending_r >= irq_threshold);
   assign irq_fire = irq_by_count
       || ((irq_pending_r != '0) && (i_irq_time != '0) && (irq_timer_r >= i_irq_time));
 
@@ -396,7 +398,7 @@ module lh_rec_dma_cpl
         irq_pending_r <= '0;
         irq_timer_r   <= '0;
       end else begin
-        if (b_wb && (irq_pending_r != '1)) begin
+        if (b_wb) begin
           irq_pending_r <= irq_pending_r + 1'b1;
         end
         if (irq_pending_r != '0) begin
@@ -476,6 +478,10 @@ module lh_rec_dma_cpl
   // A write-back answers the oldest buffer
   a_wb_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> (wb_ptr_r != done_ptr_r));
+
+  // The count pulses once it reaches IRQ_COUNT, so it never reaches 255 and never wraps
+  a_irq_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_pending_r != '1);
 `endif
 
 endmodule

@@ -402,6 +402,7 @@ class Env:
         self.pulses = {}
         self.irq_pulses = 0
         self.irq_cycles = []
+        self.irq_count_log = []  # (first cycle driven, IRQ_COUNT) at each change
         self.first_seen = {}
         self.latency_max = 0
         self.auto_repost = 0
@@ -435,6 +436,8 @@ class Env:
         d.cfg_flush_time.value = c["flush_time"]
         d.cfg_buf_timeout.value = c["buf_timeout"]
         d.cfg_irq_count.value = c["irq_count"]
+        if not self.irq_count_log or self.irq_count_log[-1][1] != c["irq_count"]:
+            self.irq_count_log.append((self.cycle, c["irq_count"]))
         d.cfg_irq_time.value = c["irq_time"]
         d.cfg_ring_reset.value = self.pulses.pop("ring_reset", 0)
         if "tail_wr" in self.pulses:

@@ -529,25 +529,28 @@ async def test_hard_reset_mid_traffic(dut):
 def irq_model(responses, irq_count, irq_time, end_cycle):
     """Interrupt pulses predicted from the write-back responses (cycle, descriptor flag).
 
-    A pending count and a timer follow the rule of the specification: a response pulses when it brings
-    the count to IRQ_COUNT or carries the flag, and the timer, which counts cycles with completions
-    pending, pulses once it has reached IRQ_TIME. A pulse shows one cycle later and clears both.
+    A pending count and a timer follow the rule of the specification: a cycle pulses when its pending count,
+    with a response of that cycle counted in, is at or above IRQ_COUNT, or its response carries the flag, and
+    the timer, which counts cycles with completions pending, pulses once it has reached IRQ_TIME. A pulse shows
+    one cycle later and clears both. irq_count is a value, or a list of (first cycle, value) at each change.
     Returns (pulse cycle, reason, completions covered) for pulses up to end_cycle.
     """
     flags = {}
     for cycle, flag in responses:
         assert cycle not in flags, f"two write-back responses in cycle {cycle}"
         flags[cycle] = flag
-    threshold = irq_count if irq_count else 1
+    changes = irq_count if isinstance(irq_count, list) else [(0, irq_count)]
     pending = 0
     timer = 0
     pulses = []
     for cycle in range(min(flags, default=end_cycle), end_cycle):
+        count = [value for first, value in changes if first <= cycle][-1]
+        threshold = count if count else 1
         response = cycle in flags
         reason = None
         if response and flags[cycle]:
             reason = "flag"
-        elif response and pending + 1 >= threshold:
+        elif pending + int(response) >= threshold:
             reason = "count"
         elif pending and irq_time and timer >= irq_time:
             reason = "time"
@@ -559,7 +562,8 @@ def irq_model(responses, irq_count, irq_time, end_cycle):
             if pending:
                 timer += 1
             if response:
-                pending = min(pending + 1, 255)
+                pending += 1
+            assert pending < 255, f"cycle {cycle}: pending count {pending} without a pulse"
     return pulses
 
 
@@ -823,3 +827,138 @@ async def test_4gb_line(dut):
         assert ((line - (1 << 32)) // 32) not in env.mem.mem, f"a write wrapped below {line:#x}"
     env.check_identity()
     env.check_order(strict_gaps=True)
+
+
+async def watch(env, names, log):
+    """Each cycle's value of the named harness signals, sampled where the memory model samples."""
+    while True:
+        await FallingEdge(env.dut.i_clk)
+        await ReadOnly()
+        log[env.cycle] = {name: int(getattr(env.dut, name).value) for name in names}
+
+
+@cocotb.test()
+async def test_irq_count_lowered(dut):
+    """IRQ_COUNT lowered to the pending count or below pulses one cycle after the unit sees it, with IRQ_TIME off
+    and no further completion. At 255 the 255th completion pulses, so the pending count never saturates. RING_HEAD
+    moves on in the cycle after each write-back response."""
+    env = await start(dut, 14, ring_log2=4)
+    env.mem.wlat = env.mem.rlat = 12
+    env.set_cfg(flush_time=8, buf_timeout=40, irq_count=8, irq_time=0)
+    flagged = FlaggedRing(env)
+    log = {}
+    cocotb.start_soon(watch(env, ("sts_head",), log))
+    env.set_cfg(enable=1)
+    await env.wait_for(lambda: env.status("state") == RUNNING, 100, "running state")
+
+    # five completions pend below a count of 8, and lowering the count to five pulses at once
+    for n in range(5):
+        flagged.post()
+        await lone_record(env, n % 2)
+        await env.cycles(200)
+    assert len(flagged.responses()) == 5 and env.irq_cycles == [], f"pulses {env.irq_cycles}"
+    env.set_cfg(irq_count=5)
+    await env.cycles(10)
+    changed = env.irq_count_log[-1][0]
+    assert env.irq_cycles == [changed + 1], f"pulses {env.irq_cycles}, IRQ_COUNT 5 from cycle {changed}"
+
+    # two pend below a count of 4, and a count of 0, which acts as 1, pulses at once
+    env.set_cfg(irq_count=4)
+    for n in range(2):
+        flagged.post()
+        await lone_record(env, n % 2)
+        await env.cycles(200)
+    assert len(flagged.responses()) == 7 and len(env.irq_cycles) == 1, f"pulses {env.irq_cycles}"
+    env.set_cfg(irq_count=0)
+    await env.cycles(10)
+    changed = env.irq_count_log[-1][0]
+    assert env.irq_cycles[1:] == [changed + 1], f"pulses {env.irq_cycles}, IRQ_COUNT 0 from cycle {changed}"
+
+    # at a count of 255, 254 bad descriptors pend and the 255th pulses
+    env.set_cfg(irq_count=255)
+    await env.cycles(4)
+    done = len(flagged.responses())
+    posted = 0
+    while posted < 255:
+        env.ring.reap()
+        for _ in range(min(env.ring.free_slots(), 255 - posted)):
+            flagged.post(addr=0x800000 + posted * 0x1000, length=2048)
+            posted += 1
+        await env.wait_for(lambda: len(flagged.responses()) == done + posted, 3000, "bad descriptor write-backs")
+        await env.cycles(2)
+        assert len(env.irq_cycles) == (2 if posted < 255 else 3), f"{len(env.irq_cycles)} pulses after {posted}"
+    last = flagged.responses()[-1][0]
+    assert env.irq_cycles[2] == last + 1, f"pulse {env.irq_cycles[2]}, last response {last}"
+    check_irq(env, flagged, env.irq_count_log, 0)
+
+    # RING_HEAD moves in exactly the cycles after the write-back responses
+    moves = [cycle for cycle in sorted(log) if cycle - 1 in log
+             and log[cycle]["sts_head"] != log[cycle - 1]["sts_head"]]
+    responses = [cycle for cycle, _ in env.mem.wb_responses]
+    assert moves == [cycle + 1 for cycle in responses], f"head moves {moves[:8]}, responses {responses[:8]}"
+    for cycle in responses:
+        assert log[cycle + 1]["sts_head"] == (log[cycle]["sts_head"] + 1) % 16, f"head at {cycle + 1}"
+    env.ring.reap()
+    assert env.status("cnt_completions") == len(responses) == 262
+
+
+@cocotb.test()
+async def test_error_stop_latency(dut):
+    """A data burst answered with an error, and in a second run a failed descriptor read: the state is ERROR two
+    cycles after the response, and no data burst or descriptor read is first presented after that cycle."""
+    env = await start(dut, 15, ring_log2=5)
+    env.mem.wlat = env.mem.rlat = 40
+    env.set_cfg(flush_time=8, buf_timeout=3000)
+    names = ("sts_state", "axi_awvalid", "axi_awready", "axi_awaddr", "axi_arvalid", "axi_arready",
+             "axi_bvalid", "axi_bready", "axi_bresp", "axi_rvalid", "axi_rresp")
+    ring_lo, ring_hi = 0x10000, 0x10000 + 32 * 32
+
+    async def run_to_error(what):
+        log = {}
+        task = cocotb.start_soon(watch(env, names, log))
+        env.m_rate = [0.3, 0.3]
+        await env.wait_for(lambda: env.status("state") == ERROR, 20000, "error state")
+        await env.cycles(60)
+        task.cancel()
+        cycles = sorted(log)
+        errors = [c for c in cycles if log[c]["sts_state"] == RUNNING and (
+            (log[c]["axi_bvalid"] and log[c]["axi_bready"] and log[c]["axi_bresp"])
+            or (log[c]["axi_rvalid"] and log[c]["axi_rresp"]))]
+        assert errors, f"{what}: no error response while running"
+        first = errors[0]
+        states = [log[first + k]["sts_state"] for k in range(4)]
+        assert states == [RUNNING, RUNNING, ERROR, ERROR], f"{what}: response in {first}, states {states}"
+        new = {"aw": [], "ar": []}
+        for c in cycles[1:]:
+            for channel in ("aw", "ar"):
+                now, before = log[c], log[c - 1]
+                held = before[f"axi_{channel}valid"] and not before[f"axi_{channel}ready"]
+                if now[f"axi_{channel}valid"] and not held:
+                    new[channel].append(c)
+        late_data = [c for c in new["aw"] if c > first + 2 and not ring_lo <= log[c]["axi_awaddr"] < ring_hi]
+        late_reads = [c for c in new["ar"] if c > first + 2]
+        assert not late_data and not late_reads, \
+            f"{what}: response in {first}, new data bursts in {late_data}, descriptor reads in {late_reads}"
+        issued = [c for c in new["aw"] + new["ar"] if first - 40 <= c <= first + 2]
+        dut._log.info("%s: response in cycle %d, new AW or AR in the 40 cycles before and up to %d: %s", what,
+                      first, first + 2, issued)
+        env.auto_repost = 0
+        await env.quiesce(400)
+        env.ring.reap()
+        env.set_cfg(enable=0)
+        await ring_reset_and_wait(env)
+        env.ring.reset()
+        await env.quiesce()
+
+    env.mem.w_resp = lambda kind, addr, index: RESP_SLVERR if kind == "data" and index == 40 else RESP_OKAY
+    await enable(env, 24)
+    env.auto_repost = 24
+    await run_to_error("write error")
+    env.mem.w_resp = None
+    failed_read = env.mem.ar_index + 12
+    env.mem.r_resp = lambda addr, index: RESP_SLVERR if index == failed_read else RESP_OKAY
+    await enable(env, 24)
+    env.auto_repost = 24
+    await run_to_error("read error")
+    env.check_identity()
+    env.check_order(strict_gaps=False)
