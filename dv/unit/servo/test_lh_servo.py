@@ -223,15 +223,20 @@ class ServoBench:
     def _extern_step(self, c):
         if not self.cfg.enable:
             return
-        if self.undo is not None and self.undo[0] > c:
-            # the update in progress is not committed and its measurement counts as dropped for its epoch
+        if self.undo is not None and self.undo[0] > c + 1:
+            # the update in progress is not committed and its measurement counts as dropped for its epoch. A
+            # step in the last cycle before the results show comes after the commit.
             commit, before = self.undo
             self.expected.pop(commit, None)
             self.status_checks.pop(commit, None)
             self.model = before
             self.model.cnt_drop_epoch += 1
             self.undo = None
+        after_commit = self.undo is not None and self.undo[0] == c + 1
         self.model.extern_step()
+        if after_commit:
+            # the update's status shows in its own cycle and the step's in the next
+            self.expect_status(c + 2)
 
     def _holdover(self, c):
         if self.hold_at is None or c != self.hold_at:

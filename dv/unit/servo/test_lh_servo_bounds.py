@@ -215,7 +215,8 @@ async def test_anchor_spacing(dut):
 
 async def step_around_commit(env, distance):
     """Reach TRACK, then a tracking measurement with a bus step the servo did not command distance cycles after
-    it. The step discards the update when it comes before the update's results show, in cycle LATENCY."""
+    it. The step discards the update when it comes two or more cycles before the update's results show, in cycle
+    LATENCY."""
     result, seq = await enter_track(env, ns(2))
     arrival = max(env.cycle, env.last_accept + LATENCY)
     env.actions.setdefault(arrival + distance, []).append(("extern", None))
@@ -227,7 +228,7 @@ async def step_around_commit(env, distance):
     await env.idle(LATENCY + 10)
     await env.settle()
     assert env.model.cnt_extern_step == steps + 1 and env.model.state == START
-    discarded = distance < LATENCY
+    discarded = distance < LATENCY - 1
     assert env.model.cnt_update == updates + (0 if discarded else 1), distance
     assert env.model.cnt_drop_epoch == dropped + (1 if discarded else 0), distance
 
@@ -245,8 +246,8 @@ async def test_register_step_around_commit(dut):
 
 @cocotb.test()
 async def test_register_step_before_results(dut):
-    """A bus step in the cycle before the update's results show, while the update is still in progress, discards
-    it like any earlier step."""
+    """A bus step in the cycle before the update's results show comes after the update, which is committed and
+    counted, and then puts the servo in START."""
     cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
     env = await bench(dut, cfg)
     await step_around_commit(env, LATENCY - 1)
@@ -457,8 +458,8 @@ async def test_command_fields_hold_without_pulse(dut):
 
 @cocotb.test()
 async def test_step_wait_while_disabled(dut):
-    """Enable going low while a step of the servo waits for the counter: the servo then ignores the counter's
-    answers, and the section names nothing else that ends the wait, so step_wait stays set until enable rises."""
+    """Enable going low while a step of the servo waits for the counter ends the wait. own falls one cycle after
+    enable, in cycle e + 1, and step_wait reads 0 from cycle e + 2 on while the servo stays disabled."""
     cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
     env = await bench(dut, cfg)
     result, seq = await enter_track(env, 0)
@@ -472,5 +473,12 @@ async def test_step_wait_while_disabled(dut):
     await env.tick()
     env.undo = None
     env.last_accept = None
-    await env.idle(3)
-    assert int(dut.sts_step_wait.value) == 1, "step_wait cleared while the servo is disabled"
+    samples = []
+    for _ in range(5):
+        samples.append((int(dut.cmd_own.value), int(dut.sts_step_wait.value)))
+        await env.tick()
+    own_low = [index for index, (own, _) in enumerate(samples) if not own]
+    assert own_low and own_low[0] < 3, f"own never fell: {samples}"
+    first = own_low[0]
+    waits = [wait for _, wait in samples]
+    assert waits[first] == 1 and not any(waits[first + 1:]), f"(own, step_wait) by cycle {samples}"
