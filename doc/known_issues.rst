@@ -72,25 +72,31 @@ Weaknesses
 * The top-level ring-size tests reach register writes at most every three cycles, as the register bus allows, so
   the section's case of a tail write in the cycle right after a new size arrives is checked only in the record
   writer's unit tests. A ``RING_LOG2`` write in the cycle a ring reset ends is not tested at the top.
-* The specification gives no latency from a write-back response to ``RING_HEAD``. The top-level placement monitor
+* ``RING_HEAD`` moves on in the cycle after the write-back's B handshake, as the record writer's section now gives,
+  and ``dma:test_lh_rec_dma.test_irq_count_lowered`` checks it to the cycle. The top-level placement monitor still
   accepts a head that trails the responses by up to three cycles.
-* The completion interrupt's pending count is not driven to its saturation at 255 at the top, and ``IRQ_COUNT``
-  is never lowered below a pending count. The rule says a response pulses when it brings the count to
-  ``IRQ_COUNT``, which leaves that case open.
+* The completion interrupt compares its pending count with ``IRQ_COUNT`` in every cycle, so lowering ``IRQ_COUNT``
+  to the pending count or below pulses at once, and the count never passes 254. The record writer's testbench
+  checks both (``test_irq_count_lowered``). No top-level test lowers ``IRQ_COUNT`` below a pending count or
+  reaches 255 pending completions.
 * After a ring reset the top-level harvester can read completions of leftover descriptors of the old ring. They are
   marked not written back and are not counted, but the harvester's own completion count then runs above
   ``CNT_COMPLETIONS``.
-* The record writer's memory-side tests check ``evt_done`` only at an ``IRQ_COUNT`` of 1 with ``IRQ_TIME`` off.
-  They take the error state to stop new data bursts and descriptor reads within two cycles, a latency the
-  specification does not give, and they wrap the ring only at sizes up to 16. At the top, ``rec:test_irq`` checks
+* The record writer's memory-side tests check ``evt_done`` only at an ``IRQ_COUNT`` of 1 with ``IRQ_TIME`` off,
+  and they wrap the ring only at sizes up to 16. They check that no data burst or descriptor read is first
+  presented later than two cycles after an error response, the latency the record writer's section now gives,
+  and ``test_lh_rec_dma.test_error_stop_latency`` checks the state and both channels around one write and one
+  read error to the cycle. At the top, ``rec:test_irq`` checks
   the interrupt at other settings, and ``rec:test_ring_size`` wraps rings of 32 and 64, both with a memory of
   fixed latency and no errors.
 * Drops cannot be seen from the ports. The top-level check places each loss record's first and last drop time on
   cycles of the record writer's copy of the time bus, and checks their order, the epoch of the later one and the
   order between the loss records of a source. It does not check that drops happened in those cycles. A loss
   interval may span a step, so after a backward step its first drop time can be later than its last.
-* A record that carries the epoch of a message stamped from an invalid SOF entry (for example just after a hard
-  reset) is compared with its epoch and its exactness bits left open, since the specification gives them no meaning.
+* A message stamped from an invalid SOF entry (for example just after a hard reset) now has a stamp of its end
+  offset alone in the decision epoch, as the stamper's section gives, so its record's epoch and exactness bits
+  follow the matcher's usual rules. The stamper's testbench checks such stamps. The top-level record checks still
+  leave the epoch and exactness bits of these records open.
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.
@@ -228,17 +234,18 @@ Weaknesses
 * At the top, no test checks that ``RING_TAIL`` posts the tail on a write with every strobe low, or that the
   engine's ``RESTART`` ignores a write with its byte's strobe low. The other command bits are checked under a
   low strobe.
-* The interface page says a one-sided record carries its latency-valid flag in bit 2, while the matcher's section
-  puts it in the bit of the message's line (bit 3 for line B). The reference model and the record checks follow the
-  matcher's section.
+* A one-sided record carries its latency-valid flag in bit 2 for either line, as the interface page says, and the
+  matcher's section and RTL now follow it. The reference model and the top-level record checks still expect
+  bit 3 for a line B record.
 * The reference model's AXI memory, which the top-level record tests use, does not check ``AxCACHE``, ``AxLOCK``,
   ``AxPROT``, single-beat descriptor reads, the limit of eight reads in flight, ``RREADY`` held high or when
   ``BREADY`` rises. The record writer's unit testbench checks the attributes, the read length and ``RREADY`` with a
   memory model of its own.
 * For a table stamp that is not exact, the matcher model leaves the record's seconds and skew open, although the
-  matcher's section gives the rebuilt seconds for every entry. For an exact stamp it expects the stamp's own seconds,
-  which the rebuild gives only while the stamp is not ahead of the bus. A stamp ahead of the bus across a second
-  boundary (a byte time set far above the wire's) would be rebuilt 256 s early, and the model would report it.
+  matcher's section gives the rebuilt seconds for every entry. For an exact stamp it expects the stamp's own seconds.
+  The rebuild gives them for stamps from 254 s behind the bus to 1 s ahead of it, so a stamp ahead of the bus across
+  a second boundary (a byte time set far above the wire's) keeps its seconds, which
+  ``match:test_lh_ab_match.test_stamp_ahead_of_bus`` checks.
 * The matcher model compares an entry's install slot with the slot of the mark at full width. The section compares
   the 12-bit age with the mark's age held to 4,096 slots, so the two differ only for an entry that waited 4.19 ms or
   more across a wrap of the epoch.
@@ -264,13 +271,4 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-* ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
-  the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one
-  cycle before its results show. The servo section does not say which of the two comes first. The bench model
-  takes the update as still in progress and discards it, while the RTL commits it and then returns to START, the
-  order the section gives for a restart or ``enable`` going low in that cycle. Steps one cycle earlier and one
-  cycle later agree in both (``test_register_step_around_commit``).
-* ``servo:test_lh_servo_bounds.test_step_wait_while_disabled`` fails at both seeds. While ``enable`` is 0 the
-  servo ignores the counter's answers to a step, and the servo section names nothing else that ends the wait, so
-  the test expects ``step_wait`` to stay set until ``enable`` rises again. The RTL clears it one cycle after
-  ``enable`` falls. Only the status word shows the difference, since a rising ``enable`` clears the wait in both.
+None.

@@ -155,6 +155,14 @@ Cases
    * - the record writer's ring size rule in each ring state, cycle by cycle
      - ``dma:test_lh_rec_dma_axi.test_ring_size_before_use``,
        ``dma:test_lh_rec_dma_axi.test_ring_size_held_after_tail_write``
+   * - the completion interrupt with ``IRQ_COUNT`` lowered to the pending count and to 0, and at 255, with
+       ``RING_HEAD`` moving in the cycle after each write-back response
+     - ``dma:test_lh_rec_dma.test_irq_count_lowered``
+   * - the error state two cycles after a write and a read error, and the last new data burst and descriptor read
+     - ``dma:test_lh_rec_dma.test_error_stop_latency``
+   * - table stamps just past a second boundary that the bus has not reached and 254 s behind it, rebuilt with
+       their own seconds
+     - ``match:test_lh_ab_match.test_stamp_ahead_of_bus``
    * - the corners of the stamping path on all four feed ports: events from the cycle of a frame's first beat on,
        SOF times below zero, receive latency and byte time written between frames and their events, back-to-back
        events with ``o_evt_ready`` low, decision latencies and their flags, a step, a set and a slew between a
