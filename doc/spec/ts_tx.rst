@@ -9,11 +9,13 @@ bus time plus the lane offset and the transmit latency register is t3. It report
 no sideband comes within the timeout, that the request was abandoned. Only then is it ready for the next
 request.
 
-The frame sits in a 112-byte image. Everything in it except the sequenceId, the originTimestamp and the IPv6
-UDP checksum depends only on the registers, so the IPv4 header checksum and the register part of the IPv6 UDP
-checksum are summed from the registers all the time, in registered adder trees. After a request the seven
-request words (the register part, the sequenceId and the five originTimestamp words) are added in a tree of
-their own, and the frame goes out once that sum is through. No add in the checksum path is wider than 21 bits.
+The frame sits in a 112-byte image. In the cycle in which a request is taken, the transmitter copies the frame
+registers (every register of the group but ``TX_LATENCY`` and ``TIMEOUT``) into a copy of its own, which holds
+until the next request, and takes the sequenceId and originTimestamp beside it. Both checksums are summed from
+that copy in registered adder trees, the IPv4 header checksum from 7 words and the IPv6 UDP checksum from 30
+words in one tree (23 from the copy, one constant, the sequenceId and five originTimestamp words). No add in the
+checksum path is wider than 21 bits. The frame goes out once the UDP sum is through, always 9 cycles after the
+request.
 
 Ports
 -----
@@ -347,11 +349,12 @@ cycle c.
      - Event
    * - r
      - ``i_dreq_req`` high with ``o_dreq_busy`` low: the request is taken. The originTimestamp is the seconds
-       and nanoseconds of the bus time of cycle r (subns dropped).
+       and nanoseconds of the bus time of cycle r (subns dropped), and the other fields are the frame registers
+       of cycle r (see Register writes).
    * - r + 1
      - ``o_dreq_sent_valid`` with the sequenceId. ``o_dreq_busy`` goes high.
-   * - f >= r + 8
-     - the first beat is valid. f is r + 8 unless a frame register changed lately (below).
+   * - f = r + 9
+     - the first beat is valid
    * - a >= f
      - the first beat is accepted (``tvalid`` and ``tready``). The sideband is taken from cycle a on.
    * - L
@@ -377,13 +380,6 @@ As an example, take a sideband on lane 3 in a cycle with bus time 12 s 999,999,9
 (0.32 ns) and a transmit latency of 100 ns (0x0064_0000). The lane adds 62,915 units (0.96 ns), so t3 is
 13 s 98 ns with subns 62,915 (13 s 98.96 ns).
 
-The frame registers (everything but ``TX_LATENCY`` and ``TIMEOUT``) are copied into the transmitter every cycle,
-and a change to any of them restarts a settle count of 13 cycles. A frame is loaded only when that count has
-run out, so its fields and both checksums always come from one set of register values: those of cycle f - 2,
-which had been the same since cycle f - 15. A change in cycle c (a value on ``i_cfg`` that differs from the
-one in cycle c - 1) therefore delays the first beat to at least c + 15, and after reset the first beat comes no
-earlier than cycle 14. Software that writes the registers while a request is being built only delays that frame.
-
 A sideband outside the window (before the first beat is accepted, a second one, or after L + T) is counted as
 stray and changes nothing else. After the last beat the transmitter keeps ``tvalid`` low until the next request.
 
@@ -394,21 +390,41 @@ Backpressure
 and ``tready`` low, ``tdata``, ``tkeep`` and ``tlast`` hold, and ``tvalid`` stays high. There is no limit on the
 stall, and the timeout only starts at the last beat.
 
-Unless a reset ends it, every taken request gives exactly one frame and one report, within a bound. The first beat
-is valid by cycle max(r + 8, c + 15), where c is the last cycle in which a frame register changed, and reset
-counts as a change in the cycle before cycle 0. The frame then needs one cycle with ``tready`` high for each of
-its 4 to 7 beats, and the report comes by cycle L + T + 8, where T is the ``TIMEOUT`` value of cycle L - 1. So
-when no frame register has changed since cycle r - 7, the report comes at most T + 22 cycles after the request,
-not counting the cycles in which ``tvalid`` is high and ``tready`` low. With the reset value of ``TIMEOUT`` and a
-MAC that never stalls, that is 33,355 cycles (about 100.2 us).
+Unless a reset ends it, every taken request gives exactly one frame and one report, within a bound that no
+register write can stretch. The first beat is valid in cycle r + 9. The frame then needs one cycle with ``tready``
+high for each of its 4 to 7 beats, and the report comes by cycle L + T + 8, where T is the ``TIMEOUT`` value of
+cycle L - 1. So the report comes at most T + 23 cycles after the request, not counting the cycles in which
+``tvalid`` is high and ``tready`` low. With the reset value of ``TIMEOUT`` and a MAC that never stalls, that is
+33,356 cycles (about 100.2 us).
+
+Register writes
+---------------
+
+A frame carries the frame registers as they were in cycle r, the cycle in which its request was taken. The copy
+is not loaded again until the next request, so a write in cycle r + 1 or later goes into the next frame and
+neither delays nor changes the one in flight. This holds at any write rate, a write in every cycle included.
+Both checksums always match the fields in the frame.
+
+At the block's ports, the register block changes the transmitter's configuration in cycle h + 2, where h is the
+cycle of the write's later AXI4-Lite handshake. That is the cycle in which ``BVALID`` rises (see the register
+block's section). So a frame whose request is taken in cycle r carries every write whose ``BVALID`` rose in cycle r
+or earlier and none whose ``BVALID`` rises in cycle r + 1 or later. Because the first beat is valid in exactly
+cycle r + 9, a frame whose first beat is valid in cycle f carries the writes whose ``BVALID`` rose by cycle f - 9
+and none from cycle f - 8 on. For a multi-word group the write of the commit word is the one that counts, because
+the staged words reach the transmitter only with it.
+
+As an example, take a write of ``DOMAIN`` whose address and data are both accepted in cycle 100, so that
+``BVALID`` rises in cycle 102. A request taken in cycle 102 sends the new domainNumber, with its first beat valid in
+cycle 111. A request taken in cycle 101 sends the old one, with its first beat valid in cycle 110, even though the
+new value is in force while that frame is built.
 
 Reset and restart
 -----------------
 
 Reset ends everything in flight: ``tvalid`` is low from the cycle after the first reset cycle, a frame in the middle is cut off
 (the MAC sees no ``tlast``), no outcome is reported for the request, the sequenceId starts again at 0 and the
-counters clear. A request in cycle 0 is taken, with originTimestamp 0. Its first beat comes in cycle 14, or in
-cycle 15 when the reset of the register group changed a frame register, because that change shows in cycle 0.
+counters clear. A request in cycle 0 is taken, with originTimestamp 0 and the frame registers at their reset values
+(the register group is reset with the transmitter). Its first beat comes in cycle 9.
 
 ``i_restart`` has no effect. A request in flight runs to its outcome, and the engine, which has cleared its own
 state, drops that report. The sequenceId keeps counting, so a late Delay_Resp to a request from before the
