@@ -1,6 +1,6 @@
 // Delay_Req transmitter of the timing port.
-// A request from the engine takes the next sequenceId and the bus time as originTimestamp, and the frame is
-// built from the registers in a few cycles and sent on the transmit stream. From the first beat's acceptance on
+// A request from the engine takes the next sequenceId, the bus time as originTimestamp and a copy of the frame
+// registers, and the frame is built from these in a fixed number of cycles and sent on the transmit stream. From the first beat's acceptance on
 // we wait for the PCS sideband, and its bus time plus the lane offset and the transmit latency is t3. The
 // outcome goes back to the engine once the last beat has gone and t3 is known, or once the timeout has passed
 // after the last beat without a sideband, and only then is the next request taken.
@@ -218,6 +218,7 @@ module lh_ts_tx
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cfg       (i_cfg),
+      .i_load      (req_take),
       .i_start     (start_r),
       .i_seq       (seq_r),
       .i_origin_sec(origin_sec_r),
@@ -486,6 +487,13 @@ module lh_ts_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_take |-> !sof_seen_r);
   a_stream_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid |-> busy_r && !o_dreq_done_valid);
+
+  // The first beat is valid a fixed time after the request, whatever the registers do
+  localparam int FIRST_BEAT_CYCLES = 9;
+
+  a_first_beat_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_take |=> (!o_tx_tvalid && state_r == ST_BUILD) [* (FIRST_BEAT_CYCLES - 1)] ##1 o_tx_tvalid);
 
   // The lane offset and latency stay far below one second, so the adder never errs
   a_t3_add_ok :

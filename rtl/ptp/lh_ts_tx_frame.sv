@@ -1,8 +1,8 @@
 // Delay_Req frame image for lh_ts_tx.
-// The image is the whole frame, byte 0 in the low bits, for the transport and VLAN setting in force. The IPv4
-// header checksum and the register part of the IPv6 UDP checksum are summed from the registers all the time,
-// and the sequenceId and originTimestamp words are added to the latter after a request. o_ready says that the
-// sums in the image belong to the registers and request values the image shows.
+// The frame registers are copied when a request is taken, and the image is the whole frame built from that copy,
+// byte 0 in the low bits. Both checksums are summed from the copy and the request's sequenceId and
+// originTimestamp, so register writes after the request reach only the next frame. o_ready comes a fixed number
+// of cycles after i_start, once the UDP sum is through.
 module lh_ts_tx_frame
   import lh_pkg::*;
   import lh_tstx_pkg::*;
@@ -13,6 +13,7 @@ module lh_ts_tx_frame
     /* verilator lint_off UNUSEDSIGNAL */
     input  tstx_cfg_t                          i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               i_load,
     input  logic                               i_start,
     input  logic      [         PTP_SEQ_W-1:0] i_seq,
     input  logic      [                  47:0] i_origin_sec,
@@ -52,10 +53,10 @@ module lh_ts_tx_frame
 
   // Checksum sources, in 16-bit words
   localparam int IP4_TERMS = 7;
-  localparam int STATIC_TERMS = 24;
-  localparam int DYNAMIC_TERMS = 7;
-  localparam int STATIC_LATENCY = $clog2(STATIC_TERMS) + 2;
-  localparam int DYNAMIC_LATENCY = $clog2(DYNAMIC_TERMS) + 2;
+  localparam int COPY_TERMS = 24;
+  localparam int REQUEST_TERMS = 6;
+  localparam int UDP_TERMS = COPY_TERMS + REQUEST_TERMS;
+  localparam int UDP_LATENCY = $clog2(UDP_TERMS) + 2;
 
   // Constant part of the IPv6 UDP checksum: the pseudo-header length and next header, the UDP destination port
   // and length, and the fixed PTP header words
@@ -64,12 +65,10 @@ module lh_ts_tx_frame
       20'({PTP_CONTROL, PTP_LOG_INTERVAL});
   localparam logic [15:0] STATIC_CONST = STATIC_CONST_WIDE[15:0] + 16'(STATIC_CONST_WIDE[19:16]);
 
-  // A register change restarts the settle count. The image is ready once the register copy has been still for
-  // as long as the slowest checksum path takes, static sum and dynamic sum and the final stage in a row.
-  localparam int SETTLE_CYCLES = STATIC_LATENCY + DYNAMIC_LATENCY + 1;
-  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-  localparam int DYNAMIC_WAIT = DYNAMIC_LATENCY;
-  localparam int WAIT_W = $clog2(DYNAMIC_WAIT + 1);
+  // The copy and the request values show from the cycle of i_start, and the UDP sum of that cycle's words is
+  // out UDP_LATENCY cycles later. The IPv4 sum is shorter.
+  localparam int SUM_WAIT = UDP_LATENCY - 1;
+  localparam int WAIT_W = $clog2(SUM_WAIT + 1);
 
   // Register copy of the fields that shape the frame
   typedef struct packed {
@@ -92,19 +91,15 @@ module lh_ts_tx_frame
 
   frame_cfg_t                           cfg_in;
   frame_cfg_t                           cfg_r;
-  logic                                 cfg_changed;
-  logic       [     SETTLE_W-1:0]       settle_r;
   logic       [       WAIT_W-1:0]       wait_r;
 
   // Checksums
   logic       [    IP4_TERMS-1:0][15:0] ip4_words;
-  logic       [ STATIC_TERMS-1:0][15:0] static_words;
-  logic       [DYNAMIC_TERMS-1:0][15:0] dynamic_words;
+  logic       [    UDP_TERMS-1:0][15:0] udp_words;
   logic       [             15:0]       ip4_sum;
-  logic       [             15:0]       static_sum;
-  logic       [             15:0]       dynamic_sum;
-  logic       [             15:0]       ip4_csum_r;
-  logic       [             15:0]       udp_csum_r;
+  logic       [             15:0]       udp_sum;
+  logic       [             15:0]       ip4_csum;
+  logic       [             15:0]       udp_csum;
 
   // Frame fields, most significant byte first
   logic       [  PTP_BYTES*8-1:0]       ptp_msg;
@@ -118,7 +113,7 @@ module lh_ts_tx_frame
   logic                                 is_ip4;
   logic                                 is_ip6;
 
-  // Register copy and settle count
+  // Frame register copy, taken with the request
   always_comb begin
     cfg_in.transport = i_cfg.transport;
     cfg_in.vlan_en = i_cfg.vlan_en;
@@ -137,33 +132,25 @@ module lh_ts_tx_frame
     cfg_in.domain = i_cfg.domain;
   end
 
-  assign cfg_changed = cfg_in != cfg_r;
-
   always_ff @(posedge i_clk) begin
-    cfg_r <= cfg_in;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || cfg_changed) begin
-      settle_r <= SETTLE_W'(SETTLE_CYCLES);
-    end else if (settle_r != '0) begin
-      settle_r <= settle_r - 1'b1;
+    if (i_load) begin
+      cfg_r <= cfg_in;
     end
   end
 
-  // The request values reach the image at once, and the UDP checksum DYNAMIC_WAIT + 1 cycles later
+  // Sum wait
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      wait_r <= WAIT_W'(DYNAMIC_WAIT);
+      wait_r <= WAIT_W'(SUM_WAIT);
     end else if (wait_r != '0) begin
       wait_r <= wait_r - 1'b1;
     end
   end
 
-  // The request values change in the cycle of i_start, one cycle before the wait count is loaded
-  assign o_ready = settle_r == '0 && wait_r == '0 && !i_start;
+  // The copy changes in the cycle of i_start, one cycle before the wait count is loaded
+  assign o_ready = wait_r == '0 && !i_start;
 
-  // IPv4 header checksum, from registers only
+  // IPv4 header checksum
   assign ip4_words[0] = {4'h4, 4'h5, cfg_r.dscp, 2'b00};
   assign ip4_words[1] = IP4_LENGTH + IP4_DONT_FRAGMENT;
   assign ip4_words[2] = {cfg_r.hop_limit, IP_UDP};
@@ -180,50 +167,37 @@ module lh_ts_tx_frame
       .o_sum  (ip4_sum)
   );
 
-  // IPv6 UDP checksum, register part: addresses, UDP source port, domain and port identity
+  // IPv6 UDP checksum: addresses, port identity, domain, UDP source port, sequenceId and originTimestamp
   always_comb begin
     for (int word = 0; word < 8; word++) begin
-      static_words[word]   = cfg_r.src_ip6[word*16+:16];
-      static_words[8+word] = cfg_r.dst_ip6[word*16+:16];
+      udp_words[word]   = cfg_r.src_ip6[word*16+:16];
+      udp_words[8+word] = cfg_r.dst_ip6[word*16+:16];
     end
     for (int word = 0; word < PORT_ID_W / 16; word++) begin
-      static_words[16+word] = cfg_r.own_port[word*16+:16];
+      udp_words[16+word] = cfg_r.own_port[word*16+:16];
     end
-    static_words[21] = {cfg_r.domain, 8'h00};
-    static_words[22] = cfg_r.udp_src_port;
-    static_words[23] = STATIC_CONST;
+    udp_words[21] = {cfg_r.domain, 8'h00};
+    udp_words[22] = cfg_r.udp_src_port;
+    udp_words[23] = STATIC_CONST;
+    udp_words[24] = i_seq;
+    udp_words[25] = i_origin_sec[47:32];
+    udp_words[26] = i_origin_sec[31:16];
+    udp_words[27] = i_origin_sec[15:0];
+    udp_words[28] = i_origin_ns[31:16];
+    udp_words[29] = i_origin_ns[15:0];
   end
 
   lh_ts_tx_csum #(
-      .N_TERMS(STATIC_TERMS)
-  ) u_static_sum (
+      .N_TERMS(UDP_TERMS)
+  ) u_udp_sum (
       .i_clk  (i_clk),
-      .i_words(static_words),
-      .o_sum  (static_sum)
-  );
-
-  // Request part: sequenceId and originTimestamp
-  assign dynamic_words[0] = static_sum;
-  assign dynamic_words[1] = i_seq;
-  assign dynamic_words[2] = i_origin_sec[47:32];
-  assign dynamic_words[3] = i_origin_sec[31:16];
-  assign dynamic_words[4] = i_origin_sec[15:0];
-  assign dynamic_words[5] = i_origin_ns[31:16];
-  assign dynamic_words[6] = i_origin_ns[15:0];
-
-  lh_ts_tx_csum #(
-      .N_TERMS(DYNAMIC_TERMS)
-  ) u_dynamic_sum (
-      .i_clk  (i_clk),
-      .i_words(dynamic_words),
-      .o_sum  (dynamic_sum)
+      .i_words(udp_words),
+      .o_sum  (udp_sum)
   );
 
   // A computed UDP checksum of zero goes out as all ones, because zero means no checksum
-  always_ff @(posedge i_clk) begin
-    ip4_csum_r <= ~ip4_sum;
-    udp_csum_r <= (dynamic_sum == 16'hFFFF) ? 16'hFFFF : ~dynamic_sum;
-  end
+  assign ip4_csum = ~ip4_sum;
+  assign udp_csum = (udp_sum == 16'hFFFF) ? 16'hFFFF : ~udp_sum;
 
   // Frame fields
   assign vlan_tci = {cfg_r.vlan_pcp, 1'b0, cfg_r.vlan_vid};
@@ -257,7 +231,7 @@ module lh_ts_tx_frame
     IP4_DONT_FRAGMENT,
     cfg_r.hop_limit,
     IP_UDP,
-    ip4_csum_r,
+    ip4_csum,
     cfg_r.src_ip4,
     cfg_r.dst_ip4
   };
@@ -275,7 +249,7 @@ module lh_ts_tx_frame
   };
 
   assign udp4_hdr = {cfg_r.udp_src_port, PTP_EVENT_PORT, UDP_LENGTH, 16'h0000};
-  assign udp6_hdr = {cfg_r.udp_src_port, PTP_EVENT_PORT, UDP_LENGTH, udp_csum_r};
+  assign udp6_hdr = {cfg_r.udp_src_port, PTP_EVENT_PORT, UDP_LENGTH, udp_csum};
 
   // Everything after the MAC addresses, left-aligned, with zeros behind it as the padding
   always_comb begin
@@ -409,9 +383,10 @@ module lh_ts_tx_frame
   a_udp6_checksum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready && is_ip6 |-> udp6_check == 16'hFFFF);
 
-  // A register change takes the image out of ready in the cycle the copy shows it
-  a_change_unready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_changed |=> !o_ready);
+  // The image is ready a fixed time after the request
+  a_ready_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> (!o_ready) [* (SUM_WAIT + 1)] ##1 o_ready);
 `endif
 
 endmodule
