@@ -124,18 +124,18 @@ async def test_timeout(dut):
         assert all(request.done["ok"] == 0 for request in bench.requests[-2:])
 
         # A sideband just inside the window, then one just outside it. Without backpressure the last of the
-        # six beats is accepted 13 cycles after the request.
+        # six beats is accepted 14 cycles after the request.
         bench.ready_rate = 1.0
         for late in (timeout, timeout + 1):
             bench.withhold_sideband = True
             bench.request()
             await bench.step()
             request = bench.current
-            bench.stray_at = {request.cycle + 13 + late}
+            bench.stray_at = {request.cycle + 14 + late}
             while request.done_cycle is None:
                 await bench.step()
             bench.stray_at = set()
-            assert request.last_taken == request.cycle + 13
+            assert request.last_taken == request.cycle + 14
             assert request.done["ok"] == int(late == timeout), f"timeout {timeout}, sideband at L + {late}"
             for _ in range(4):
                 await bench.step()
@@ -182,46 +182,96 @@ async def test_stray_and_refused(dut):
 
 @cocotb.test()
 async def test_register_change(dut):
-    """A frame register written while a request is being built delays the frame, which carries the new value."""
+    """A frame register written while a request is being built goes into the next frame. The frame in flight keeps
+    the values of its request cycle and its first beat time."""
     rng = make_rng(6)
     bench = await start(dut, rng)
     cfg = Config.random(rng, IPV6, 0)
     cfg.timeout = 40
     await bench.configure(cfg)
-    for offset_after in (1, 2, 3, 4):
+    for offset_after in (0, 1, 2, 3, 4, 8):
+        old_clock_id = cfg.clock_id
+        cfg.clock_id = rng.getrandbits(64)
+        bench.request()
+        for _ in range(offset_after):
+            await bench.step()
+        bench.write(reg("CLOCK_ID_LO"), cfg.clock_id & 0xFFFFFFFF)
+        bench.write(reg("CLOCK_ID_HI"), cfg.clock_id >> 32)
+        await bench.step()
+        request = bench.current
+        while request.done_cycle is None:
+            await bench.step()
+        assert request.cfg.clock_id == old_clock_id, f"request in {request.cycle} took a later write"
+        assert request.first_valid == request.cycle + 9, f"first beat {request.first_valid}"
+        await bench.run_requests(1)
+        assert bench.requests[-1].cfg.clock_id == cfg.clock_id
+
+    # A write in the cycle of the request, and one in the cycle before it
+    for before in (0, 1):
+        cfg.domain = (cfg.domain + 1) % 256
+        bench.write(reg("DOMAIN"), cfg.domain)
+        for _ in range(before):
+            await bench.step()
         bench.request()
         await bench.step()
         request = bench.current
-        for _ in range(offset_after - 1):
-            await bench.step()
-        cfg = Config(**{**cfg.__dict__, "clock_id": rng.getrandbits(64)})
-        bench.write(reg("CLOCK_ID_LO"), cfg.clock_id & 0xFFFFFFFF)
-        bench.write(reg("CLOCK_ID_HI"), cfg.clock_id >> 32)
-        request.cfg = cfg
-        bench.cfg = cfg
         while request.done_cycle is None:
             await bench.step()
-        commit = request.cycle + offset_after + 1
-        assert request.first_valid == commit + 1 + 15, f"first beat {request.first_valid}, commit {commit}"
-        for _ in range(20):
-            await bench.step()
+        assert (request.cfg.domain == cfg.domain) == (before == 1), f"write {before} cycles before the request"
 
-    # Changes that come too late to matter: after the first beat, and the latency and timeout registers
+    # Changes after the first beat, and the latency and timeout registers
     bench.request()
     await bench.step()
     request = bench.current
     while request.first_valid is None:
         await bench.step()
-    sent_cfg = cfg
-    cfg = Config(**{**cfg.__dict__, "domain": (cfg.domain + 1) % 256})
+    cfg.domain = (cfg.domain + 1) % 256
     bench.write(reg("DOMAIN"), cfg.domain)
-    request.cfg = sent_cfg
     while request.done_cycle is None:
         await bench.step()
-    bench.cfg = cfg
     await bench.run_requests(2)
+    assert bench.requests[-1].cfg.domain == cfg.domain
     await bench.check_counters()
     bench.write_pcap("register_change")
+
+
+@cocotb.test()
+async def test_writes_every_cycle(dut):
+    """A frame register write in every cycle, groups and transport included, through back-to-back requests with
+    backpressure. Every frame carries the values of its request cycle and keeps its first beat time."""
+    rng = make_rng(12)
+    bench = await start(dut, rng, sec=0x55_0000_0000, ns=999_990_000)
+    await bench.configure(Config.random(rng, IPV6, 1))
+    frame_names = [name for name, _, _, frame in REG_WORDS if frame]
+    writes = 0
+    cycles = 0
+    for ready_rate in (1.0, 0.5):
+        bench.ready_rate = ready_rate
+        issued = 0
+        while issued < 40 or bench.current.done_cycle is None:
+            # One write in every cycle. UDP source ports below 319 would make tshark try another dissector first.
+            name = rng.choice(frame_names)
+            if name == "CTRL":
+                value = rng.choice([L2, IPV4, IPV6, IPV6, 3]) | (rng.randrange(2) << 4)
+            elif name == "UDP_SRC_PORT":
+                value = rng.choice([319, rng.randrange(1024, 65536)])
+            else:
+                value = rng.getrandbits(32)
+            bench.write(reg(name), value)
+            writes += 1
+            if issued < 40 and not bench.pending_req and int(dut.dreq_busy.value) == 0:
+                if bench.current is None or bench.current.done_cycle is not None:
+                    bench.request()
+                    issued += 1
+            await bench.step()
+            cycles += 1
+            assert not bench.csr_ops, f"cycle {bench.cycle}: a write was left over"
+    assert len(bench.requests) == 80 and writes == cycles, (len(bench.requests), writes, cycles)
+    transports = {request.cfg.transport for request in bench.requests}
+    assert transports >= {L2, IPV4, IPV6}, transports
+    await bench.check_counters()
+    bench.write_pcap("writes_every_cycle")
+    dut._log.info("%d frames checked against %d register writes", len(bench.frames_sent), writes)
 
 
 @cocotb.test()
@@ -249,18 +299,18 @@ async def test_reset_mid_frame(dut):
         assert request.cycle == 0 and request.seq == 0 and request.origin == (0, 0)
         while request.done_cycle is None:
             await bench.step()
-        assert request.first_valid == 15, f"first beat in {request.first_valid}"
+        assert request.first_valid == 9, f"first beat in {request.first_valid}"
         assert request.done["ok"] == 1
         await bench.check_counters()
 
-    # A reset that changes no register: the first beat comes in cycle 14
+    # A reset that changes no register: the first beat also comes in cycle 9
     await bench.reset(2)
     bench.request()
     await bench.step()
     request = bench.current
     while request.done_cycle is None:
         await bench.step()
-    assert request.first_valid == 14, f"first beat in {request.first_valid}"
+    assert request.first_valid == 9, f"first beat in {request.first_valid}"
     await bench.check_counters()
     bench.write_pcap("reset_mid_frame")
 
