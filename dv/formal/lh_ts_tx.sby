@@ -1,4 +1,4 @@
-# lh_ts_tx: one frame and one report per request, within the stated bound, by k-induction
+# lh_ts_tx: one frame and one report per request within the stated bound, at any register write rate, by k-induction
 [tasks]
 prove
 cover

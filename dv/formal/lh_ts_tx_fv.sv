@@ -1,5 +1,7 @@
-// Proof checker of lh_ts_tx: one frame and one report per request, within the transmitter's bound
-module lh_ts_tx_fv (
+// Proof checker of lh_ts_tx: one frame and one report per request within the bound, at any register write rate
+module lh_ts_tx_fv #(
+    parameter int FRAME_CFG_W = 552
+) (
     input logic                       i_clk,
     input logic                       i_rst_n,
     input lh_tstx_pkg::tstx_cfg_t     i_cfg,
@@ -30,9 +32,8 @@ module lh_ts_tx_fv (
     input logic                       add_stage_r,
     input logic                       add_valid,
     input logic                       t3_valid_r,
-    input logic [3:0]                 settle_r,
     input logic [2:0]                 wait_r,
-    input logic                       cfg_changed
+    input logic [FRAME_CFG_W-1:0]     frame_copy_r
 );
 
   import lh_pkg::*;
@@ -51,13 +52,12 @@ module lh_ts_tx_fv (
   localparam logic [1:0] P_WAIT = 2'd3;
 
   // Bound terms in cycles
-  localparam int BUILD_CYCLES = 8;
-  localparam int SETTLE_CYCLES = 15;
+  localparam int BUILD_CYCLES = 9;
+  localparam int SUM_WAIT = 6;
   localparam int MIN_BEATS = 4;
   localparam int MAX_BEATS = 7;
   localparam int REPORT_CYCLES = 8;
-  localparam int QUIET_CYCLES = 7;
-  localparam int FRAME_CYCLES = 14;
+  localparam int FRAME_CYCLES = 15;
   localparam int T3_CYCLES = 7;
   localparam int WIDE_W = 34;
 
@@ -80,6 +80,10 @@ module lh_ts_tx_fv (
     logic [7:0]           domain;
   } frame_cfg_t;
 
+  if ($bits(frame_cfg_t) != FRAME_CFG_W) begin : g_bad_copy
+    $error("lh_ts_tx_fv expects a frame register copy of %0d bits", FRAME_CFG_W);
+  end
+
   logic started_r = 1'b0;
   logic checking;
   logic take;
@@ -89,12 +93,12 @@ module lh_ts_tx_fv (
   logic sent_r;
   logic [PTP_SEQ_W-1:0] seq_r;
 
-  // Register changes
+  // Frame registers of the request cycle, and register changes while the frame is built
   frame_cfg_t cfg_now;
   frame_cfg_t cfg_r;
+  frame_cfg_t taken_cfg_r;
   logic changed;
-  logic [3:0] still_r;
-  logic [3:0] still;
+  logic [3:0] changes_r;
   logic [31:0] timeout_copy_r;
 
   // Request, frame and report ages
@@ -107,10 +111,8 @@ module lh_ts_tx_fv (
   logic [WIDE_W-1:0] remain_want;
   logic [3:0] frame_beats;
 
-  // Cycles since the request without a stall, from 1 in the cycle after it, and whether the frame registers
-  // were still from 7 cycles before the request to the first beat
+  // Cycles since the request without a stall, from 1 in the cycle after it
   logic [WIDE_W-1:0] total_r;
-  logic quiet_r;
 
   // Start in reset
   always_ff @(posedge i_clk) begin
@@ -146,17 +148,14 @@ module lh_ts_tx_fv (
     cfg_now.domain = i_cfg.domain;
   end
 
-  // Cycles since the last frame register change, held at 15. Reset counts as a change.
+  // The registers may change in every cycle
   assign changed = cfg_now != cfg_r;
-  assign still = changed ? 4'd0 : still_r;
 
   always_ff @(posedge i_clk) begin
     cfg_r <= cfg_now;
     timeout_copy_r <= i_cfg.timeout;
-    if (!i_rst_n || changed) begin
-      still_r <= 4'd1;
-    end else if (still_r != 4'(SETTLE_CYCLES)) begin
-      still_r <= still_r + 4'd1;
+    if (take) begin
+      taken_cfg_r <= cfg_now;
     end
   end
 
@@ -170,7 +169,7 @@ module lh_ts_tx_fv (
       limit_r <= '0;
       wait_age_r <= '0;
       total_r <= '0;
-      quiet_r <= 1'b0;
+      changes_r <= '0;
     end else begin
       sent_r <= take;
       case (phase_r)
@@ -180,15 +179,15 @@ module lh_ts_tx_fv (
             build_age_r <= 4'd1;
             beats_r <= '0;
             total_r <= WIDE_W'(1);
-            quiet_r <= still >= 4'(QUIET_CYCLES);
+            changes_r <= '0;
           end
         end
         P_BUILD, P_SEND: begin
           if (phase_r == P_BUILD && build_age_r != '1) begin
             build_age_r <= build_age_r + 4'd1;
           end
-          if (phase_r == P_BUILD && changed) begin
-            quiet_r <= 1'b0;
+          if (phase_r == P_BUILD && changed && changes_r != '1) begin
+            changes_r <= changes_r + 4'd1;
           end
           if (!stall) begin
             total_r <= total_r + WIDE_W'(1);
@@ -255,27 +254,31 @@ module lh_ts_tx_fv (
       a_seq_held : assert (phase_r == P_IDLE || o_dreq_sent_valid || o_dreq_sent_seq == seq_r);
       a_abandon : assert (!o_sts.evt_abandon || (o_dreq_done_valid && !o_dreq_done.ok));
 
-      // Bound: the first beat by max(r + 8, c + 15), the report by L + T + 8
-      a_first_beat_bound : assert (!(phase_r == P_BUILD && build_age_r >= 4'(BUILD_CYCLES) &&
-                                     still >= 4'(SETTLE_CYCLES)) || o_tx_tvalid);
+      // Bound: the first beat in exactly r + 9, the report by L + T + 8
+      if (phase_r == P_BUILD) begin
+        a_first_beat_exact : assert (o_tx_tvalid == (build_age_r >= 4'(BUILD_CYCLES)));
+      end
       a_report_bound : assert (phase_r != P_WAIT || wait_age_r <= limit_r);
 
-      // With the frame registers still from r - 7, the report within T + 22 cycles that are not stalls
-      a_total_bound : assert (!(quiet_r && phase_r == P_WAIT) ||
-                              total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
-      if (quiet_r && state_r == ST_BUILD) begin
-        a_quiet_build : assert (total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
-        a_quiet_still : assert (still_r == 4'(SETTLE_CYCLES) || still_r >= build_age_r + 4'(QUIET_CYCLES));
+      // The report within T + 23 cycles that are not stalls, whatever the registers did
+      a_total_bound : assert (phase_r != P_WAIT || total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
+      if (state_r == ST_BUILD) begin
+        a_build_total : assert (total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
       end
-      if (quiet_r && phase_r == P_BUILD && o_tx_tvalid) begin
-        a_quiet_first : assert (total_r == WIDE_W'(BUILD_CYCLES));
+      if (phase_r == P_BUILD && o_tx_tvalid) begin
+        a_first_total : assert (total_r == WIDE_W'(BUILD_CYCLES));
       end
-      if (quiet_r && phase_r == P_SEND) begin
-        a_quiet_send : assert (total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
+      if (phase_r == P_SEND) begin
+        a_send_total_cycles : assert (total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
       end
-      if (quiet_r && state_r == ST_WAIT) begin
-        a_quiet_wait : assert (total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r);
-        a_quiet_beats : assert (beats_r <= 3'(MAX_BEATS) && beats_r != '0);
+      if (state_r == ST_WAIT) begin
+        a_wait_total : assert (total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r);
+        a_wait_beats : assert (beats_r <= 3'(MAX_BEATS) && beats_r != '0);
+      end
+
+      // The frame is built from the frame registers of the request cycle
+      if (phase_r != P_IDLE) begin
+        a_frame_copy : assert (frame_copy_r == taken_cfg_r);
       end
 
       // Unit state against the phase
@@ -286,13 +289,11 @@ module lh_ts_tx_fv (
       a_build_start : assert (phase_r != P_BUILD || sent_r == (build_age_r == 4'd1));
       a_build_beats : assert (phase_r != P_BUILD || beats_r == '0);
 
-      // Settle and request waits
+      // Timeout copy and the sum wait
       a_cfg_copy : assert (timeout_r == timeout_copy_r);
-      a_cfg_changed : assert (changed == cfg_changed);
-      a_still : assert (still_r != '0);
-      a_settle : assert (settle_r == ((still_r >= 4'd14) ? 4'd0 : 4'd14 - still_r));
       if (phase_r == P_BUILD && build_age_r >= 4'd2) begin
-        a_build_wait : assert (wait_r == ((build_age_r >= 4'd7) ? 3'd0 : 3'(4'd7 - build_age_r)));
+        a_build_wait : assert (wait_r == ((build_age_r >= 4'(SUM_WAIT + 2)) ? 3'd0 :
+                                          3'(4'(SUM_WAIT + 2) - build_age_r)));
       end
 
       // Beats of the frame in flight
@@ -340,10 +341,11 @@ module lh_ts_tx_fv (
       c_abandon : cover (o_dreq_done_valid && !o_dreq_done.ok);
       c_stall : cover (phase_r == P_SEND && stall);
       c_seven_beats : cover (beat && o_tx_tlast && beats_r == 3'(MAX_BEATS - 1));
-      c_first_beat_late : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r > 4'(BUILD_CYCLES));
-      c_first_beat_bound : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r == 4'(BUILD_CYCLES));
-      c_total_bound : cover (o_dreq_done_valid && quiet_r && total_r == limit_r + WIDE_W'(FRAME_CYCLES) &&
-                             limit_r > WIDE_W'(REPORT_CYCLES));
+      c_first_beat_stalled : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r > 4'(BUILD_CYCLES));
+      c_first_beat_written : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r == 4'(BUILD_CYCLES) &&
+                                    changes_r == 4'(BUILD_CYCLES - 1));
+      c_total_bound : cover (o_dreq_done_valid && total_r == limit_r + WIDE_W'(FRAME_CYCLES) &&
+                             limit_r > WIDE_W'(REPORT_CYCLES) && changes_r != '0);
       c_report_bound : cover (o_dreq_done_valid && o_dreq_done.ok && wait_age_r == limit_r &&
                               limit_r > WIDE_W'(REPORT_CYCLES));
       c_stray : cover (i_tx_sof_valid && !sof_take && phase_r != P_IDLE);
@@ -383,7 +385,6 @@ bind lh_ts_tx lh_ts_tx_fv u_fv (
     .add_stage_r      (u_t3_add.valid_1_r),
     .add_valid        (add_valid),
     .t3_valid_r       (t3_valid_r),
-    .settle_r         (u_frame.settle_r),
     .wait_r           (u_frame.wait_r),
-    .cfg_changed      (u_frame.cfg_changed)
+    .frame_copy_r     (u_frame.cfg_r)
 );

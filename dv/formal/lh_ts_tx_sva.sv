@@ -1,5 +1,7 @@
 // Concurrent assertions of the lh_ts_tx proof, for simulation
-module lh_ts_tx_sva (
+module lh_ts_tx_sva #(
+    parameter int FRAME_CFG_W = 552
+) (
     input logic                       i_clk,
     input logic                       i_rst_n,
     input lh_tstx_pkg::tstx_cfg_t     i_cfg,
@@ -30,9 +32,8 @@ module lh_ts_tx_sva (
     input logic                       add_stage_r,
     input logic                       add_valid,
     input logic                       t3_valid_r,
-    input logic [3:0]                 settle_r,
     input logic [2:0]                 wait_r,
-    input logic                       cfg_changed
+    input logic [FRAME_CFG_W-1:0]     frame_copy_r
 );
 
   import lh_pkg::*;
@@ -51,13 +52,12 @@ module lh_ts_tx_sva (
   localparam logic [1:0] P_WAIT = 2'd3;
 
   // Bound terms in cycles
-  localparam int BUILD_CYCLES = 8;
-  localparam int SETTLE_CYCLES = 15;
+  localparam int BUILD_CYCLES = 9;
+  localparam int SUM_WAIT = 6;
   localparam int MIN_BEATS = 4;
   localparam int MAX_BEATS = 7;
   localparam int REPORT_CYCLES = 8;
-  localparam int QUIET_CYCLES = 7;
-  localparam int FRAME_CYCLES = 14;
+  localparam int FRAME_CYCLES = 15;
   localparam int T3_CYCLES = 7;
   localparam int WIDE_W = 34;
 
@@ -87,12 +87,12 @@ module lh_ts_tx_sva (
   logic sent_r;
   logic [PTP_SEQ_W-1:0] seq_r;
 
-  // Register changes
+  // Frame registers of the request cycle, and register changes while the frame is built
   frame_cfg_t cfg_now;
   frame_cfg_t cfg_r;
+  frame_cfg_t taken_cfg_r;
   logic changed;
-  logic [3:0] still_r;
-  logic [3:0] still;
+  logic [3:0] changes_r;
   logic [31:0] timeout_copy_r;
 
   // Request, frame and report ages
@@ -105,16 +105,14 @@ module lh_ts_tx_sva (
   logic [WIDE_W-1:0] remain_want;
   logic [3:0] frame_beats;
 
-  // Cycles since the request without a stall, from 1 in the cycle after it, and whether the frame registers
-  // were still from 7 cycles before the request to the first beat
+  // Cycles since the request without a stall, from 1 in the cycle after it
   logic [WIDE_W-1:0] total_r;
-  logic quiet_r;
 
   int unsigned reports_ok;
   int unsigned reports_abandoned;
   int unsigned bounds_met;
   int unsigned stalls_seen;
-  int unsigned quiet_reports;
+  int unsigned written_reports;
 
   assign take = i_dreq_req && !o_dreq_busy;
   assign beat = o_tx_tvalid && i_tx_tready;
@@ -138,17 +136,14 @@ module lh_ts_tx_sva (
     cfg_now.domain = i_cfg.domain;
   end
 
-  // Cycles since the last frame register change, held at 15. Reset counts as a change.
+  // The registers may change in every cycle
   assign changed = cfg_now != cfg_r;
-  assign still = changed ? 4'd0 : still_r;
 
   always_ff @(posedge i_clk) begin
     cfg_r <= cfg_now;
     timeout_copy_r <= i_cfg.timeout;
-    if (!i_rst_n || changed) begin
-      still_r <= 4'd1;
-    end else if (still_r != 4'(SETTLE_CYCLES)) begin
-      still_r <= still_r + 4'd1;
+    if (take) begin
+      taken_cfg_r <= cfg_now;
     end
   end
 
@@ -162,7 +157,7 @@ module lh_ts_tx_sva (
       limit_r <= '0;
       wait_age_r <= '0;
       total_r <= '0;
-      quiet_r <= 1'b0;
+      changes_r <= '0;
     end else begin
       sent_r <= take;
       case (phase_r)
@@ -172,15 +167,15 @@ module lh_ts_tx_sva (
             build_age_r <= 4'd1;
             beats_r <= '0;
             total_r <= WIDE_W'(1);
-            quiet_r <= still >= 4'(QUIET_CYCLES);
+            changes_r <= '0;
           end
         end
         P_BUILD, P_SEND: begin
           if (phase_r == P_BUILD && build_age_r != '1) begin
             build_age_r <= build_age_r + 4'd1;
           end
-          if (phase_r == P_BUILD && changed) begin
-            quiet_r <= 1'b0;
+          if (phase_r == P_BUILD && changed && changes_r != '1) begin
+            changes_r <= changes_r + 4'd1;
           end
           if (!stall) begin
             total_r <= total_r + WIDE_W'(1);
@@ -228,13 +223,14 @@ module lh_ts_tx_sva (
   assign remain_want = (waited >= limit_r - WIDE_W'(REPORT_CYCLES)) ? '0 :
       limit_r - WIDE_W'(REPORT_CYCLES) - waited;
 
-  // Reports, first beats taken at or past the bound, and stalls seen, for the testbench
+  // Reports, first beats at the bound, stalls, and reports of frames built under register writes, for the
+  // testbench
   initial begin
     reports_ok = 0;
     reports_abandoned = 0;
     bounds_met = 0;
     stalls_seen = 0;
-    quiet_reports = 0;
+    written_reports = 0;
   end
   always @(posedge i_clk) begin
     if (i_rst_n && o_dreq_done_valid && phase_r == P_WAIT) begin
@@ -244,11 +240,11 @@ module lh_ts_tx_sva (
         reports_abandoned <= reports_abandoned + 1;
       end
     end
-    if (i_rst_n && phase_r == P_BUILD && beat && build_age_r >= 4'(BUILD_CYCLES) && still >= 4'(SETTLE_CYCLES)) begin
+    if (i_rst_n && phase_r == P_BUILD && o_tx_tvalid && build_age_r == 4'(BUILD_CYCLES)) begin
       bounds_met <= bounds_met + 1;
     end
-    if (i_rst_n && o_dreq_done_valid && phase_r == P_WAIT && quiet_r) begin
-      quiet_reports <= quiet_reports + 1;
+    if (i_rst_n && o_dreq_done_valid && phase_r == P_WAIT && changes_r != '0) begin
+      written_reports <= written_reports + 1;
     end
     if (i_rst_n && phase_r == P_SEND && stall) begin
       stalls_seen <= stalls_seen + 1;
@@ -285,35 +281,35 @@ module lh_ts_tx_sva (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sts.evt_abandon |-> o_dreq_done_valid && !o_dreq_done.ok);
 
-  // Bound: the first beat by max(r + 8, c + 15), the report by L + T + 8
-  a_first_beat_bound :
+  // Bound: the first beat in exactly r + 9, the report by L + T + 8
+  a_first_beat_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == P_BUILD && build_age_r >= 4'(BUILD_CYCLES) && still >= 4'(SETTLE_CYCLES) |-> o_tx_tvalid);
+      phase_r == P_BUILD |-> o_tx_tvalid == (build_age_r >= 4'(BUILD_CYCLES)));
   a_report_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_WAIT |-> wait_age_r <= limit_r);
 
-  // With the frame registers still from r - 7, the report within T + 22 cycles that are not stalls
+  // The report within T + 23 cycles that are not stalls, whatever the registers did
   a_total_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r && phase_r == P_WAIT |-> total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
-  a_quiet_build :
+      phase_r == P_WAIT |-> total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
+  a_build_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r && state_r == ST_BUILD |-> total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
-  a_quiet_still :
+      state_r == ST_BUILD |-> total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
+  a_first_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r && state_r == ST_BUILD |->
-      still_r == 4'(SETTLE_CYCLES) || still_r >= build_age_r + 4'(QUIET_CYCLES));
-  a_quiet_first :
+      phase_r == P_BUILD && o_tx_tvalid |-> total_r == WIDE_W'(BUILD_CYCLES));
+  a_send_total_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r && phase_r == P_BUILD && o_tx_tvalid |-> total_r == WIDE_W'(BUILD_CYCLES));
-  a_quiet_send :
+      phase_r == P_SEND |-> total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
+  a_wait_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r && phase_r == P_SEND |-> total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
-  a_quiet_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r && state_r == ST_WAIT |->
+      state_r == ST_WAIT |->
       total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r &&
       beats_r <= 3'(MAX_BEATS) && beats_r != '0);
+
+  // The frame is built from the frame registers of the request cycle
+  a_frame_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r != P_IDLE |-> frame_copy_r == taken_cfg_r);
 
   // Unit state against the phase
   a_state_idle :
@@ -332,20 +328,13 @@ module lh_ts_tx_sva (
   a_build_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_BUILD |-> beats_r == '0);
 
-  // Settle and request waits
+  // Timeout copy and the sum wait
   a_cfg_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) timeout_r == timeout_copy_r);
-  a_cfg_changed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) changed == cfg_changed);
-  a_still :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) still_r != '0);
-  a_settle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      settle_r == ((still_r >= 4'd14) ? 4'd0 : 4'd14 - still_r));
   a_build_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       phase_r == P_BUILD && build_age_r >= 4'd2 |->
-      wait_r == ((build_age_r >= 4'd7) ? 3'd0 : 3'(4'd7 - build_age_r)));
+      wait_r == ((build_age_r >= 4'(SUM_WAIT + 2)) ? 3'd0 : 3'(4'(SUM_WAIT + 2) - build_age_r)));
 
   // Beats of the frame in flight
   a_send_left :
@@ -420,7 +409,6 @@ bind lh_ts_tx lh_ts_tx_sva u_sva (
     .add_stage_r      (u_t3_add.valid_1_r),
     .add_valid        (add_valid),
     .t3_valid_r       (t3_valid_r),
-    .settle_r         (u_frame.settle_r),
     .wait_r           (u_frame.wait_r),
-    .cfg_changed      (u_frame.cfg_changed)
+    .frame_copy_r     (u_frame.cfg_r)
 );

@@ -644,6 +644,7 @@ class TimingPath:
         self.transport = 0
         self.vlan = 0
         self.domain = 0
+        self.writing = False
         self.reset()
 
     def reset(self):
@@ -750,11 +751,14 @@ class TimingPath:
         if rng.random() < 0.002:
             dut.parse_enables.value = rng.choice((7, 7, 3, 5, 6))
 
-        # Transmitter: register changes now and then, a stalling MAC, and sidebands late, missing or stray
-        if rng.random() < 0.004:
+        # Transmitter: frame register changes in runs of every cycle, a stalling MAC, and sidebands late,
+        # missing or stray
+        if rng.random() < 0.002:
+            self.writing = not self.writing
+        if rng.random() < (0.5 if self.writing else 0.004):
             self.transport = rng.randrange(4)
             self.vlan = rng.getrandbits(1)
-        if rng.random() < 0.004:
+        if rng.random() < (1.0 if self.writing else 0.004):
             self.domain = rng.getrandbits(8)
         if rng.random() < 0.01:
             self.timeout = rng.choice((0, 1, 4, 10, 30))
@@ -865,9 +869,9 @@ async def proof_properties_under_random_traffic(dut):
         "parser frames counted": counter(dut.u_parse.u_sva.frames_seen),
         "Delay_Req frames with t3": counter(dut.u_tstx.u_sva.reports_ok),
         "Delay_Req frames abandoned": counter(dut.u_tstx.u_sva.reports_abandoned),
-        "Delay_Req first beats checked at the bound": counter(dut.u_tstx.u_sva.bounds_met),
+        "Delay_Req first beats at the bound": counter(dut.u_tstx.u_sva.bounds_met),
         "Delay_Req beats stalled": counter(dut.u_tstx.u_sva.stalls_seen),
-        "Delay_Req reports with the frame registers still": counter(dut.u_tstx.u_sva.quiet_reports),
+        "Delay_Req reports of frames built under register writes": counter(dut.u_tstx.u_sva.written_reports),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
