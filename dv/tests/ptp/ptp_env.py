@@ -47,7 +47,7 @@ LAST_GROUP = ENGINE_BASE + 0x100
 LAST_WORDS = 0x58 // 4
 
 TX_TIMEOUT_RESET = 33333
-TX_FIRST_BEAT = 8  # a request in cycle r gives its first beat in r + 8
+TX_FIRST_BEAT = 9  # a request in cycle r gives its first beat in r + 9
 TX_DONE_AFTER_SIDEBAND = 8
 TX_DONE_AFTER_LAST = 2
 # a register write whose later handshake is in cycle h acts in the units from cycle h + 2
@@ -327,7 +327,7 @@ class PtpBench:
         self.errors.append(text)
 
     def _on_offer(self, cycle):
-        """The first beat of a Delay_Req was offered in `cycle`: the engine asked in cycle - 8."""
+        """The first beat of a Delay_Req was offered in `cycle`: the engine asked in cycle - 9."""
         request = cycle - TX_FIRST_BEAT
         self.requests_seen.append(request)
         seq = self.tx_seq
