@@ -343,13 +343,13 @@ steps or sets in one slot.
      - as built, 32-bit timeout
      - prove, 10
      - pass
-     - 16 (CPU)
+     - 8 (CPU)
    * - ``lh_ts_tx``
      - ``cover``
      - as built
      - cover, 32
      - pass
-     - 247 (CPU)
+     - 68 (CPU)
    * - ``lh_csr_axil``
      - ``prove``
      - as built
@@ -391,11 +391,12 @@ two checks of the running state), and the ``records`` (151 s), ``ring4`` (147 s)
 was still on its twelfth step when it was stopped after six minutes. Yices and ABC's ``bmc3`` were slower than
 Bitwuzla on it.
 
-The ``lh_ptp_parse`` and ``lh_ts_tx`` rows were measured with ``make formal-proofs`` and ``FORMAL_PROOFS`` set to
-the one proof, on the shared eight-core machine with at most one other run of ours beside them, and give the
-CPU seconds of each task. The transmitter's cover task takes 247 seconds of CPU, more than the two minutes a proof task is
-allowed in CI. In a run of its own its last cover (a report exactly T + 22 counted cycles after its request) was
-reached at step 30 after 187 seconds, and writing that trace took most of the remaining 53 seconds.
+The ``lh_ptp_parse`` rows were measured with ``make formal-proofs`` and ``FORMAL_PROOFS`` set to the one proof,
+on the shared eight-core machine with at most one other run of ours beside them, and give the CPU seconds of each
+task. The ``lh_ts_tx`` rows were measured the same way, each task alone (the other in ``FORMAL_SKIP``), after the
+transmitter took its frame registers at the request, and give the process time SymbiYosys reports. The cover task
+took 104 s of wall time and reached its last cover (a report exactly T + 23 counted cycles after its request) at
+step 25. Before that change it took 247 s of CPU and reached its last cover at step 30.
 
 The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_csr_axil`` rows were measured with
 ``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
@@ -860,32 +861,34 @@ Delay_Req transmitter
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``lh_ts_tx`` is proved as built with every input free, the frame registers, ``TIMEOUT``, ``tready`` and the
-sideband included. The checker follows the request in flight from its acceptance through its first beat and
-last beat to its report. A request is taken only when none is in flight, ``o_dreq_busy`` is high exactly while
-one is, and ``o_dreq_sent_valid`` comes exactly in the cycle after each taken request. Beats come only for a
-request whose last beat has not yet gone, ``tvalid`` stays high from the first beat to the last, and a frame
-has 4 to 7 beats with ``tlast`` on the last. A report comes only after the last beat, with the request's
-sequenceId, and it ends the request. ``evt_abandon`` comes only with a report whose ``ok`` is low. So every
-request that no reset ends gives one frame and one report, and neither comes without a request.
+sideband included, so the registers may change in every cycle. The checker follows the request in flight from its
+acceptance through its first beat and last beat to its report. A request is taken only when none is in flight,
+``o_dreq_busy`` is high exactly while one is, and ``o_dreq_sent_valid`` comes exactly in the cycle after each taken
+request. Beats come only for a request whose last beat has not yet gone, ``tvalid`` stays high from the first beat
+to the last, and a frame has 4 to 7 beats with ``tlast`` on the last. A report comes only after the last beat,
+with the request's sequenceId, and it ends the request. ``evt_abandon`` comes only with a report whose ``ok`` is
+low. So every request that no reset ends gives one frame and one report, and neither comes without a request.
 
-The bound is proved in the parts that the transmitter's section gives, and as a whole. Once the request is 8
-cycles old and the frame registers have been still for 15 cycles (reset counting as a change), the first beat is
-valid. The frame takes one cycle with ``tready`` high per beat, at most 7. The report comes at most T + 8 cycles
-after the last beat, where T is the ``TIMEOUT`` value the unit loaded at the last beat, at its full 32 bits.
-When the frame registers were still from 7 cycles before the request to the first beat, the report comes at most
-T + 22 cycles after the request, not counting the cycles in which ``tvalid`` is high and ``tready`` low. The
-cover task reaches a first beat exactly 8 cycles after its request, a report exactly T + 8 cycles after the last
-beat and one exactly T + 22 counted cycles after the request, each with T above zero, so the limits are exact.
+The bound is proved in the parts that the transmitter's section gives, and as a whole. The first beat is valid
+exactly 9 cycles after the request, not earlier and not later, whatever the registers do in between. The frame
+takes one cycle with ``tready`` high per beat, at most 7. The report comes at most T + 8 cycles after the last
+beat, where T is the ``TIMEOUT`` value the unit loaded at the last beat, at its full 32 bits. So the report comes
+at most T + 23 cycles after the request, not counting the cycles in which ``tvalid`` is high and ``tready`` low.
+The checker also keeps its own copy of the frame registers of the request cycle and proves that the unit's frame
+copy equals it from the cycle after the request to the report. The frame image is built from that copy alone,
+so a write after the request cannot reach the frame. The cover task reaches a first beat exactly 9 cycles after
+its request with the frame registers changed in each of the 8 cycles between, a first beat held by ``tready``, a
+report exactly T + 8 cycles after the last beat, and one exactly T + 23 counted cycles after the request with a
+register change while the frame was built, each with T above zero, so the limits are exact.
 
-For the induction the checker proves that the unit's state follows the request, that the settle count and the
-request's wait count down from the last register change and from the request, that the beats sent and the beats
-left add up to 4, 6 or 7, and that the timeout count is T less the cycles since the last beat. With the
-registers still, the checker's count of cycles that are not stalls equals the request's age until the first beat
-is valid, then 8 plus the beats sent, and after the last beat 7 plus the frame's beats plus the cycles since the
-last beat. The sideband window is armed exactly from the first beat until a sideband is taken, a taken sideband
-sits in the stage of the t3 pipeline that its age gives, and it was taken at most T cycles after the last beat.
-The proof does not check the frame contents, the checksums, the value of t3 or the counters, which the
-transmitter's unit tests check.
+For the induction the checker proves that the unit's state follows the request, that the sum wait counts down
+from the request, that the beats sent and the beats left add up to 4, 6 or 7, and that the timeout count is T
+less the cycles since the last beat. The checker's count of cycles that are not stalls equals the request's age
+until the first beat is valid, then 9 plus the beats sent, and after the last beat 8 plus the frame's beats plus
+the cycles since the last beat. The sideband window is armed exactly from the first beat until a sideband is
+taken, a taken sideband sits in the stage of the t3 pipeline that its age gives, and it was taken at most T
+cycles after the last beat. The proof does not check the frame bytes, the checksums, the value of t3 or the
+counters, which the transmitter's unit tests check.
 
 Assumptions
 -----------
@@ -1010,17 +1013,17 @@ numbers. The parser sees frames of every format (L2, IPv4 with an IHL of 5 or 6,
 every message type, with truncated frames, wrong versions, timestamps of a second or more, fragments,
 extension headers, other ports, MAC errors and random bytes, and with gaps between beats. The transmitter sees
 requests while busy and idle, a MAC that stalls two beats in five, a sideband 0 to 40 cycles after the first
-beat or none at all, stray sidebands, frame register changes and timeouts of 0 to 30 cycles. The test checks
-that at least ten descriptors, drops and counted frames were seen, and ten reports with t3, ten abandoned
-requests, ten first beats at or past the bound, ten stalled beats and ten reports of requests with the frame
-registers still.
+beat or none at all, stray sidebands, timeouts of 0 to 30 cycles, and frame register changes, rare at times and
+in every cycle at others. The test checks that at least ten descriptors, drops and counted frames were seen, and
+ten reports with t3, ten abandoned requests, ten first beats at the bound, ten stalled beats and ten reports of
+frames during whose build a frame register changed.
 
 Deliberate test bugs
 --------------------
 
-To show that the parser and transmitter proofs can fail, one deliberate test bug was applied to a copy of the
-RTL for each, and the proof task was run on that copy outside the make targets. The formal simulation was also
-run at seed 1 on a copy of the tree with both bugs in. The register port and the burst writer's ``axi`` task were
+To show that the parser proof can fail, one deliberate test bug was applied to a copy of the RTL, and the proof
+task was run on that copy outside the make targets. The formal simulation was also run at seed 1 on a copy of the
+tree with that bug in. The transmitter's test bugs are F4 and F5 of the table further down. The register port and the burst writer's ``axi`` task were
 tried the same way, against the prover only. The product files stay unchanged, and ``make formal`` does not run
 these.
 
@@ -1036,12 +1039,6 @@ these.
        out without a judged frame
      - the base case fails at step 5 on ``a_msg_when``. The simulation fails on ``a_msg_when``,
        ``a_count_msg`` and ``a_count_type``, and on the unit's own assertions
-   * - ``lh_ts_tx``
-     - the frame unit's ``SETTLE_CYCLES`` is one cycle longer, so the first beat after reset comes in cycle 15
-       instead of 14
-     - the base case fails at step 1 on the settle count invariant. With that invariant taken out of the
-       copy's checker, a bounded run of 20 steps fails at step 15 on ``a_first_beat_bound``. The simulation fails
-       on both
    * - ``lh_csr_axil``
      - ``rvalid_nxt = rd_select_r || (rvalid_r && !r_fire)`` becomes ``rd_select_r || rvalid_r``, so RVALID
        never falls
@@ -1055,7 +1052,7 @@ these.
        so the task does not pass
 
 The main FIFO, completion and end-to-end checks were run in the same way against one deliberate one-line test
-bug each, listed in ``dv/formal/planted.tsv``. ``make formal-planted`` (``dv/formal/planted.sh``) applies each
+bug each, and the transmitter proof against two, listed in ``dv/formal/planted.tsv``. ``make formal-planted`` (``dv/formal/planted.sh``) applies each
 to its own copy of ``rtl`` and ``dv/formal`` under ``build/formal/planted`` and fails unless the named task
 finds a counterexample. The completion proof's base case needs more than its four steps to reach a write-back,
 so its copy runs at depth 8.
@@ -1081,6 +1078,18 @@ so its copy runs at depth 8.
      - ``lh_rec_dma_e2e`` ``records``
      - the intake pops the head of every matcher queue that presents one, not only the granted one
      - counterexample, ``a_track_pop``
+   * - F4
+     - ``lh_ts_tx`` ``prove``
+     - the frame unit copies the frame registers one cycle after the request, so a write in the request cycle
+       reaches the frame
+     - counterexample, ``a_frame_copy``. The formal simulation at seed 1 on a copy of the tree fails on
+       ``a_frame_copy`` and on the frame unit's own UDP checksum assertion
+   * - F5
+     - ``lh_ts_tx`` ``prove``
+     - the sum wait is one cycle longer, so the first beat comes 10 cycles after the request
+     - counterexample, ``a_build_wait``. The formal simulation at seed 1 on a copy of the tree fails on
+       ``a_first_beat_exact``, ``a_total_bound``, ``a_build_wait`` and the count invariants, and on the unit's own
+       ``a_first_beat_fixed``
 
 Not covered
 -----------

@@ -171,10 +171,12 @@ Weaknesses
   (beyond a MAC error), the descriptor's fields or its SOF time. It does not assert that ``CNT_FRAMES`` equals the
   sum of the outcome counters: that follows from the proved counting steps, but as an assertion of its own neither
   solver answered (Bitwuzla was stopped after 10 minutes, Yices after 3). The transmitter proof checks one frame and
-  one report per request within the stated bound, not the frame's contents, checksums or t3.
-* The transmitter's bound of T + 22 counted cycles from a request holds only while the frame registers stay still.
-  Register writes more often than every 15 cycles hold the first beat back without limit, and the transmitter
-  stays busy meanwhile.
+  one report per request within the stated bound and that the frame copy holds the registers of the request cycle,
+  not the frame's bytes, checksums or t3.
+* A Delay_Req carries the port identity of its request cycle, while the engine compares each Delay_Resp with the
+  ``CLOCK_ID`` and ``PORT_NUMBER`` registers in force when the response arrives. A write of either between a
+  request and its response therefore makes the engine count that response as addressed to another port identity.
+  This was found by reading the engine's section and is not tested.
 * The matcher proof covers the age rule, the install slot and the flag for two steps or sets in one slot. The epoch
   and mark-age parts of the exactness rule are checked by the matcher's assertions in simulation only.
 * The record writer's completion unit is proved with a 5-entry write log (3 data bursts and 2 write-backs in
@@ -193,7 +195,7 @@ Weaknesses
 * Proof tasks over the two minutes of CPU we allow one in CI (measured under load by the formal page's runs): the
   matcher's ``prove`` (348 s) and ``cover`` (105 s), the burst writer's ``records`` (about 213 s), the matcher queue
   proof's ``d4`` (126 s), the end-to-end ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
-  ``cover_ring4`` (150 s), and the transmitter's ``cover`` (247 s).
+  ``cover_ring4`` (150 s).
 * The mutant equivalence proofs of M40 and M42 take about four minutes of CPU each.
 * Eight suites (``sync``, ``sync_var``, ``system``, ``system_steps``, ``stress``, ``stress_short``, ``rec`` and
   ``sync_reset``) are left out of ``make coverage``, because on the release commit they add no line or branch arm

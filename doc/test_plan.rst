@@ -80,6 +80,9 @@ Cases
      - ``ts:test_lh_ts.test_counter_and_error_timing``, ``ts:test_lh_ts.test_event_meets_table_write``
    * - every Delay_Req decoded by tshark, in every transport, with backpressure and a missing sideband
      - ``ts_tx:test_lh_ts_tx``, ``ptp:test_engine``
+   * - a Delay_Req frame register written in every cycle, and in the cycles around a request, with every frame
+       compared with the registers of its request cycle and its first beat 9 cycles after the request
+     - ``ts_tx:test_lh_ts_tx.test_writes_every_cycle``, ``ts_tx:test_lh_ts_tx.test_register_change``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
        locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
