@@ -1,9 +1,9 @@
 // Delay_Req transmitter of the timing port.
-// A request from the engine takes the next sequenceId, the bus time as originTimestamp and a copy of the frame
-// registers, and the frame is built from these in a fixed number of cycles and sent on the transmit stream. From the first beat's acceptance on
-// we wait for the PCS sideband, and its bus time plus the lane offset and the transmit latency is t3. The
-// outcome goes back to the engine once the last beat has gone and t3 is known, or once the timeout has passed
-// after the last beat without a sideband, and only then is the next request taken.
+// A request takes the next sequenceId, the bus time as originTimestamp and a copy of the frame registers, and
+// the frame is built from these in a fixed number of cycles and sent on the transmit stream. From the first beat's
+// acceptance on we wait for the PCS sideband, and its bus time plus the lane offset and the transmit latency is
+// t3. The outcome goes back to the engine once the last beat has gone and t3 is known, or once the timeout has
+// passed after the last beat without a sideband, and only then is the next request taken.
 module lh_ts_tx
   import lh_pkg::*;
   import lh_tstx_pkg::*;
