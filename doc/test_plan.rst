@@ -84,6 +84,9 @@ Cases
      - ``ts:test_lh_ts.test_counter_and_error_timing``, ``ts:test_lh_ts.test_event_meets_table_write``
    * - every Delay_Req decoded by tshark, in every transport, with backpressure and a missing sideband
      - ``ts_tx:test_lh_ts_tx``, ``ptp:test_engine``
+   * - a Delay_Req frame register written in every cycle, and in the cycles around a request, with every frame
+       compared with the registers of its request cycle and its first beat 9 cycles after the request
+     - ``ts_tx:test_lh_ts_tx.test_writes_every_cycle``, ``ts_tx:test_lh_ts_tx.test_register_change``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
        locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
@@ -162,6 +165,14 @@ Cases
    * - the record writer's ring size rule in each ring state, cycle by cycle
      - ``dma:test_lh_rec_dma_axi.test_ring_size_before_use``,
        ``dma:test_lh_rec_dma_axi.test_ring_size_held_after_tail_write``
+   * - the completion interrupt with ``IRQ_COUNT`` lowered to the pending count and to 0, and at 255, with
+       ``RING_HEAD`` moving in the cycle after each write-back response
+     - ``dma:test_lh_rec_dma.test_irq_count_lowered``
+   * - the error state two cycles after a write and a read error, and the last new data burst and descriptor read
+     - ``dma:test_lh_rec_dma.test_error_stop_latency``
+   * - table stamps just past a second boundary that the bus has not reached and 254 s behind it, rebuilt with
+       their own seconds
+     - ``match:test_lh_ab_match.test_stamp_ahead_of_bus``
    * - the corners of the stamping path on all four feed ports: events from the cycle of a frame's first beat on,
        SOF times below zero, receive latency and byte time written between frames and their events, back-to-back
        events with ``o_evt_ready`` low, decision latencies and their flags, a step, a set and a slew between a
