@@ -42,7 +42,7 @@ class MatchMsg:
     line: int
     seq: int
     stamp: Ts | None  # None when the stamp is undefined (no SOF time)
-    epoch: int | None  # None when the stamper read an invalid entry, whose epoch has no meaning
+    epoch: int
     latency: int
     lat_valid: bool
     winner: bool
@@ -257,10 +257,10 @@ def marked(installed, mark, now=None):
 
 
 def rebuilt_seconds(sec, bus_sec):
-    """Seconds that the matcher rebuilds from the low 8 bits of `sec` on the bus seconds: the latest value at or
-    before the bus seconds with those low bits. The second value is below zero when the stamp is ahead of a bus
-    that has not yet passed 255 s, where the 48-bit field wraps."""
-    raw = bus_sec - (bus_sec - sec) % ENTRY_SEC_MOD
+    """Seconds that the matcher rebuilds from the low 8 bits of `sec` on the bus seconds S: the one value from
+    S - 254 to S + 1 with those low bits. The second value is below zero when that value lies before time zero
+    (S below 254), where the 48-bit field wraps."""
+    raw = bus_sec + 1 - (bus_sec + 1 - sec) % ENTRY_SEC_MOD
     return raw % SEC_MOD, raw
 
 
@@ -465,8 +465,6 @@ class MatcherModel:
         epoch and the mark rule does not take the entry as older than the last step or set."""
         if incoming or bus_epoch is None:
             return True
-        if msg.epoch is None:
-            return None
         if msg.epoch != bus_epoch:
             return False
         older = marked(installed, mark, now)
@@ -476,7 +474,7 @@ class MatcherModel:
         a, b = (entry, msg) if entry.line == LINE_A else (msg, entry)
         a_exact = self._exact(a, a is msg, bus_epoch, installed, mark, now)
         b_exact = self._exact(b, b is msg, bus_epoch, installed, mark, now)
-        same_epoch = None if None in (a.epoch, b.epoch) else a.epoch == b.epoch
+        same_epoch = a.epoch == b.epoch
         stamp_valid = a_exact
         skew_valid = _all(a_exact, b_exact, same_epoch, a.flags == 0 and b.flags == 0)
         free = int(stamp_valid is None) << r.RF_STAMP_VALID | int(skew_valid is None) << r.RF_SKEW_VALID

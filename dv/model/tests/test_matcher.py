@@ -2,7 +2,7 @@
 
 from lh_model import records as r
 from lh_model.matcher import (LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, age_threshold, aged_out,
-                              _mark_key, compare_records, next_mark, note_mark)
+                              _mark_key, compare_records, next_mark, note_mark, rebuilt_seconds)
 from lh_model.tod import Ts
 
 
@@ -129,39 +129,39 @@ def test_entry_from_older_epoch_is_not_exact():
     assert not solo.fields["flags"] & 1
 
 
-def invalid_entry_msg(seq, line):
-    """A message stamped against an invalid SOF entry: sof_bad, no stamp, and an epoch without meaning."""
-    return MatchMsg(0, line, seq, None, None, 0, False, line == LINE_A, 1)
+def invalid_entry_msg(seq, line, epoch):
+    """A message stamped against an invalid SOF entry: sof_bad, and the stamp of a 600-byte end offset alone
+    (192 ns) in the decision epoch."""
+    return MatchMsg(0, line, seq, Ts(0, 192, 0), epoch, 0, False, line == LINE_A, 1)
 
 
-def test_invalid_entry_leaves_epoch_and_stamp_valid_open():
+def test_invalid_entry_is_judged_like_any_other_entry():
     m = MatcherModel(0)
-    m.lookup(invalid_entry_msg(21, LINE_A))
-    (solo,) = m.retire_all(bus_epoch=0)
-    assert solo.fields["epoch"] is None and solo.fields["stamp"] is None
-    assert solo.free_flags == 1 << r.RF_STAMP_VALID
+    m.lookup(invalid_entry_msg(21, LINE_A, epoch=4))
+    (solo,) = m.retire_all(bus_epoch=4, bus_sec=0)
     sof_bad_a = 1 << r.RF_FLAGS_A | 1 << r.RF_WIN_A
-    for epoch in (0, 9):
-        for flags in (sof_bad_a, sof_bad_a | 1 << r.RF_STAMP_VALID):
-            seen = r.unpack_record(r.pack_solo(0, 21, Ts(0xFFFF_FFFF_FF8C, 965_949_609, 0x9FB7), 0,
-                                               r.REASON_AGED, flags=flags, epoch=epoch))
-            assert solo.compare(seen) == []
-    wrong = r.unpack_record(r.pack_solo(0, 21, Ts(1, 2, 3), 0, r.REASON_AGED, flags=sof_bad_a | 1 << r.RF_LINE_B,
-                                        epoch=9))
-    assert any("flags" in diff for diff in solo.compare(wrong))
-    assert m.counts["stamp_invalid"] == 0
+    assert solo.fields["epoch"] == 4 and solo.fields["stamp"] == (0, 192, 0) and solo.free_flags == 0
+    assert solo.fields["flags"] == sof_bad_a | 1 << r.RF_STAMP_VALID
+    m.lookup(invalid_entry_msg(22, LINE_A, epoch=4))
+    (solo,) = m.retire_all(bus_epoch=5, bus_sec=0)
+    assert solo.fields["flags"] == sof_bad_a and m.counts["stamp_invalid"] == 1
+    seen = r.unpack_record(r.pack_solo(0, 22, Ts(0, 192, 0), 0, r.REASON_AGED, flags=sof_bad_a, epoch=4))
+    assert solo.compare(seen) == []
+    wrong = r.unpack_record(r.pack_solo(0, 22, Ts(0, 192, 0), 0, r.REASON_AGED, flags=sof_bad_a, epoch=9))
+    assert any("epoch" in diff for diff in solo.compare(wrong))
 
 
-def test_invalid_entry_in_a_pair_leaves_only_its_own_fields_open():
+def test_invalid_entry_in_a_pair_takes_its_stamp_and_flag_into_the_skew():
     m = MatcherModel(0)
-    m.lookup(invalid_entry_msg(22, LINE_A))
-    (pair,) = m.lookup(msg(22, LINE_B, epoch=2), bus_epoch=2)
-    assert pair.fields["epoch"] is None and pair.free_flags == 1 << r.RF_STAMP_VALID
-    assert not pair.fields["flags"] >> r.RF_SKEW_VALID & 1
-    m.lookup(msg(23, LINE_A, epoch=1))
-    (known,) = m.lookup(invalid_entry_msg(23, LINE_B), bus_epoch=2)
-    assert known.fields["epoch"] == 1 and known.free_flags == 0
-    assert not known.fields["flags"] & 1
+    m.lookup(invalid_entry_msg(23, LINE_A, epoch=2))
+    (pair,) = m.lookup(msg(23, LINE_B, epoch=2, sec=0, ns=1192), bus_epoch=2, bus_sec=0)
+    assert pair.fields["epoch"] == 2 and pair.free_flags == 0
+    assert pair.fields["flags"] & 3 == 1 << r.RF_STAMP_VALID
+    # B at 1,192 ns and 0x10 subns against A at 192 ns: 1,000 ns, floored to 2^-8 ns
+    assert pair.fields["skew"] == ((1000 << 16) + 0x10) >> 8 and pair.sample[2] is False
+    m.lookup(msg(24, LINE_A, epoch=1))
+    (pair,) = m.lookup(invalid_entry_msg(24, LINE_B, epoch=2), bus_epoch=2, bus_sec=5)
+    assert pair.fields["epoch"] == 1 and pair.fields["flags"] & 3 == 0
     assert m.counts["stamp_invalid"] == 1
 
 
@@ -331,7 +331,8 @@ def test_table_stamp_seconds_are_rebuilt_on_the_bus_seconds():
     m.lookup(msg(10, LINE_B, epoch=2, sec=5, ns=1400), now=5000)
     (rec,) = m.lookup(msg(10, LINE_A, epoch=3, sec=3, ns=1000), bus_epoch=3, now=9000, mark=8000, bus_sec=3)
     assert rec.fields["stamp_a"] == (3, 1000, 0x10)
-    # B rebuilt to 5 - 256 wraps the 48-bit seconds, so the sign of the saturated skew is open
+    # B rebuilt to 5 - 256 (the window on bus second 3 is -251 to 4) wraps the 48-bit seconds, so the sign of the
+    # saturated skew is open
     assert rec.fields["skew"] == frozenset({-(1 << 31), (1 << 31) - 1})
     # an exact entry still takes the rebuild, which is its own seconds unless it is ahead of the bus
     m.lookup(msg(11, LINE_A, epoch=3, sec=7, ns=999_999_000), now=9100)
@@ -344,17 +345,31 @@ def test_table_stamp_seconds_are_rebuilt_on_the_bus_seconds():
     assert solo.fields["stamp"] == (556, 1000, 0x10) and not solo.fields["flags"] & 1
 
 
+def test_rebuild_window_runs_from_254_behind_to_one_ahead():
+    # the section's example: with S = 1,000, low bits 233 give 1,001 and low bits 235 give 747
+    assert rebuilt_seconds(1001, 1000) == (1001, 1001)
+    assert rebuilt_seconds(235, 1000) == (747, 747)
+    assert rebuilt_seconds(1000 - 254, 1000)[0] == 746 and rebuilt_seconds(1000 - 255, 1000)[0] == 1001
+    # near time zero the window reaches below zero, where the 48-bit seconds wrap
+    assert rebuilt_seconds(200, 3) == ((1 << 48) - 56, -56)
+    # an entry one second ahead of the bus keeps its seconds
+    m = MatcherModel(0)
+    m.lookup(msg(15, LINE_A, epoch=2, sec=1001, ns=5), now=5000)
+    (pair,) = m.lookup(msg(15, LINE_B, epoch=2, sec=1001, ns=505), bus_epoch=2, now=6000, bus_sec=1000)
+    assert pair.fields["stamp_a"] == (1001, 5, 0x10) and pair.fields["skew"] == (500 << 16) >> 8
+
+
 def test_rebuilt_seconds_set_is_compared_as_a_set():
     m = MatcherModel(0)
-    m.lookup(msg(14, LINE_A, epoch=2, sec=44, ns=1000), now=5000)
+    m.lookup(msg(14, LINE_A, epoch=2, sec=45, ns=1000), now=5000)
     (solo,) = m.retire_all(bus_epoch=3, mark=8000, bus_sec={299, 300})
-    assert solo.fields["stamp"] == (frozenset({44, 300}), 1000, 0x10)
+    assert solo.fields["stamp"] == (frozenset({45, 301}), 1000, 0x10)
     hdr = dict(source=0, reason=r.REASON_AGED, epoch=2, flags=solo.fields["flags"])
-    good = r.Record(r.REC_SOLO, 0, dict(hdr=hdr, seq=14, stamp=Ts(300, 1000, 0x10), latency=100, reserved_w5=0,
+    good = r.Record(r.REC_SOLO, 0, dict(hdr=hdr, seq=14, stamp=Ts(301, 1000, 0x10), latency=100, reserved_w5=0,
                                         reserved_w7=0))
     assert solo.compare(good) == []
-    good.fields["stamp"] = Ts(45, 1000, 0x10)
-    assert solo.compare(good) == ["stamp seconds 45 != {44, 300}"]
+    good.fields["stamp"] = Ts(46, 1000, 0x10)
+    assert solo.compare(good) == ["stamp seconds 46 != {45, 301}"]
 
 
 def test_mark_rule_compares_the_12_bit_age_with_the_held_mark_age():

@@ -68,8 +68,10 @@ def test_epoch_crossing_flag():
 
 
 def test_invalid_entry():
-    res = stamp_event(None, 5, 1, 50, Ts(1, 500, 0), 0)
-    assert res.sof_bad and res.flags == 1
+    # read as SOF time 0 in the decision epoch: 600 bytes at the default byte time are 192 ns
+    res = stamp_event(None, 5, 1, 600, Ts(1, 500, 0), 3)
+    assert res.sof_bad and res.flags == 1 and not res.lat_valid and res.latency == 0
+    assert res.time == Ts(0, 192, 0) and res.epoch == 3
 
 
 def test_latency_example():

@@ -360,7 +360,7 @@ def check_straddling(bench, out):
             if rec.rtype != r.REC_PAIR:
                 continue
             a, b = sorted(exp.messages, key=lambda m: m.line)
-            if a.epoch is None or b.epoch is None or a.epoch == b.epoch:
+            if a.epoch == b.epoch:
                 continue
             flags = rec["hdr"]["flags"]
             a_first = bool(flags >> r.RF_LINE_B & 1)

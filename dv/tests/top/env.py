@@ -445,12 +445,12 @@ class StampChecker:
             problems.append(f"seq {seen.seq} != {res.seq}")
         if seen.flags != res.flags:
             problems.append(f"flags {seen.flags:#x} != {res.flags:#x}")
-        # the time and epoch mean something unless the entry was invalid (or its SOF time negative)
+        # the time means nothing where the SOF time was below zero
         if res.time is not None:
             if seen.time != res.time:
                 diff = "" if seen.time is None else f" (diff {(seen.time - res.time) / 65536:.4f} ns)"
                 problems.append(f"time {seen.time} != {res.time}{diff}")
-        if res.epoch is not None and seen.epoch != res.epoch:
+        if seen.epoch != res.epoch:
             problems.append(f"epoch {seen.epoch} != {res.epoch}")
         if problems:
             self.error(f"{where}: " + ", ".join(problems))
