@@ -11,8 +11,6 @@ SEED = 61
 STOPPED, RUNNING, RESETTING, ERROR = range(4)
 LATENCY = 30
 BUF_TIMEOUT = 600
-# RING_HEAD may trail a write-back response by this many cycles; the specification gives no figure
-HEAD_LAG = 3
 
 
 class RingWatch:
@@ -144,16 +142,17 @@ class RingWatch:
                      f"{self.writebacks % self.size} at {self.desc_addr(self.writebacks):#x})")
 
     def _head_read(self, read):
-        """Every RING_HEAD read while the ring is in use: the write-backs answered up to its decode cycle, or up to
-        HEAD_LAG cycles before it, modulo the size."""
+        """Every RING_HEAD read while the ring is in use: a write-back whose B handshake is in cycle t moves the
+        head in cycle t + 1, so a read accepted in cycle t or later (decoded in t + 1) counts it."""
         if read.addr != self.head_addr or self.live_from is None or read.ar_cycle < self.live_from:
             return
         self.head_reads += 1
         decode = read.ar_cycle + 1
-        allowed = {bisect_left(self.wb_cycles, cycle) % self.size for cycle in range(decode - HEAD_LAG, decode + 1)}
-        if read.data not in allowed:
-            self.problem(f"RING_HEAD {read.data} read in cycle {decode}, expected one of {sorted(allowed)} after "
-                         f"{bisect_left(self.wb_cycles, decode)} write-backs")
+        answered = bisect_left(self.wb_cycles, decode)
+        if read.data != answered % self.size:
+            near = [cycle - read.ar_cycle for cycle in self.wb_cycles[max(0, answered - 2):answered + 2]]
+            self.problem(f"RING_HEAD {read.data} read in cycle {read.ar_cycle}, expected {answered % self.size} after "
+                         f"{answered} write-backs (B handshakes at {near} cycles from the read)")
 
     async def check_head(self):
         """RING_HEAD once no write is outstanding."""
