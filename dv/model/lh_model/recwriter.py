@@ -259,23 +259,29 @@ class RingModel:
 
 def done_pulses(responses, irq_count, irq_time, end_cycle):
     """Cycles of the completion interrupt pulse up to `end_cycle`, from the write-back responses as (cycle, flag),
-    where flag is the descriptor's DESC_CTRL_IRQ bit. Returns (cycle, reason, completions covered) per pulse."""
+    where flag is the descriptor's DESC_CTRL_IRQ bit. `irq_count` is the IRQ_COUNT setting, or a list of
+    (first cycle, setting) in the order they reach the unit. Returns (cycle, reason, completions covered) per
+    pulse."""
     flags = {}
     for cycle, flag in responses:
         if cycle in flags:
             raise ValueError(f"two write-back responses in cycle {cycle}")
         flags[cycle] = flag
-    threshold = max(irq_count, 1)
+    settings = [(None, irq_count)] if isinstance(irq_count, int) else list(irq_count)
+    setting = 0
     pending = 0
     timer = 0
     pulses = []
     for cycle in range(min(flags, default=end_cycle), end_cycle):
+        while setting + 1 < len(settings) and settings[setting + 1][0] <= cycle:
+            setting += 1
+        threshold = max(settings[setting][1], 1)
         response = cycle in flags
         count = min(pending + int(response), IRQ_PENDING_MAX)
         reason = None
         if response and flags[cycle]:
             reason = "flag"
-        elif response and count == threshold:
+        elif count and count >= threshold:
             reason = "count"
         elif pending and irq_time and timer >= irq_time:
             reason = "time"

@@ -2,7 +2,7 @@
 
 from lh_model import records as r
 from lh_model.recwriter import (ST_DONE, ST_LOSS, ST_TIMEOUT, Accounting, BusHistory, Completion, RingModel,
-                                check_completion, descriptor_ok)
+                                check_completion, descriptor_ok, done_pulses)
 from lh_model.tod import Ts
 
 STEP_CYCLE = 45231
@@ -131,3 +131,15 @@ def test_bus_history_forgets_an_earlier_era():
     assert bus.place_interval(Ts(0, 30, 0), Ts(0, 30, 0), 0) == (10, 10)
     bus.forget_before(400)
     assert bus.place_interval(Ts(0, 30, 0), Ts(0, 30, 0), 0) == (500, 500)
+
+
+def test_irq_count_compared_in_every_cycle():
+    responses = [(100, 0), (110, 0), (120, 0)]
+    # three pending below a count of 8, then the count lowered to 2 from cycle 500: a pulse in 501 covers all three
+    assert done_pulses(responses, 8, 0, 1000) == []
+    assert done_pulses(responses, [(0, 8), (500, 2)], 0, 1000) == [(501, "count", 3)]
+    # lowered to 0, which acts as 1, and a later response pulses on its own
+    assert done_pulses(responses + [(700, 0)], [(0, 8), (500, 0)], 0, 1000) == [(501, "count", 3),
+                                                                                  (701, "count", 1)]
+    # a constant count pulses on the response that reaches it
+    assert done_pulses(responses, 2, 0, 1000) == [(111, "count", 2)]

@@ -258,3 +258,45 @@ async def test_irq_time_off(dut):
         bench.problem(f"test set-up: pulses by {sorted(reasons)}, {carried} completions pending at the ring "
                       f"reset and {left} at the end")
     bench.finish()
+
+
+# IRQ_COUNT written with its last handshake in cycle h reaches the record writer in h + 2
+IRQ_COUNT_TO_UNIT = 2
+
+
+@cocotb.test()
+async def test_irq_count_lowered(dut):
+    """IRQ_COUNT lowered below the pending count, to it, and to 0 (which acts as 1) with IRQ_TIME off and no
+    completion after the write: each write pulses the interrupt one cycle after the record writer sees it."""
+    irq_count = 8
+    bench, watch, clumps = await start(dut, SEED + 2, irq_count, 0)
+    handler = cocotb.start_soon(watch.handler(40))
+    settings = [(0, irq_count)]
+    lowered = []
+
+    for pending, value in ((3, 2), (2, 2), (1, 0)):
+        before = len(watch.responses)
+        for _ in range(pending):
+            await clumps.send(2, gap=300)
+        if len(watch.responses) != before + pending:
+            bench.problem(f"test set-up: {len(watch.responses) - before} write-back responses, {pending} wanted "
+                          f"before IRQ_COUNT is lowered to {value}")
+        await bench.write("LH_DMA_IRQ_COUNT", value)
+        written = bench.env.csr_writes[-1].cycle
+        settings.append((written + IRQ_COUNT_TO_UNIT, value))
+        lowered.append((written, pending, value))
+        await bench.wait_cycles(200)
+        await bench.write("LH_DMA_IRQ_COUNT", irq_count)
+        settings.append((bench.env.csr_writes[-1].cycle + IRQ_COUNT_TO_UNIT, irq_count))
+        await bench.wait_cycles(100)
+
+    handler.kill()
+    await conclude(bench, drain=False)
+    pulses = watch.check(settings, 0)
+    for written, pending, value in lowered:
+        want = (written + IRQ_COUNT_TO_UNIT + 1, "count", pending)
+        if want not in pulses:
+            near = [p for p in pulses if written - 50 <= p[0] <= written + 50]
+            bench.problem(f"IRQ_COUNT lowered to {value} with {pending} pending, write in cycle {written}: the "
+                          f"rule gives pulses {near}, expected {want}")
+    bench.finish()
