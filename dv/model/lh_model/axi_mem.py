@@ -29,6 +29,8 @@ RESP_SLVERR = 2
 RESP_DECERR = 3
 # a descriptor write-back changes bytes 16 to 23 of its beat only
 WB_STRB = 0x00FF_0000
+# an error response in cycle t: the last data burst or descriptor read of the running ring is presented by t + 2
+ERROR_STOP_CYCLES = 2
 
 
 def _int(handle):
@@ -122,9 +124,24 @@ class AxiMemory:
         self.ar_pending = None
         self.stats = {"w_beats": 0, "aw": 0, "wb": 0, "b_err": 0, "r_err": 0, "ar": 0, "r_beats": 0}
         self.cur = {"aw": 0, "w": 0, "b": 0, "ar": 0, "r": 0}  # what the slave drives this cycle
+        self.error_cycle = None  # the first error response since the ring was last started
 
     def cycle(self):
         return int(get_sim_time("ps") - self.first_edge_ps) // self.clock_ps
+
+    def ring_started(self):
+        """Software started the ring: data bursts and descriptor reads may come again after an error."""
+        self.error_cycle = None
+
+    def _after_error(self, kind, addr, cycle):
+        """An error response in cycle t stops the ring, so a data burst or descriptor read first presented after
+        t + 2 breaks the record writer's rule. Write-backs go on."""
+        if self.error_cycle is None or cycle <= self.error_cycle + ERROR_STOP_CYCLES:
+            return
+        if kind == "AW" and self.in_wb_region(addr):
+            return
+        self.violation(f"{kind} at {addr:#x} first presented in cycle {cycle}, after the error response of cycle "
+                       f"{self.error_cycle} stopped the ring")
 
     def start(self):
         if self._task is None:
@@ -212,6 +229,8 @@ class AxiMemory:
             if awvalid:
                 payload = (_int(sig["awaddr"]), _int(sig["awlen"]), _int(sig["awsize"]), _int(sig["awburst"]),
                            _int(sig["awid"]))
+                if self.aw_pending is None and payload[0] is not None:
+                    self._after_error("AW", payload[0], ended)
                 if self.aw_pending is not None and payload != self.aw_pending:
                     self.violation(f"AW payload changed while waiting in cycle {ended}")
                 if self.cur["aw"]:
@@ -246,6 +265,8 @@ class AxiMemory:
             # B channel
             if self.cur["b"] and _int(sig["bready"]) == 1:
                 burst = self.b_queue.popleft()
+                if burst.resp != RESP_OKAY and self.error_cycle is None:
+                    self.error_cycle = ended
                 if burst.writeback:
                     self.outstanding_wb -= 1
                 else:
@@ -261,6 +282,8 @@ class AxiMemory:
             if arvalid:
                 payload = (_int(sig["araddr"]), _int(sig["arlen"]), _int(sig["arsize"]), _int(sig["arburst"]),
                            _int(sig["arid"]))
+                if self.ar_pending is None and payload[0] is not None:
+                    self._after_error("AR", payload[0], ended)
                 if self.ar_pending is not None and payload != self.ar_pending:
                     self.violation(f"AR payload changed while waiting in cycle {ended}")
                 if self.cur["ar"]:
@@ -276,6 +299,8 @@ class AxiMemory:
             if self.cur["r"] and _int(sig["rready"]) == 1:
                 burst = self.r_queue[0]
                 burst.sent += 1
+                if burst.resp != RESP_OKAY and self.error_cycle is None:
+                    self.error_cycle = ended
                 self.stats["r_beats"] += 1
                 if burst.sent == burst.beats:
                     self.r_queue.popleft()

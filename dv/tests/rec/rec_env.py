@@ -93,6 +93,12 @@ class RecBench:
         self.evt_ready = [getattr(dut, f"evt{lane}_ready") for lane in range(4)]
         self.stalls = [0] * 4  # cycles out of reset with an event lane not ready
         self.env.cycle_hooks.append(self._note_time)
+        self.ctrl_addr = self.csr.addr("LH_DMA_CTRL")
+        self.env.csr_write_hooks.append(self._note_ctrl)
+
+    def _note_ctrl(self, write):
+        if write.addr == self.ctrl_addr and write.strb & 1 and write.data & 1:
+            self.mem.ring_started()
 
     def problem(self, text):
         if len(self.problems) < 60:
