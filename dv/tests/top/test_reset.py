@@ -7,6 +7,7 @@ from expect import R, reset_values
 from test_csr import TimeReads, read_full_time
 
 from lh_model import records as rec
+from lh_model.matcher import MatchMsg, MatcherModel
 
 
 async def check_reset_values(env, skip=()):
@@ -162,6 +163,21 @@ async def test_reset_mid_traffic(dut):
         flags = record["hdr"]["flags"]
         assert (flags >> rec.RF_FLAGS_A) & 7 == 1 and (flags >> rec.RF_FLAGS_B) & 7 == 1
         assert not flags >> rec.RF_SKEW_VALID & 1
+        # Both copies were stamped from an invalid entry, so their records take the epoch, stamp, skew and exactness
+        # of the matcher's rules like any other. The counter restarts at 0 with the reset and no step or set comes
+        # after it, so the bus is in epoch 0 and second 0 when the pair is made.
+        feed = record.source
+        copies = sorted(((lane, post[(lane, record["seq"])]) for lane in (2 * feed, 2 * feed + 1)),
+                        key=lambda item: item[1].accept_cycle)
+        model = MatcherModel(feed)
+        for lane, exp in copies:
+            res = exp.result
+            made = model.lookup(MatchMsg(feed, lane & 1, res.seq, res.time, res.epoch, res.latency, res.lat_valid,
+                                         bool(exp.event.winner), res.flags), bus_epoch=0, bus_sec=0)
+        (want,) = made
+        want.line_b_free = copies[0][1].accept_cycle == copies[1][1].accept_cycle
+        for text in want.compare(record):
+            problems.append(f"pair {record['seq']:#x} of copies stamped from an invalid entry: {text}")
     assert status["LH_DMA_CNT_DROP0"] == 0
     assert not problems, problems[:8]
 
