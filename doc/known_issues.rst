@@ -72,13 +72,13 @@ Weaknesses
 * The top-level ring-size tests reach register writes at most every three cycles, as the register bus allows, so
   the section's case of a tail write in the cycle right after a new size arrives is checked only in the record
   writer's unit tests. A ``RING_LOG2`` write in the cycle a ring reset ends is not tested at the top.
-* ``RING_HEAD`` moves on in the cycle after the write-back's B handshake, as the record writer's section now gives,
-  and ``dma:test_lh_rec_dma.test_irq_count_lowered`` checks it to the cycle. The top-level placement monitor still
-  accepts a head that trails the responses by up to three cycles.
+* ``RING_HEAD`` moves on in the cycle after the write-back's B handshake. ``dma:test_lh_rec_dma.test_irq_count_lowered``
+  checks this to the cycle, and at the top the ring-size tests check every ``RING_HEAD`` read they make against the
+  B handshakes, also to the cycle. The other top-level tests read the head only to harvest completions.
 * The completion interrupt compares its pending count with ``IRQ_COUNT`` in every cycle, so lowering ``IRQ_COUNT``
   to the pending count or below pulses at once, and the count never passes 254. The record writer's testbench
-  checks both (``test_irq_count_lowered``). No top-level test lowers ``IRQ_COUNT`` below a pending count or
-  reaches 255 pending completions.
+  checks both (``test_irq_count_lowered``). At the top, ``rec:test_irq.test_irq_count_lowered`` lowers
+  ``IRQ_COUNT`` below the pending count, to it and to 0, but no top-level test reaches 255 pending completions.
 * After a ring reset the top-level harvester can read completions of leftover descriptors of the old ring. They are
   marked not written back and are not counted, but the harvester's own completion count then runs above
   ``CNT_COMPLETIONS``.
@@ -86,17 +86,19 @@ Weaknesses
   and they wrap the ring only at sizes up to 16. They check that no data burst or descriptor read is first
   presented later than two cycles after an error response, the latency the record writer's section now gives,
   and ``test_lh_rec_dma.test_error_stop_latency`` checks the state and both channels around one write and one
-  read error to the cycle. At the top, ``rec:test_irq`` checks
-  the interrupt at other settings, and ``rec:test_ring_size`` wraps rings of 32 and 64, both with a memory of
-  fixed latency and no errors.
+  read error to the cycle. At the top, the memory model checks the same limit after every error response, in the
+  tests that inject errors (``rec:test_dma.test_bresp_error``, ``rec:test_dma.test_rresp_error``, the error case
+  of ``rec:test_ring_size`` and the ``stress`` suite). ``rec:test_irq`` checks the interrupt at other settings, and ``rec:test_ring_size`` wraps rings of 32 and 64, both with a memory of fixed latency.
 * Drops cannot be seen from the ports. The top-level check places each loss record's first and last drop time on
   cycles of the record writer's copy of the time bus, and checks their order, the epoch of the later one and the
   order between the loss records of a source. It does not check that drops happened in those cycles. A loss
   interval may span a step, so after a backward step its first drop time can be later than its last.
-* A message stamped from an invalid SOF entry (for example just after a hard reset) now has a stamp of its end
-  offset alone in the decision epoch, as the stamper's section gives, so its record's epoch and exactness bits
-  follow the matcher's usual rules. The stamper's testbench checks such stamps. The top-level record checks still
-  leave the epoch and exactness bits of these records open.
+* A message stamped from an invalid SOF entry (for example just after a hard reset) has a stamp of its end offset
+  alone in the decision epoch, so its record's epoch and exactness bits follow the matcher's usual rules. The
+  stamper's testbench checks such stamps, the top-level stamp check compares their time and epoch, and the record
+  models compare their records like any other. ``top:test_reset.test_reset_mid_traffic`` compares the two pair
+  records made of such copies with the matcher model. Those pairs are made in second 0 and epoch 0, so no
+  top-level test reaches such an entry across a step.
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.
@@ -243,16 +245,23 @@ Weaknesses
   ``AxPROT``, single-beat descriptor reads, the limit of eight reads in flight, ``RREADY`` held high or when
   ``BREADY`` rises. The record writer's unit testbench checks the attributes, the read length and ``RREADY`` with a
   memory model of its own.
-* For a table stamp that is not exact, the matcher model leaves the record's seconds and skew open, although the
-  matcher's section gives the rebuilt seconds for every entry. For an exact stamp it expects the stamp's own seconds.
-  The rebuild gives them for stamps from 254 s behind the bus to 1 s ahead of it, so a stamp ahead of the bus across
-  a second boundary (a byte time set far above the wire's) keeps its seconds, which
-  ``match:test_lh_ab_match.test_stamp_ahead_of_bus`` checks.
-* The matcher model compares an entry's install slot with the slot of the mark at full width. The section compares
-  the 12-bit age with the mark's age held to 4,096 slots, so the two differ only for an entry that waited 4.19 ms or
-  more across a wrap of the epoch.
-* The engine model fixes a Delay_Req's timeout when the request is made. The test that lowers ``DREQ_TIMEOUT``
-  under an outstanding request therefore checks a bound, not the cycle the engine's section now gives.
+* The matcher model rebuilds the seconds of every table stamp on the bus seconds, exact or not, and takes the skew
+  against them. The top-level benches know the bus seconds from the time model only to within six cycles of a
+  lookup, and to the span in which a retirement can fall. Where that span holds two bus seconds that rebuild a
+  stamp differently, the check accepts either value. Near time zero the rebuild window reaches below 0 s, and the
+  48-bit seconds wrap. The matcher's section does not say which stamp the skew then takes as the later, so the model
+  accepts both saturated values. ``rec:test_match.test_far_set_rebuilds_pending_seconds`` reaches a rebuild that
+  differs from the stamp's own seconds at the top. Whether a top-level test reaches a stamp ahead of the bus was
+  not checked.
+* The matcher model applies the section's mark rule (the 12-bit age against the mark's age held to 4,096 slots)
+  wherever the bench gives it the elapsed count of the judging cycle: at every lookup of the record bench and of
+  the step bench, and at the step bench's scrubber retirements. The record bench places its retirements by age and
+  those of the final drain at no cycle, so there the model compares the install slot with the mark's slot at full
+  width, which is the same rule while both ages are below 4,096 slots. No top-level test keeps an entry for
+  4.19 ms, so the two forms differ only in the model's own tests.
+* ``ptp:test_engine.test_lowered_timeout_ends_outstanding_request`` finds the cycle in which the request is lost from
+  ``o_irq``. It takes bit 10 of ``IRQ_STATUS`` to be set by the engine's ``evt_dreq_lost`` with the latency that the
+  register block's section gives for its sources, although that section's table lists bits 0 to 7 only.
 * The top-level full-time check follows a UTC change through the time model's bus history, which keeps 4,000
   cycles. A test that reads ``TIME_NS`` more than 4,000 cycles after a UTC write since the last reset fails with
   an error from the model, so the register tests keep their time reads within that.

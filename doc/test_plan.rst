@@ -170,6 +170,13 @@ Cases
      - ``dma:test_lh_rec_dma.test_irq_count_lowered``
    * - the error state two cycles after a write and a read error, and the last new data burst and descriptor read
      - ``dma:test_lh_rec_dma.test_error_stop_latency``
+   * - at the top, no data burst or descriptor read first presented later than two cycles after an error
+       response, until software starts the ring again (checked by the memory model)
+     - ``rec:test_dma.test_bresp_error``, ``rec:test_dma.test_rresp_error``,
+       ``rec:test_ring_size.test_size_in_error_and_resetting``, ``stress:test_stress.test_stress``
+   * - pair records of copies stamped from an invalid SOF entry after a hard reset: epoch, stamp, skew and
+       exactness by the matcher model
+     - ``top:test_reset.test_reset_mid_traffic``
    * - table stamps just past a second boundary that the bus has not reached and 254 s behind it, rebuilt with
        their own seconds
      - ``match:test_lh_ab_match.test_stamp_ahead_of_bus``
@@ -398,10 +405,9 @@ expected sizes come from the monitor, never from the block.
      - 5, then 2 and the tail without waiting: the ring of 4 wraps twice. After a ring reset, the tail and then 3
        without waiting: the ring of 4 wraps twice again, and after the next ring reset the ring of 8 wraps once.
 
-The placement monitor also checks every ``RING_HEAD`` read that software makes while a ring is in use. The
-value must equal the write-backs answered up to the read's decode cycle, or up to three cycles before it, modulo
-the size. The specification gives no latency from a write-back response to ``RING_HEAD``, so the three cycles are
-our allowance. A bad descriptor takes its place in the fetch order but no data, so the monitor expects the
+The placement monitor also checks every ``RING_HEAD`` read that software makes while a ring is in use. A
+write-back whose B handshake is in cycle t moves the head in cycle t + 1, so a read accepted in cycle t or later
+must count it, and one accepted before must not. A bad descriptor takes its place in the fetch order but no data, so the monitor expects the
 bursts of a buffer to continue in the next good one.
 
 The last four tests close most buffers by the buffer timeout after a few pairs (``FLUSH_TIME`` 8,
@@ -442,7 +448,8 @@ The completion interrupt
 
 The tests in ``test_irq`` of the ``rec`` suite check the completion interrupt from the block's ports alone. The
 memory model notes the cycle of every write-back response and the ``DESC_CTRL_IRQ`` bit of its descriptor. From
-those the record writer model gives each ``evt_done`` pulse by the rule of the record writer's section, and the
+those and the ``IRQ_COUNT`` writes, which reach the record writer two cycles after their last handshake, the record
+writer model gives each ``evt_done`` pulse by the rule of the record writer's section, and the
 register block's timing then gives ``IRQ_STATUS`` bit 0 and ``o_irq`` in every cycle, with only that bit enabled.
 A pulse in cycle c sets the bit for cycle c + 1, a W1C write whose later handshake is in cycle h clears it for
 cycle h + 2 unless a pulse came in h + 1, and ``o_irq`` follows the bit one cycle later. The test compares
@@ -466,6 +473,10 @@ still set.
      - ``IRQ_COUNT`` 3, ``IRQ_TIME`` 0. Completions with quiet stretches of 1,500 cycles, one flagged
        descriptor, a ring reset with a completion pending, whose count carries on after it, and a partial count
        left at the end that never pulses
+   * - ``test_irq_count_lowered``
+     - ``IRQ_COUNT`` 8, ``IRQ_TIME`` 0. With three completions pending and none to come, ``IRQ_COUNT`` is
+       lowered to 2, then with two pending to 2, and with one pending to 0, which acts as 1. Each write pulses in
+       the third cycle after its last handshake, and ``IRQ_COUNT`` goes back to 8 after each.
 
 Each test fails its set-up check if a kind of pulse it aims at does not occur. The module takes 32 s of CPU at
 seed 1, the simulator's build included (``make test-rec TEST_MODULE=test_irq``).
