@@ -176,7 +176,7 @@ FORMAL_JOBS ?= 1
 FORMAL_SKIP ?=
 FORMAL_CI_SKIP := lh_rec_dma_e2e:cover_records lh_rec_dma_e2e:cover_ring lh_rec_dma_e2e:cover_ring4 lh_ts_tx:cover
 FORMAL_CI_SKIP += lh_ab_match:cover lh_rec_dma_burst:cover lh_ptp_parse:cover
-FORMAL_CI_SKIP += lh_ram_1r1w:tile128x64 lh_rec_dma_e2e:ring4 lh_rec_dma_ramq:d8
+FORMAL_CI_SKIP += lh_ram_1r1w:tile64x64_deep lh_rec_dma_e2e:ring4 lh_rec_dma_ramq:d8
 # Tasks that fail on a known weakness of the RTL (known issues page). CI leaves them out, make formal runs them
 # and fails until the RTL is mended.
 FORMAL_KNOWN_FAIL :=

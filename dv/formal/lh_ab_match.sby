@@ -13,7 +13,7 @@ cover: depth 8
 smtbmc yices
 
 [script]
-read_slang --top lh_ab_match --blackboxed-module lh_ram_1r1w lh_pkg.sv lh_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv lh_ts_sub.sv lh_match_pkg.sv lh_match_table.sv lh_match_record.sv lh_ab_match.sv lh_ab_match_fv.sv
+read_slang --top lh_ab_match --blackboxed-module lh_ram_1r1w lh_pkg.sv lh_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lh_ts_sub.sv lh_match_pkg.sv lh_match_table.sv lh_match_record.sv lh_ab_match.sv lh_ab_match_fv.sv
 hierarchy -top lh_ab_match
 cutpoint -blackbox
 prep -top lh_ab_match
@@ -23,7 +23,6 @@ prep -top lh_ab_match
 ../../rtl/common/lh_ram_1r1w.sv
 ../models/fakeregfile_32x46.sv
 ../models/fakeregfile_64x64.sv
-../models/fakeregfile_128x64.sv
 ../../rtl/common/lh_ts_sub.sv
 ../../rtl/match/lh_match_pkg.sv
 ../../rtl/match/lh_match_table.sv

@@ -71,10 +71,8 @@ module lh_ram_1r1w_fv #(
         logic [TILE_WIDTH-1:0] tile_word;
         if (MACRO_KIND == 0) begin : g_32x46
           assign tile_word = g_macros.g_row[row].g_col[col].g_32x46.u_macro.words[TILE_ADDR_W'(addr_r)];
-        end else if (MACRO_KIND == 1) begin : g_64x64
+        end else begin : g_64x64
           assign tile_word = g_macros.g_row[row].g_col[col].g_64x64.u_macro.words[TILE_ADDR_W'(addr_r)];
-        end else begin : g_128x64
-          assign tile_word = g_macros.g_row[row].g_col[col].g_128x64.u_macro.words[TILE_ADDR_W'(addr_r)];
         end
         always_comb begin
           if (started_r && written_r && int'(addr_r) / TILE_DEPTH == row) begin

@@ -1,6 +1,6 @@
 // One-read one-write RAM wrapper.
 // Arrays of up to 4,096 bits are built from flops. Larger ones are tiled from the PDK's 1R1W register
-// file macros, taking whichever of the 32x46, 64x64 and 128x64 macros gives the least total macro area.
+// file macros, taking whichever of the 32x46 and 64x64 macros gives the least total macro area.
 // Reads have one cycle of latency and a read of the address being written returns the old word.
 module lh_ram_1r1w #(
     parameter  int WIDTH  = 8,
@@ -19,10 +19,11 @@ module lh_ram_1r1w #(
   localparam int FLOP_MAX_BITS = 4096;
   localparam bit USE_FLOPS = (WIDTH * DEPTH) <= FLOP_MAX_BITS;
 
-  // Macro kinds and areas in 0.001 um^2
+  // Macro kinds and areas in 0.001 um^2. We never use the platform's 128x64 register file, because its
+  // LEF view puts the M4 supply bars 0.024 um past the signal pins, under the 0.04 um end-to-end spacing
+  // of M4, and the router cannot clear the violations this leaves at its pins.
   localparam int KIND_32X46 = 0;
   localparam int KIND_64X64 = 1;
-  localparam int KIND_128X64 = 2;
 
   function automatic longint tiled_area(input int tile_depth, input int tile_width,
                                         input longint tile_area);
@@ -33,24 +34,9 @@ module lh_ram_1r1w #(
     return rows * cols * tile_area;
   endfunction
 
-  function automatic int pick_kind();
-    longint area_32x46;
-    longint area_64x64;
-    longint area_128x64;
-    area_32x46  = tiled_area(32, 46, 82413);
-    area_64x64  = tiled_area(64, 64, 229324);
-    area_128x64 = tiled_area(128, 64, 275188);
-    if (area_32x46 < area_64x64 && area_32x46 < area_128x64) begin
-      return KIND_32X46;
-    end
-    if (area_64x64 < area_128x64) begin
-      return KIND_64X64;
-    end
-    return KIND_128X64;
-  endfunction
-
-  localparam int MACRO_KIND = pick_kind();
-  localparam int TILE_DEPTH = (MACRO_KIND == KIND_32X46) ? 32 : (MACRO_KIND == KIND_64X64) ? 64 : 128;
+  localparam int MACRO_KIND = (tiled_area(32, 46, 82413) < tiled_area(64, 64, 229324)) ? KIND_32X46 :
+      KIND_64X64;
+  localparam int TILE_DEPTH = (MACRO_KIND == KIND_32X46) ? 32 : 64;
   localparam int TILE_WIDTH = (MACRO_KIND == KIND_32X46) ? 46 : 64;
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
@@ -163,20 +149,8 @@ module lh_ram_1r1w #(
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(tile_rd_data)
           );
-        end else if (MACRO_KIND == KIND_64X64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (row_rd_en),
-              .wen_in   (row_wr_en),
-              .raddr_in (rd_tile_addr),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_WIDTH{1'b1}}),
-              .rdata_out(tile_rd_data)
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),
               .ren_in   (row_rd_en),

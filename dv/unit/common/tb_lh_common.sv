@@ -19,8 +19,8 @@ module tb_lh_common;
   localparam int RAM_32_DEPTH = 32;
   localparam int RAM_64_WIDTH = 110;
   localparam int RAM_64_DEPTH = 64;
-  localparam int RAM_128_WIDTH = 120;
-  localparam int RAM_128_DEPTH = 4096;
+  localparam int RAM_DEEP_WIDTH = 128;
+  localparam int RAM_DEEP_DEPTH = 4096;
   localparam int RAM_ODD_FLOP_WIDTH = 24;
   localparam int RAM_ODD_FLOP_DEPTH = 40;
   localparam int RAM_ODD_WIDTH = 100;
@@ -236,24 +236,24 @@ module tb_lh_common;
       .o_rd_data(ram_64_rd_data)
   );
 
-  logic ram_128_wr_en;
-  logic [$clog2(RAM_128_DEPTH)-1:0] ram_128_wr_addr;
-  logic [RAM_128_WIDTH-1:0] ram_128_wr_data;
-  logic ram_128_rd_en;
-  logic [$clog2(RAM_128_DEPTH)-1:0] ram_128_rd_addr;
-  logic [RAM_128_WIDTH-1:0] ram_128_rd_data;
+  logic ram_deep_wr_en;
+  logic [$clog2(RAM_DEEP_DEPTH)-1:0] ram_deep_wr_addr;
+  logic [RAM_DEEP_WIDTH-1:0] ram_deep_wr_data;
+  logic ram_deep_rd_en;
+  logic [$clog2(RAM_DEEP_DEPTH)-1:0] ram_deep_rd_addr;
+  logic [RAM_DEEP_WIDTH-1:0] ram_deep_rd_data;
 
   lh_ram_1r1w #(
-      .WIDTH(RAM_128_WIDTH),
-      .DEPTH(RAM_128_DEPTH)
-  ) u_ram_128 (
+      .WIDTH(RAM_DEEP_WIDTH),
+      .DEPTH(RAM_DEEP_DEPTH)
+  ) u_ram_deep (
       .i_clk    (i_clk),
-      .i_wr_en  (ram_128_wr_en),
-      .i_wr_addr(ram_128_wr_addr),
-      .i_wr_data(ram_128_wr_data),
-      .i_rd_en  (ram_128_rd_en),
-      .i_rd_addr(ram_128_rd_addr),
-      .o_rd_data(ram_128_rd_data)
+      .i_wr_en  (ram_deep_wr_en),
+      .i_wr_addr(ram_deep_wr_addr),
+      .i_wr_data(ram_deep_wr_data),
+      .i_rd_en  (ram_deep_rd_en),
+      .i_rd_addr(ram_deep_rd_addr),
+      .o_rd_data(ram_deep_rd_data)
   );
 
   logic ram_odd_flop_wr_en;

@@ -345,7 +345,7 @@ RAMS = {
     "ram_flop": (40, 64),
     "ram_32": (200, 32),
     "ram_64": (110, 64),
-    "ram_128": (120, 4096),
+    "ram_deep": (128, 4096),
 }
 
 
@@ -413,7 +413,7 @@ async def test_ram_flops_odd_depth(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_ram_odd_rows(dut):
-    """RAM tiled from 128x64 macros in three rows, a count that is not a power of two."""
+    """RAM tiled from 64x64 macros in five rows, a count that is not a power of two."""
     await exercise_ram(dut, "ram_odd", 16, 3000)
 
 
@@ -436,9 +436,9 @@ async def test_ram_64x64_tiles(dut):
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
-async def test_ram_128x64_tiles(dut):
-    """RAM tiled from 128x64 macros, 32 rows of two columns."""
-    await exercise_ram(dut, "ram_128", 14, 6000)
+async def test_ram_deep_tiles(dut):
+    """RAM of the pairing table's shape tiled from 64x64 macros, 64 rows of two columns."""
+    await exercise_ram(dut, "ram_deep", 14, 6000)
 
 
 ARB_N = 4
@@ -500,7 +500,7 @@ async def test_ram_tiling(dut):
     assert hasattr(dut.u_ram_flop, "g_flops")
     assert hasattr(dut.u_ram_odd_flop.g_flops, "g_read_mux")
     assert hasattr(dut.u_ram_odd.g_macros.g_rows, "g_out_mux")
-    shapes = {"u_ram_odd": ("g_128x64", 3, 2), "u_ram_32": ("g_32x46", 1, 5), "u_ram_64": ("g_64x64", 1, 2), "u_ram_128": ("g_128x64", 32, 2)}
+    shapes = {"u_ram_odd": ("g_64x64", 5, 2), "u_ram_32": ("g_32x46", 1, 5), "u_ram_64": ("g_64x64", 1, 2), "u_ram_deep": ("g_64x64", 64, 2)}
     for name, (kind, rows, cols) in shapes.items():
         macros = getattr(dut, name).g_macros
         for row in range(rows):
