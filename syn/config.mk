@@ -15,7 +15,7 @@ export VERILOG_TOP_PARAMS = $(LH_PARAMS)
 export SDC_FILE = $(LH_ROOT)/syn/constraints.sdc
 
 # Register file macros behind the RAM wrapper
-REGFILES = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+REGFILES = fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(REGFILES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -38,6 +38,15 @@ export PLACE_DENSITY ?= 0.55
 ifeq ($(DESIGN_NAME),lh_csr)
 export CORE_UTILIZATION = 20
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The matcher's 128 payload macros are stood in stacks by a placement script, with channels of standard
+# cells in front of their pins, so the core is drawn to fit them.
+ifeq ($(DESIGN_NAME),lh_ab_match)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 396 269
+export CORE_AREA = 2 2 394 267
+export MACRO_PLACEMENT_TCL = $(LH_ROOT)/syn/lh_ab_match_macros.tcl
 endif
 
 # Hold margin in ps. Repair with 10 ps left hold paths up to 8 ps short once the routed
