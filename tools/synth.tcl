@@ -35,7 +35,7 @@ foreach group {AO INVBUF OA SIMPLE} {
   lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
 lappend cell_libs {*}[glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
-set macro_libs [lmap name {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64} {
+set macro_libs [lmap name {fakeregfile_32x46 fakeregfile_64x64} {
   file join $lib_dir $name.lib
 }]
 
