@@ -55,8 +55,8 @@ Targets
      - ``make formal`` less the tasks in ``FORMAL_CI_SKIP``, which its summary lists as ``SKIPPED``. These are the
        cover tasks of the record writer's end-to-end proof, the Delay_Req transmitter, the matcher, the burst
        writer and the PTP parser, whose proof tasks still run, and the larger sizes of three proofs that still run
-       at a smaller size (the 128x64 tile of ``lh_ram_1r1w``, the four-entry ring of the end-to-end proof and the
-       main FIFO at depth 8). ``make formal`` runs every task.
+       at a smaller size (the pairing table's 64 rows of 64x64 tiles in ``lh_ram_1r1w``, the four-entry ring of
+       the end-to-end proof and the main FIFO at depth 8). ``make formal`` runs every task.
    * - ``make formal-planted``
      - the deliberate test bugs of ``dv/formal/planted.tsv`` against the newer proofs, each on its own copy of the
        RTL (outside CI)
@@ -346,12 +346,12 @@ first read from ``lh_lane_route`` and ``lh_rec_dma_intake`` under the earlier 50
 so the figures were widened to the present ones and every unit was laid out again.
 
 The reference is one flop, so its own skew against the other registers is not covered. In the four trees above the
-registers span 8 to 26 ps, about the hold uncertainty. In the second attempt at ``lh_ab_match`` the clock tree
-reached the macros at about 196 ps (WC) and the flops at up to 478 ps, and the reference flop lay at 449 ps (WC) and
-267 ps (BC) after clock tree synthesis. Its ports are checked against a neighbour clocked like the unit's late
-flops. The output delay also assumes that the neighbour captures in a flop. Where an input drives a macro pin
-directly, as the matcher's message sequence number drives the payload's read address, the macro's hold time is 50
-ps, so the sending unit's output check is 21 ps short of it.
+registers span 8 to 26 ps, about the hold uncertainty. The matcher's tree is far wider. In its layout on 64x64
+macros the clock reaches the macros at 239 ps (WC) and 142 ps (BC) and the latest flops at 609 ps and 362 ps, so its
+ports are checked against a neighbour clocked somewhere in that span (in an earlier attempt on 128x64 macros the
+reference flop lay at 449 ps at WC, near the late flops). The output delay also assumes that the neighbour captures
+in a flop. Where an input drives a macro pin directly, as the matcher's message sequence number drives the payload's
+read address, the macro's hold time is 50 ps, so the sending unit's output check is 21 ps short of it.
 
 Hold uncertainty stays at 20 ps. With the first figures (34 and 26 ps), ``lh_rec_dma_intake`` laid out at 50 ps
 took 16,693 hold buffers (52,996 cells instead of 36,730) and still ended 7.4 ps short at BC, so repair does not fit
@@ -363,7 +363,8 @@ Each layout has its own folder ``build/pnr/NAME``. Two layouts run side by side 
 ``syn/pnr_table.py`` collects them into ``build/pnr/table.txt``. The table script fails on a missing report, a
 missing section or a line it cannot parse, and ``make pnr`` fails if any unit misses.
 
-Three units are past 40,000 cells at full size and are laid out differently:
+Three units are past 40,000 cells at full size. Two are laid out at a smaller size or as their sub-units, and
+the matcher whole:
 
 .. list-table::
    :header-rows: 1
@@ -379,11 +380,12 @@ Three units are past 40,000 cells at full size and are laid out differently:
      - 47,544
      - the whole unit at ``CNT_W = 20`` instead of 40 (25,164 cells), with ``FEED = 0``
    * - ``lh_ab_match``
-     - 49,484
-     - the whole unit at ``FEED = 0``. It has no size parameter, and its table alone is 42,079 cells.
+     - 53,214
+     - the whole unit at full size, with ``FEED = 0`` and its 128 payload macros placed by
+       ``syn/lh_ab_match_macros.tcl`` (see The matcher below)
 
 The feed and timing receive units are ``lh_ts_rx`` at ``FEED = 1`` and ``FEED = 0``. The cell counts above are
-from the synthesis step of ``make pnr``.
+from the synthesis step of ``make pnr``, the matcher's from its own layout run on 64x64 macros.
 
 Where the reference of the equivalence check holds an x, the routed netlist may hold any value there. The RTL
 writes no x of its own and no unit reads past the end of an array. A fresh synthesis of every unit's reference
@@ -396,12 +398,14 @@ Results
 
 The figures below come from ``make pnr`` on the release commit named in the README, in a clean clone, every unit
 laid out again, three at a time with two cores each (``PNR_JOBS=3 PNR_CORES=2``). ``lh_ab_match`` was laid out in
-the same run, after its two attempts (see below). Seventeen of the 18 layouts meet every check, and
-``lh_ab_match`` does not route (see below), so ``make pnr`` fails. Cells and area count every cell of the routed
-layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
-adds. Against the earlier 50 ps minimum delays, 16 of the 17 units have 3% to 30% fewer cells (8,666 fewer in
-``lh_rec_dma_intake``), because hold repair no longer buffers their input paths. ``lh_ptp_parse`` has 534 more,
-with 1,759 hold buffers added at clock tree synthesis, which has not been looked into.
+the same run, after its two attempts on 128x64 macros (see The matcher below). Seventeen of the 18 layouts meet
+every check, and ``lh_ab_match`` does not route there, so ``make pnr`` failed on that commit. The matcher has since
+been moved to 64x64 macros and meets every check on its own, and ``make pnr`` has not been run for all units since.
+Cells and area count every cell of the routed layout except fill and tap cells, so they include the clock tree, the
+buffers and the hold buffers that the flow adds. Against the earlier 50 ps minimum delays, 16 of the 17 units have
+3% to 30% fewer cells (8,666 fewer in ``lh_rec_dma_intake``), because hold repair no longer buffers their input
+paths. ``lh_ptp_parse`` has 534 more, with 1,759 hold buffers added at clock tree synthesis, which has not been
+looked into.
 
 .. list-table::
    :header-rows: 1
@@ -651,32 +655,79 @@ and ``lh_ts_rx_feed`` (438.9 ps, to ``o_tag_valid``). Before the gating these th
 The whole-design synthesis estimate misses the clock by 18 ps on the same kind of path (``i_rst_n`` to
 ``o_axi_wvalid``), where one reset net reaches every unit.
 
-``lh_ab_match`` misses in both of its attempts, made under the first figures of the new minimum delays (34 and 26
-ps). Hold repair now fits: it adds 2,744 buffers in the first attempt and 2,912 in the second at clock tree
-synthesis, against 25,201 before, and the routed layouts have 61,717 and 62,258 cells (64 of them macros, 41.6% and
-42.0% of the core). After global routing the worst setup slack is +423.7 and +419.1 ps and the worst hold slack
-+20.0 and +20.1 ps. Detailed routing ends with 13,461 and 16,972 violations after four passes, and the final report
-then stops because extraction refuses a layout with shorts, so there are no routed slacks and no equivalence run.
+The matcher
+~~~~~~~~~~~
 
-The router's reports place the violations at the macro pins. In the first attempt the macro placer packed the
-macros with the pin edge of 59 of the 64 within 2 to 5 um of the next macro, and 97% of the violations lay within
-0.2 um of a pin edge. The second attempt stood the macros in eight stacks of eight, two stacks back to back with
-their pins facing channels of standard cells 25 to 30 um wide, through a macro placement script on a 215 by 294 um
-die. The violations stayed at the pins (again 97% within 0.2 um), mostly M4 spacing and end-of-line faults, half
-of them against the macro's own M4 supply bars. The matcher is the only unit built from the 128x64 register file.
-Its LEF view starts the supply bars 0.024 um past the end of the 24 nm signal pins, less than the 0.04 um
-end-to-end spacing of M4, while the 64x64 and 32x46 views leave 0.072 um. Laid out alone on a die at 10%
-utilization, ``lh_ram_1r1w`` with two 128x64 macros (``WIDTH = 128``, ``DEPTH = 128``) ends with 407 violations at
-one pin edge, and with two 64x64 macros (``DEPTH = 64``) with none, and is proved equal to its RTL. The slot-state
-flops are not where routing fails. The remedy lies with the payload's macro, either 64x64 macros (128 of them,
-29,353 um2 against 17,612 um2) or a corrected 128x64 view. Neither has been tried, because both are outside the
-matcher's table and the layout settings. The stacked placement did not help, so its script and die were taken out
-again, and ``make pnr`` lays the matcher out as in the first attempt.
+``lh_ab_match`` holds its 4,096 x 128 payload in 128 macros of the 64x64 register file, 64 rows of two. Every
+signal pin of a macro sits on one 28 um edge, so ``syn/lh_ab_match_macros.tcl`` stands them in 16 stacks of eight,
+two stacks back to back, with the pins of every stack facing a channel of standard cells (20 um at the die's
+edges, 30 um between pairs of stacks). Payload column 0 takes the left half of the core and column 1 the right
+half. The script locks the macros, so that the macro placer leaves them where they are, and the core is drawn to
+fit them (a 396 by 269 um die in ``syn/config.mk``). The layout was run on its own, with three cores, by the rule
+that ``make pnr`` uses for the unit, and its table line by ``syn/pnr_table.py``::
 
-The ``make pnr`` run behind the table above laid the matcher out once more, on the release commit (the
-elapsed-count age-out, 128-bit payload) and the final minimum delays, with no other change. Clock tree synthesis
-added 2,775 hold buffers, global routing left +445.6 ps of setup slack, detailed routing ended with 8,150
-violations after three rounds (mostly M4 spacing and end-of-line faults, again at the macro pins), and the final
-report stopped at extraction, which found 862 shorts or touching nets. These are the same figures as in the run on
-the commit before, so the matcher's layout is reproducible. The better of the two attempts (13,461 violations)
-remains the best figure of an attempt, and 8,150 the best figure of any run.
+   make build/pnr/lh_ab_match/unit.done PNR_CORES=3
+   python3 syn/pnr_table.py --out build/pnr lh_ab_match:lh_ab_match
+
+The first attempt on 64x64 macros met every check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - die (um)
+     - utilization (%)
+     - setup WC (ps)
+     - hold BC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - unrouted
+     - DRC
+     - equivalent
+     - wall time
+   * - ``lh_ab_match``
+     - 73,534
+     - 128
+     - 396 x 269
+     - 37.2
+     - 408.9
+     - 14.7
+     - 483.9
+     - 24.4
+     - 0
+     - 0
+     - yes
+     - 253 s
+
+Synthesis gave 53,214 cells. Clock tree synthesis added 4,046 hold buffers, and the rest of the growth is mostly tie
+cells, one for each of the 8,192 write-mask pins that the wrapper holds high. Detailed routing took its 7,032
+violations after the first pass down to none after the seventh, and the equivalence check proved the routed netlist
+equal to the RTL with the 128 macros compared at their pins. The wall time covers synthesis, the reference, the
+layout (about three minutes) and the equivalence check (about one minute).
+
+In the matcher's own synthesis (``make synth SYNTH_TOP=lh_ab_match`` with a file list of the package, the common
+units and the matcher), the registers that the payload read feeds keep at least 830.6 ps (``s2_aged_tbl_r``, whose
+worst path starts at the forwarding compare) and the 128 bits of ``s2_entry_r`` at least 1,529.4 ps, well over the
+150 ps margin. So the 64-to-1 row select needs no stage of its own, and the matcher's timing at its ports is
+unchanged. A path report from the macros' read clock pins, run beside the synthesis script and not part of any make
+target, gives the read path itself: it arrives at 1,353 ps through the row select (about 330 ps), the forwarding and
+the age compare, and keeps 1,566.6 ps. The worst unit of that synthesis is the record stage, at 103.1 ps, on the
+seconds rebuild from ``req_r`` to ``u_record.first_r``. That misses the 150 ps margin, although the record stage did
+not change. The same run on the commit before, with the 128x64 payload, gave it 296.5 ps, so the figure moves with
+the rest of the netlist, as the known issues describe for the whole-design run. The routed layout keeps 408.9 ps at
+WC.
+
+Before this, the payload sat in 64 macros of the 128x64 register file, and the matcher did not route. Two attempts
+were made, one with the macro placer's own packing and one with the macros stood in eight stacks of eight on a 215
+by 294 um die, under the first figures of the new minimum delays (34 and 26 ps). Both reached global routing with
+about +420 ps of setup and +20 ps of hold slack, and detailed routing ended with 13,461 and 16,972 violations, so
+extraction, timing and equivalence never ran. The ``make pnr`` run of the release commit, with the macro placer's
+packing, ended with 8,150. Nearly all the violations lay within 0.2 um of a macro pin edge, mostly M4 spacing and
+end-of-line faults, half of them against the macro's own M4 supply bars. The 128x64 LEF view starts those bars 0.024
+um past the end of the 24 nm signal pins, less than the 0.04 um end-to-end spacing of M4, while the 64x64 and 32x46
+views leave 0.072 um. Laid out alone on a die at 10% utilization, ``lh_ram_1r1w`` with two 128x64 macros
+(``WIDTH = 128``, ``DEPTH = 128``) ended with 407 violations at one pin edge and with two 64x64 macros
+(``DEPTH = 64``) with none. So the wrapper no longer uses the 128x64 macro, and the layout no longer reads its
+views. The 64x64 payload takes 29,353 um2 of macro area against 17,612 um2 before.

@@ -50,11 +50,14 @@ On the release commit named in the README, ``make -j2 formal`` passed all 60 tas
 at seeds 1 and 2, in 28.9 minutes of wall time and 43.4 minutes of CPU, beside the release's other runs. The
 table below keeps the per-task figures of the earlier runs it names.
 
-The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with
-the proofs running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the
-same table after a run. The matcher's figures were measured by the script that ``make formal`` runs for each
-proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the flag for two
-steps or sets in one slot.
+The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with the proofs
+running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the same table after a
+run. The matcher's figures were measured by the script that ``make formal`` runs for each proof
+(``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the flag for two steps or
+sets in one slot. The ``tile64x64_deep`` figure is CPU time from
+``make -j2 formal-proofs FORMAL_PROOFS="lh_ram_1r1w lh_ab_match"`` on a machine shared with other work, where the
+task took 544 s of wall time. The 128x64 tiling it replaced, 32 rows instead of 64, took 57 s. ``make formal-ci``
+leaves the task out.
 
 .. list-table::
    :header-rows: 1
@@ -121,11 +124,11 @@ steps or sets in one slot.
      - pass
      - 2
    * - ``lh_ram_1r1w``
-     - ``tile128x64``
-     - 4,096 x 118, 32 x 2 tiles of the 128x64 macro (pairing table shape)
+     - ``tile64x64_deep``
+     - 4,096 x 128, 64 x 2 tiles of the 64x64 macro (pairing table shape)
      - prove, 3
      - pass
-     - 57
+     - 341 (CPU)
    * - ``lh_rec_dma_srcq``
      - ``d4``, ``d16``
      - matcher record queue at depth 4 and at the built depth 16, 256-bit records
@@ -907,7 +910,7 @@ Assumptions
    * - ``lh_ab_match``
      - the payload SRAM is a cut point, so its read data is free, except that a read of the followed slot
        returns the word last written to that slot before the read. The ``lh_ram_1r1w`` task
-       ``tile128x64`` proves that guarantee for the wrapper at the pairing table's shape
+       ``tile64x64_deep`` proves that guarantee for the wrapper at the pairing table's shape
    * - ``lh_ram_1r1w``
      - addresses stay inside the array, as the wrapper's own assertions require of its users
    * - ``lh_ptp_engine_dreq``

@@ -14,12 +14,22 @@ egress correction, dual timing ports, best-master selection, 100GbE ports) is ou
 Checks not run
 --------------
 
-* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen meet every check on the
-  release commit. ``lh_ab_match`` does not route: in two attempts with the port minimum delays taken from the clock
-  tree, detailed routing left 13,461 and 16,972 violations (best figures after global routing +423.7 ps setup and
-  +20.0 ps hold), and the runs on the release commit and on the commit before it left 8,150 each. 97% of them lie at the pins of its 128x64
-  register file macros, whose LEF view puts the M4 supply bars 0.024 um past the signal pins, below M4's 0.04 um
-  end-to-end spacing. Building the payload from 64x64 macros, or a corrected 128x64 view, has not been tried.
+* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen met every check on the
+  release commit, where ``lh_ab_match`` did not route on 128x64 register file macros (8,150 router violations at
+  best, at the macro pins, whose LEF view puts the M4 supply bars 0.024 um past the signal pins). The payload now
+  uses 64x64 macros, and the matcher's layout meets every check at full size (73,534 cells, 128 macros, +408.9 ps
+  setup at WC, +14.7 ps hold at BC, no router violation, proved equal), but only in a run of that unit alone (the
+  build page). ``make pnr`` over all 18 units, and ``make gls`` after it, have not run since, although the layout
+  settings of every unit changed in that the 128x64 views are no longer read.
+* With the payload on 64x64 macros, synthesis of the matcher alone (``make synth SYNTH_TOP=lh_ab_match``) gives its
+  record stage 103.1 ps, on the seconds rebuild from ``req_r`` to ``u_record.first_r``, and the whole-design
+  ``make synth`` gives the matchers 225.3 ps. In that whole-design run the stampers (55.2 ps) and the feed receive
+  units (91.6 ps) miss the 150 ps margin, each on a 32-bit event or frame counter whose increment synthesis built as
+  a ripple chain behind the reset-gated valid (from ``i_rst_n``), while the PTP parser keeps 266.5 ps. The same runs
+  on the commit before, with the 128x64 payload, gave 296.5 ps for the record stage and 257.6, 246.2 and 50.5 ps for
+  the stampers, the receive units and the parser. The text of none of these units changed, so their figures moved
+  with the rest of the netlist, as the parser's did before (the bullet on ``make synth`` below). The routed matcher
+  keeps 408.9 ps at WC. No fix was tried.
 * Port minimum delays are referenced to one flop's clock pin of each unit, so skew inside the unit (8 to 26 ps in
   four units) is not covered. Where an input feeds a macro pin directly, as the matcher's sequence input feeds the
   payload's read address, the sending unit's output check is 21 ps short of the macro's 50 ps hold time. Hold

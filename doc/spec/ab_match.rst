@@ -439,7 +439,10 @@ Limits
 Implementation
 --------------
 
-The pipeline has a read stage and a resolve stage. In the issue cycle the payload SRAM is read. In the next cycle
+The pipeline has a read stage and a resolve stage. In the issue cycle the payload SRAM is read. The payload is 4,096
+words of 128 bits, held in 64 rows of two 64x64 register file macros, so the word read passes a 64-to-1 row select
+on its way into the read stage. In synthesis the path from the macros through the row select, the forwarding and the
+age compare takes less than half the cycle (see the build page), so it needs no stage of its own. In the next cycle
 the slot state is read from the flops, and the writes of the two operations ahead, which the SRAM read cannot yet
 show, are forwarded over it. The operation just ahead is still being resolved at that point, so the read stage also
 prepares that operation's view of the slot and of H, and the resolve stage picks it when that operation wrote the

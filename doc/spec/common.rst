@@ -152,16 +152,18 @@ addressed row is enabled, and the read data of the row last read is selected by 
    * - ``fakeregfile_64x64``
      - 64 x 64
      - 229.3
-   * - ``fakeregfile_128x64``
-     - 128 x 64
-     - 275.2
 
-For example, the 4,096 x 120 pairing table payload uses 32 rows of two 128x64 macros, the 64 x 256 record
-FIFO uses four 64x64 macros, and a 32 x 200 array uses five 32x46 macros. The Liberty views of the macros
-carry timing only, so their behaviour is set by our simulation models in ``dv/models``. In those models a
-write merges ``wdata_in`` under ``wmask_in``, a read registers the old word on the same edge, ``rdata_out``
-holds while ``ren_in`` is low, and an unknown enable or address makes the touched words unknown. The
-wrapper always writes whole words.
+The platform also has a 128 x 64 register file, which the wrapper never uses. Its LEF view starts the M4
+supply bars 0.024 um past the signal pins, closer than the 0.04 um end-to-end spacing of M4, and the router
+cannot clear the violations this leaves at its pins (407 of them with just two such macros, see the build
+page).
+
+For example, the 4,096 x 128 pairing table payload uses 64 rows of two 64x64 macros, the 64 x 111 SOF table of
+a feed port uses two 64x64 macros, and the 64 x 259 main record FIFO uses two rows of six 32x46 macros. The
+Liberty views of the macros carry timing only, so their behaviour is set by our simulation models in
+``dv/models``. In those models a write merges ``wdata_in`` under ``wmask_in``, a read registers the old word
+on the same edge, ``rdata_out`` holds while ``ren_in`` is low, and an unknown enable or address makes the
+touched words unknown. The wrapper always writes whole words.
 
 Synchronizer
 ------------
