@@ -669,7 +669,7 @@ that ``make pnr`` uses for the unit, and its table line by ``syn/pnr_table.py``:
    make build/pnr/lh_ab_match/unit.done PNR_CORES=3
    python3 syn/pnr_table.py --out build/pnr lh_ab_match:lh_ab_match
 
-The first attempt on 64x64 macros met every check:
+The first attempt on 64x64 macros, on commit ``80c862d``, met every check:
 
 .. list-table::
    :header-rows: 1
