@@ -343,13 +343,13 @@ steps or sets in one slot.
      - as built, 32-bit timeout
      - prove, 10
      - pass
-     - 8 (CPU)
+     - 9 (CPU)
    * - ``lh_ts_tx``
      - ``cover``
      - as built
      - cover, 32
      - pass
-     - 68 (CPU)
+     - 85 (CPU)
    * - ``lh_csr_axil``
      - ``prove``
      - as built
@@ -393,10 +393,11 @@ Bitwuzla on it.
 
 The ``lh_ptp_parse`` rows were measured with ``make formal-proofs`` and ``FORMAL_PROOFS`` set to the one proof,
 on the shared eight-core machine with at most one other run of ours beside them, and give the CPU seconds of each
-task. The ``lh_ts_tx`` rows were measured the same way, each task alone (the other in ``FORMAL_SKIP``), after the
-transmitter took its frame registers at the request, and give the process time SymbiYosys reports. The cover task
-took 104 s of wall time and reached its last cover (a report exactly T + 23 counted cycles after its request) at
-step 25. Before that change it took 247 s of CPU and reached its last cover at step 30.
+task. The ``lh_ts_tx`` rows were measured the same way, with ``FORMAL_JOBS=1`` and one simulation of ours
+beside it, after the transmitter took its frame registers at the request, and give the process time SymbiYosys
+reports for each task. The cover task took 126 s of wall time and reached its last cover (a report exactly T + 23
+counted cycles after its request) at step 25. Before that change it took 247 s of CPU and reached its last cover
+at step 30.
 
 The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_csr_axil`` rows were measured with
 ``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
