@@ -401,8 +401,8 @@ Register writes
 ---------------
 
 A frame carries the frame registers as they were in cycle r, the cycle in which its request was taken. The copy
-is not loaded again until the next request, so a write in cycle r + 1 or later goes into the next frame and
-neither delays nor changes the one in flight. This holds at any write rate, a write in every cycle included.
+is not loaded again until the next request, so a value that reaches ``i_cfg`` in cycle r + 1 or later goes into
+the next frame and neither delays nor changes the one in flight. This holds at any write rate, a write in every cycle included.
 Both checksums always match the fields in the frame.
 
 At the block's ports, the register block changes the transmitter's configuration in cycle h + 2, where h is the
