@@ -153,6 +153,10 @@ Weaknesses
   as ending the wait the restart already cleared, while the section and the RTL count the ``stepped`` cycle as a
   step the servo did not command and the refusal not at all. A bus step in the cycle a measurement arrives leaves
   the model busy for 160 cycles, although the RTL drops that measurement for its epoch and stays free.
+* To let a bus step in an update's commit cycle win, the servo reads ``stepped`` of the time bus, ``enable`` and
+  the restart pulse straight from its ports in that cycle, one cycle before its own registered copies. All three
+  come from flops in the counter and the registers, but the path now runs from them into the enables of the
+  servo's state. Synthesis has not been run on this change.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
@@ -260,16 +264,13 @@ Decisions where the plan was open
   threshold there would step forever.
 * While the servo is enabled it owns the addend, and a register write of the addend is refused and counted. A
   register step or set that meets a servo step in one cycle is taken and the servo's step refused.
+* A register step or set in an update's commit cycle comes before the update, which is then not applied, as for a
+  step while the update is computed. An update computed from a measurement taken before a step is never applied
+  after it.
 
 Known failing tests
 -------------------
 
-* ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
-  the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one
-  cycle before its results show. The servo section does not say which of the two comes first. The bench model
-  takes the update as still in progress and discards it, while the RTL commits it and then returns to START, the
-  order the section gives for a restart or ``enable`` going low in that cycle. Steps one cycle earlier and one
-  cycle later agree in both (``test_register_step_around_commit``).
 * ``servo:test_lh_servo_bounds.test_step_wait_while_disabled`` fails at both seeds. While ``enable`` is 0 the
   servo ignores the counter's answers to a step, and the servo section names nothing else that ends the wait, so
   the test expects ``step_wait`` to stay set until ``enable`` rises again. The RTL clears it one cycle after

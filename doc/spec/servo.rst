@@ -263,6 +263,13 @@ time (but not a holdover entry, see Holdover) is not committed and its measureme
 ``cnt_drop_epoch`` instead of ``cnt_update``, because its epoch is no longer the bus epoch. The datapath
 still counts as busy until that update's commit cycle would have come.
 
+A bus step in the update's commit cycle, a + 159 (see Timing), also comes before the update. An update
+computed from a measurement taken before a step must not be applied after it, so the step wins in that cycle
+as it does earlier. The update commits nothing and sends no command, its measurement counts in
+``cnt_drop_epoch``, and the step puts the servo in START and counts in ``cnt_extern_step``. A bus step in cycle
+b shows in the status in cycle b + 2, so both counts show in cycle a + 161, and cycle a + 160 shows none of
+the update. A bus step from cycle a + 160 on finds the update committed.
+
 Holdover
 --------
 
@@ -286,7 +293,9 @@ Timing
 Cycle a is the cycle in which ``i_meas_valid`` is high. The measurement is compared with the bus epoch of
 cycle a, and with ``step_wait`` as it is in cycle a + 1. An accepted measurement's results show in cycle
 a + 160, all in that cycle: the ``o_cmd`` pulses, the status fields, the counters and the event and
-``upd_valid`` pulses. A dropped measurement is counted in cycle a + 2. A measurement that arrives less than
+``upd_valid`` pulses. Cycle a + 159 is the update's commit cycle. A restart pulse or ``enable`` going low in
+it comes after the update (see State), and a bus step in it comes before (see Bus steps that the servo did not
+command). A dropped measurement is counted in cycle a + 2. A measurement that arrives less than
 160 cycles after the last accepted one is dropped as busy, and one that arrives 160 cycles after it sees
 the state that the update left.
 
@@ -546,7 +555,9 @@ Assertions
 The RTL checks with concurrent assertions that the command pulses last one cycle and come only with
 ``own`` set, that no command is issued while ``step_wait`` is set, that updates commit exactly 160 cycles
 after their measurement, that the addend written lies inside the clamp range, that ``locked`` is set only in
-TRACK, and that the multiplier's product equals the plain product of its operands.
+TRACK, and that the multiplier's product equals the plain product of its operands. For the order of events
+they check that no update commits in a cycle with a bus step the servo did not command, that an update held
+back that way is counted with the step, and that no update runs during a step wait.
 
 Unit testbench
 --------------

@@ -77,12 +77,18 @@ module lh_servo
   logic step_wait_r;
   logic wait_bus_r;
   logic extern_step;
+  logic extern_next;
 
   // We act on enable and restart one cycle after they change, when own follows enable, so neither input
   // drives deep logic
   assign enabled = enable_r;
   assign init = restart_r || (enable_r && !enable_prev_r);
   assign extern_step = enabled && !init && stepped_r && !(step_wait_r && wait_bus_r);
+
+  // A bus step in an update's commit cycle must win over the update, so here we take the step that
+  // extern_step shows next cycle straight from the ports, to hold back the commit. It cannot be our own step
+  // because no update runs during a step wait. The counter and the registers drive these ports from flops.
+  assign extern_next = i_tod.stepped && i_cfg.enable && enable_r && !i_restart;
 
   // Core status
   logic running;
@@ -176,6 +182,7 @@ module lh_servo
       .i_init          (init),
       .i_init_addend   (addend_r),
       .i_extern        (extern_step),
+      .i_extern_next   (extern_next),
       .i_abandon       (!enabled),
       .i_start_update  (accept),
       .i_meas          (meas_r),
@@ -213,7 +220,20 @@ module lh_servo
   assign commit_step = commit && outcome == OUTCOME_STEP;
   assign commit_addend = commit &&
       outcome inside {OUTCOME_FREQ, OUTCOME_STEP, OUTCOME_TRACK, OUTCOME_HOLD};
-  assign discard = extern_step && running_update;
+
+  // Update held back by a bus step in its commit cycle. Its measurement is counted with the step, which
+  // extern_step shows in the next cycle.
+  logic withheld_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withheld_r <= 1'b0;
+    end else begin
+      withheld_r <= commit_due && running_update && extern_next && !init && !extern_step;
+    end
+  end
+
+  assign discard = extern_step && (running_update || withheld_r);
 
   // Our step: wait for the counter's answer, then for the bus to show it. A step committed as enable
   // goes low is not sent, and step_wait clears with enable in the next cycle.
@@ -394,12 +414,24 @@ module lh_servo
   // An update that nothing abandons commits exactly at its fixed latency
   a_update_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && accept ##1 (enabled && !init && !extern_step)[*(SERVO_LATENCY - 2)] |-> commit);
+      i_rst_n && accept ##1 (enabled && !init && !extern_step)[*(SERVO_LATENCY - 3)]
+      ##1 (enabled && !init && !extern_step && !extern_next) |-> commit);
 
   a_accept_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {accept, drop_epoch, drop_interval, drop_busy}
   ));
+
+  // Bus step in the commit cycle
+  a_step_before_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) extern_next |-> !(commit && outcome != OUTCOME_HOLD));
+
+  a_withheld_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) withheld_r |-> extern_step && discard);
+
+  a_no_update_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_update |-> !step_wait_r);
+
 `endif
 
 endmodule

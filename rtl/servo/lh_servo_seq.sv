@@ -2,7 +2,7 @@
 // A run walks through named steps. An add on the shared adder takes three cycles (operands, low half, high
 // half), a product waits for the multiplier, and a branch takes one cycle. The run commits a fixed number
 // of cycles after its start, whatever path it took, unless a restart, enable going low or, for an update, a
-// bus step we did not command cancels it.
+// bus step we did not command cancels it. A bus step in the commit cycle itself still cancels an update.
 module lh_servo_seq
   import lh_servo_pkg::*;
   import lh_servo_dp_pkg::*;
@@ -13,6 +13,7 @@ module lh_servo_seq
     // Run control from the shell
     input logic i_init,
     input logic i_extern,
+    input logic i_extern_next,
     input logic i_abandon,
     input logic i_start_update,
     input logic i_start_hold,
@@ -185,7 +186,8 @@ module lh_servo_seq
   // start, hence the one cycle less than the holdover entry.
   assign commit_due = running_r && latency_r == (hold_run_r ? LAT_W'(HOLD_LATENCY - 2) :
       LAT_W'(SERVO_LATENCY - 3));
-  assign commit = commit_due && !i_init && !i_abandon && (hold_run_r || (!discard_r && !i_extern));
+  assign commit = commit_due && !i_init && !i_abandon &&
+      (hold_run_r || (!discard_r && !i_extern && !i_extern_next));
 
   // A bus step we did not command makes the run's measurement stale. The run goes on to its commit cycle
   // without committing, so the datapath stays busy for the same time as after any other measurement.
