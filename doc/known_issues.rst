@@ -148,11 +148,9 @@ Weaknesses
   and during a slew or just after an addend change it can move by a cycle, as the pulse-per-second section says.
 * The servo keeps its values at 64 bits. They wrap only for settings or inputs outside the ranges the servo section
   gives, which real measurements do not reach.
-* The servo testbench's stand-in for the counter has two corners that no test reaches, both found by reading it.
-  A counter answer or a ``stepped`` cycle of a servo step that arrives after a restart is taken by the bench model
-  as ending the wait the restart already cleared, while the section and the RTL count the ``stepped`` cycle as a
-  step the servo did not command and the refusal not at all. A bus step in the cycle a measurement arrives leaves
-  the model busy for 160 cycles, although the RTL drops that measurement for its epoch and stays free.
+* The servo testbench's stand-in for the counter has a corner that no test reaches, found by reading it. A bus
+  step in the cycle a measurement arrives leaves the model busy for 160 cycles, although the RTL drops that
+  measurement for its epoch and stays free.
 * To let a bus step in an update's commit cycle win, the servo reads ``stepped`` of the time bus, ``enable`` and
   the restart pulse straight from its ports in that cycle, one cycle before its own registered copies. All three
   come from flops in the counter and the registers, but the path now runs from them into the enables of the
@@ -267,11 +265,10 @@ Decisions where the plan was open
 * A register step or set in an update's commit cycle comes before the update, which is then not applied, as for a
   step while the update is computed. An update computed from a measurement taken before a step is never applied
   after it.
+* ``enable`` going low ends a servo step wait, as a restart does, because the counter's answers are ignored from
+  then on. An answer that arrives afterwards finds no wait, so it can never end a later one.
 
 Known failing tests
 -------------------
 
-* ``servo:test_lh_servo_bounds.test_step_wait_while_disabled`` fails at both seeds. While ``enable`` is 0 the
-  servo ignores the counter's answers to a step, and the servo section names nothing else that ends the wait, so
-  the test expects ``step_wait`` to stay set until ``enable`` rises again. The RTL clears it one cycle after
-  ``enable`` falls. Only the status word shows the difference, since a rising ``enable`` clears the wait in both.
+No test is known to fail.

@@ -160,6 +160,12 @@ not a rising edge, and a measurement in the first cycle after reset is taken. If
 cycle an update commits, the update's state changes and counts are kept, but its commands are not sent
 because ``own`` is already low when they would go out.
 
+``enable`` going low also ends a step wait, as a restart does. While ``enable`` is 0 the counter's answers are
+ignored, so nothing else could end the wait, and the status would show a wait that never ends. With ``enable``
+falling in cycle e, ``step_wait`` shows 0 from cycle e + 2. A step committed in the cycle ``enable`` goes low
+is not sent, so it starts no wait. Its other state changes and ``cnt_step`` are kept as for any update in
+that cycle, and ``step_wait`` stays 0.
+
 Update
 ------
 
@@ -251,6 +257,12 @@ estimates again.
 ``step_wait`` clears when the counter refuses the step (``evt_servo_refused``, counted in
 ``cnt_step_refused``), or when it has taken it (``evt_servo_taken``) and the bus then shows ``stepped``.
 Measurements during the wait are dropped as above, because they may straddle the step.
+
+A restart and ``enable`` going low end the wait too (see State). An answer that arrives after that finds no
+wait and is ignored. A refusal is then not counted, and the ``stepped`` cycle of a step the counter took is a
+bus step that the servo did not command, seen under the same conditions as any other (see State). So no
+answer can end a later wait, and an update whose measurement came before that ``stepped`` cycle is
+discarded, because the epoch did change.
 
 Bus steps that the servo did not command
 ----------------------------------------
@@ -557,7 +569,8 @@ The RTL checks with concurrent assertions that the command pulses last one cycle
 after their measurement, that the addend written lies inside the clamp range, that ``locked`` is set only in
 TRACK, and that the multiplier's product equals the plain product of its operands. For the order of events
 they check that no update commits in a cycle with a bus step the servo did not command, that an update held
-back that way is counted with the step, and that no update runs during a step wait.
+back that way is counted with the step, that no update runs during a step wait, that ``step_wait`` rises
+exactly with a step command that goes out, and that it is 0 one cycle after the servo sees ``enable`` low.
 
 Unit testbench
 --------------

@@ -235,13 +235,14 @@ module lh_servo
 
   assign discard = extern_step && (running_update || withheld_r);
 
-  // Our step: wait for the counter's answer, then for the bus to show it. A step committed as enable
-  // goes low is not sent, and step_wait clears with enable in the next cycle.
+  // Our step: wait for the counter's answer, then for the bus to show it. Enable going low ends the wait as
+  // a restart does, since the answers are ignored from then on and nothing else could end it. A step
+  // committed as enable goes low is not sent and starts no wait.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || init || !enabled) begin
       step_wait_r <= 1'b0;
       wait_bus_r  <= 1'b0;
-    end else if (commit_step) begin
+    end else if (commit_step && i_cfg.enable) begin
       step_wait_r <= 1'b1;
       wait_bus_r  <= 1'b0;
     end else if (step_wait_r) begin
@@ -432,6 +433,15 @@ module lh_servo
   a_no_update_in_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) running_update |-> !step_wait_r);
 
+  // Step wait only for a step that went out, and never while disabled
+  a_wait_for_sent_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(step_wait_r) |-> cmd_r.step_wr);
+
+  a_sent_step_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_r.step_wr |-> step_wait_r);
+
+  a_no_wait_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !enabled |=> !step_wait_r);
 `endif
 
 endmodule

@@ -136,8 +136,9 @@ class Servo:
 
     measure() takes one measurement with the bus epoch of its cycle and returns a Result. The caller reports
     the fate of a commanded step with step_done(), a bus step the servo did not command with extern_step(), a
-    silence of holdover_timeout * 1024 cycles with holdover_expire(), and a restart or an enable edge with
-    restart(). Every value is an integer in the exact servo and a float in the other.
+    silence of holdover_timeout * 1024 cycles with holdover_expire(), a restart or a rising enable with
+    restart(), and enable going low with disable(). Every value is an integer in the exact servo and a float in
+    the other.
     """
 
     def __init__(self, cfg=None, addend=ADDEND_NOMINAL, addend_min=ADDEND_MIN_DEFAULT, addend_max=ADDEND_MAX_DEFAULT,
@@ -220,6 +221,11 @@ class Servo:
         self.step_wait = False
         if not taken:
             self.cnt_step_refused += 1
+
+    def disable(self):
+        """enable went low. The state is kept, but a step wait ends, because the counter's answers are ignored
+        from then on."""
+        self.step_wait = False
 
     def extern_step(self):
         self.state = START

@@ -148,6 +148,16 @@ def test_extern_step_and_restart():
     assert servo.fbase == ADDEND_MAX_DEFAULT << 16 and not servo.d_valid and servo.cnt_extern_step == 1
 
 
+def test_disable_ends_step_wait():
+    servo = Servo(ServoCfg())
+    servo.measure(meas(ns(5_000), 1), 0)
+    assert servo.step_wait and servo.state == START
+    servo.disable()
+    assert not servo.step_wait and servo.state == START and servo.after_step and servo.cnt_step == 1
+    # measurements are no longer dropped for a wait
+    assert servo.measure(meas(ns(1), 2), 0).drop is None
+
+
 def test_coarse_from_2026():
     tai_2026 = 1_767_225_600 + 37
     plant = Plant(ppm=50, master_start_ns=tai_2026 * 10**9 + 123_456_789, log_interval=-14)

@@ -193,6 +193,11 @@ class ServoBench:
         if self.plant is not None:
             self.plant.set_addend(c + self.voffset + ADDEND_BUS_DELAY, used)
 
+    def _seen(self):
+        """Whether the servo sees a bus step or a counter answer in this cycle: enable is 1 in this cycle and the
+        one before, and no restart pulse comes in it."""
+        return bool(self.cfg.enable) and self.enable_prev != 0 and not self.restart_pulse
+
     def _act(self, c):
         taken = refused = stepped = 0
         for kind, value in self.actions.pop(c, []):
@@ -200,11 +205,16 @@ class ServoBench:
                 taken = 1
             elif kind == "refused":
                 refused = 1
-                self.model.step_done(False)
+                # an answer that finds no wait, after a restart or enable going low, is ignored
+                if self._seen() and self.model.step_wait:
+                    self.model.step_done(False)
             elif kind == "stepped":
                 stepped = 1
                 self.epoch = (self.epoch + 1) % 16
-                self.model.step_done(True)
+                if self._seen() and self.model.step_wait:
+                    self.model.step_done(True)
+                else:
+                    self._extern_step(c)
             elif kind == "extern":
                 stepped = 1
                 self.epoch = (self.epoch + 1) % 16
@@ -221,7 +231,7 @@ class ServoBench:
         self.put("tod_sec", now // NS_PER_SEC, 48)
 
     def _extern_step(self, c):
-        if not self.cfg.enable:
+        if not self._seen():
             return
         if self.undo is not None and self.undo[0] > c:
             # the update in progress is not committed and its measurement counts as dropped for its epoch
@@ -252,6 +262,8 @@ class ServoBench:
         self._observe(c)
         self._act(c)
         self._holdover(c)
+        if self.enable_prev and not self.cfg.enable:
+            self.model.disable()
         self.enable_prev = self.cfg.enable
         self.put("restart", self.restart_pulse)
         self.restart_pulse = 0

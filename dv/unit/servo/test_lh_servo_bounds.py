@@ -5,7 +5,7 @@ import copy
 import cocotb
 
 from lh_model.servo import DELAY, FREQ, HOLDOVER, START, Meas, ServoCfg
-from test_lh_servo import HOLD_LATENCY, LATENCY, bench, ns
+from test_lh_servo import HOLD_LATENCY, LATENCY, STEPPED_DELAY, TAKEN_DELAY, bench, ns
 
 LOG_INTERVAL = -8
 # Delay of the hand-made exchanges, and the offset of the anchor and frequency samples
@@ -458,7 +458,8 @@ async def test_command_fields_hold_without_pulse(dut):
 @cocotb.test()
 async def test_step_wait_while_disabled(dut):
     """Enable going low while a step of the servo waits for the counter: the servo then ignores the counter's
-    answers, and the section names nothing else that ends the wait, so step_wait stays set until enable rises."""
+    answers, so enable going low ends the wait as a restart does, and step_wait shows 0 two cycles after enable
+    falls."""
     cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
     env = await bench(dut, cfg)
     result, seq = await enter_track(env, 0)
@@ -472,5 +473,119 @@ async def test_step_wait_while_disabled(dut):
     await env.tick()
     env.undo = None
     env.last_accept = None
-    await env.idle(3)
-    assert int(dut.sts_step_wait.value) == 1, "step_wait cleared while the servo is disabled"
+    assert int(dut.sts_step_wait.value) == 1, "step_wait cleared before the servo acts on enable"
+    for _ in range(3):
+        await env.tick()
+        assert int(dut.sts_step_wait.value) == 0, f"cycle {env.cycle}: step_wait set while the servo is disabled"
+    assert not env.model.step_wait
+
+
+async def step_from_track(env):
+    """Reach TRACK and send an offset beyond step_thresh. Returns the cycle in which the step goes out and the next
+    sequence number."""
+    result, seq = await enter_track(env, 0)
+    result, seq = await track(env, seq, ns(5_000))
+    assert result.steps
+    commit, _ = env.undo
+    return commit, seq
+
+
+async def set_enable(env, value):
+    env.cfg.enable = value
+    env.drive_cfg()
+    await env.tick()
+    env.undo = None
+    env.last_accept = None
+    if value:
+        env.model.restart(env.addend)
+
+
+@cocotb.test()
+async def test_unsent_step_starts_no_wait(dut):
+    """Enable going low in the commit cycle of a step: the step keeps its state changes and counts but is not
+    sent, so no wait starts and step_wait stays 0 from the cycle its results show."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    commit, seq = await step_from_track(env)
+    steps = env.model.cnt_step
+    await env.until(commit - 1)
+    env.expected[commit] = [item for item in env.expected[commit] if item[0] not in ("addend", "step")]
+    env.cfg.enable = 0
+    env.drive_cfg()
+    await env.tick()
+    assert not env.model.step_wait and env.model.cnt_step == steps and env.model.state == START
+    env.status_checks[commit] = env.model.status()
+    for _ in range(4):
+        assert int(dut.sts_step_wait.value) == 0, f"cycle {env.cycle}: step_wait for a step that was not sent"
+        await env.tick()
+    assert not env.steps_seen or env.steps_seen[-1][0] < commit
+    await set_enable(env, 1)
+    await env.idle(4)
+    env.check_status(env.cycle, env.model.status())
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_answers_after_restart(dut):
+    """Counter answers to a servo step that arrive after a restart find no wait. A refusal is not counted. The
+    stepped cycle, with the restart before the counter takes the step or between taking and stepped, is a bus step
+    the servo did not command, and it discards the update of a measurement sent after the restart."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+
+    # refusal after the restart
+    env.refuse = TAKEN_DELAY
+    commit, seq = await step_from_track(env)
+    refused = env.model.cnt_step_refused
+    await env.until(commit + 1)
+    await env.restart()
+    await env.settle()
+    assert env.model.cnt_step_refused == refused and not env.model.step_wait
+    env.refuse = None
+
+    # stepped after the restart
+    for restart_at, measure in ((1, True), (TAKEN_DELAY + 2, False)):
+        commit, seq = await step_from_track(env)
+        await env.until(commit + restart_at)
+        externs = env.model.cnt_extern_step
+        updates = env.model.cnt_update
+        dropped = env.model.cnt_drop_epoch
+        await env.restart()
+        if measure:
+            assert env.cycle < commit + STEPPED_DELAY
+            result = await send_spaced(env, ms=ANCHOR, seq_id=seq)
+            assert result.drop is None
+        await env.settle()
+        assert env.model.cnt_extern_step == externs + 1, restart_at
+        assert env.model.cnt_update == updates and env.model.state == START, restart_at
+        assert env.model.cnt_drop_epoch == dropped + (1 if measure else 0), restart_at
+        assert not env.model.step_wait
+    env.model_check_end()
+
+
+@cocotb.test()
+async def test_answers_while_disabled(dut):
+    """Counter answers to a servo step after enable has gone low find no wait. A refusal while disabled is not
+    counted, a stepped cycle while disabled is ignored, and one that comes once enable is back is a bus step the
+    servo did not command."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    cases = [(TAKEN_DELAY, STEPPED_DELAY + 2, 0), (None, STEPPED_DELAY + 2, 0), (None, TAKEN_DELAY + 1, 1)]
+    for refuse, enable_at, counted in cases:
+        env.refuse = refuse
+        commit, seq = await step_from_track(env)
+        refused = env.model.cnt_step_refused
+        externs = env.model.cnt_extern_step
+        await env.until(commit + 1)
+        await set_enable(env, 0)
+        await env.until(commit + enable_at)
+        await set_enable(env, 1)
+        await env.idle(4)
+        env.check_status(env.cycle, env.model.status())
+        await env.settle()
+        assert env.model.cnt_step_refused == refused, (refuse, enable_at)
+        assert env.model.cnt_extern_step == externs + counted, (refuse, enable_at)
+        assert not env.model.step_wait and env.model.state == START
+    env.refuse = None
+    env.model_check_end()
+
