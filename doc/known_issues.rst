@@ -148,9 +148,6 @@ Weaknesses
   and during a slew or just after an addend change it can move by a cycle, as the pulse-per-second section says.
 * The servo keeps its values at 64 bits. They wrap only for settings or inputs outside the ranges the servo section
   gives, which real measurements do not reach.
-* The servo testbench's stand-in for the counter has a corner that no test reaches, found by reading it. A bus
-  step in the cycle a measurement arrives leaves the model busy for 160 cycles, although the RTL drops that
-  measurement for its epoch and stays free.
 * To let a bus step in an update's commit cycle win, the servo reads ``stepped`` of the time bus, ``enable`` and
   the restart pulse straight from its ports in that cycle, one cycle before its own registered copies. All three
   come from flops in the counter and the registers, but the path now runs from them into the enables of the

@@ -282,6 +282,11 @@ as it does earlier. The update commits nothing and sends no command, its measure
 b shows in the status in cycle b + 2, so both counts show in cycle a + 161, and cycle a + 160 shows none of
 the update. A bus step from cycle a + 160 on finds the update committed.
 
+A bus step in the cycle a measurement arrives changes the bus epoch of that cycle, so that measurement is
+dropped for its epoch. A dropped measurement leaves the datapath free, and one of the new epoch in the next
+cycle is accepted unless an update is still in flight. If one is, the same step discards it, and
+``cnt_drop_epoch`` counts both measurements in one cycle.
+
 Holdover
 --------
 
@@ -584,6 +589,9 @@ across -3 s to 3 s, outlier bursts shorter and longer than ``outlier_max``, hold
 and re-acquisition, the frequency clamp, logSyncInterval -7 to +1 with the bounds and intervals outside
 them, a coarse step from zero to a 2026 date, register steps between and during updates, restart and
 enable, refused steps, busy drops, and a reset while locked followed by a measurement in the first cycle.
+Directed cases place a bus step in each cycle around an update's commit cycle and in the cycle of a
+measurement, with and without an update in flight. Others send the counter's answers to a servo step after a
+restart and while ``enable`` is low, and take ``enable`` low while a step waits and in a step's commit cycle.
 
 The servo registers have a smoke test of their own, ``make test-servo_csr`` on seeds 1 and 2. It checks the
 reset values against the C header, random writes with byte strobes against the read-back and the settings

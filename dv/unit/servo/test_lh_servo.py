@@ -238,6 +238,9 @@ class ServoBench:
             commit, before = self.undo
             self.expected.pop(commit, None)
             self.status_checks.pop(commit, None)
+            # measurements dropped while the update ran stay counted
+            for name in ("cnt_drop_epoch", "cnt_drop_interval", "cnt_drop_busy"):
+                setattr(before, name, getattr(self.model, name))
             self.model = before
             self.model.cnt_drop_epoch += 1
             self.undo = None
@@ -297,14 +300,17 @@ class ServoBench:
         if not self.cfg.enable:
             await self.tick()
             return None
+        # the measurement meets the bus epoch of its own cycle, after a step in that cycle
+        epoch = self.epoch + sum(1 for kind, _ in self.actions.get(a, []) if kind in ("stepped", "extern"))
         before = copy.deepcopy(self.model)
-        result = self.model.measure(meas, self.epoch, busy=self.busy(a))
+        result = self.model.measure(meas, epoch % 16, busy=self.busy(a))
         if result.drop:
             self.drop_log.append((a + DROP_LATENCY, "cnt_drop_" + result.drop))
-            # with an update in flight only the drop counter can be compared yet
+            # with an update in flight, or a step of this cycle still to act, only the drop counter can be
+            # compared yet
             in_flight = self.undo is not None and self.undo[0] > a
             span = self.hold_busy
-            in_flight = in_flight or (span is not None and span[0] <= a < span[1])
+            in_flight = in_flight or (span is not None and span[0] <= a < span[1]) or epoch != self.epoch
             self.expect_status(a + DROP_LATENCY, only=("cnt_drop_" + result.drop,) if in_flight else None)
         else:
             self.last_accept = a

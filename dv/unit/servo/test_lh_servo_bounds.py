@@ -589,3 +589,39 @@ async def test_answers_while_disabled(dut):
     env.refuse = None
     env.model_check_end()
 
+
+@cocotb.test()
+async def test_step_in_measurement_cycle(dut):
+    """A bus step in the cycle a measurement arrives drops the measurement for its epoch, and the datapath stays
+    free, so a measurement of the new epoch in the next cycle is accepted. With an update in flight the step
+    discards that update too, and the epoch drop count moves by two at once."""
+    cfg = ServoCfg(step_thresh=1000, lock_window=30, lock_count=200)
+    env = await bench(dut, cfg)
+    result, seq = await enter_track(env, 0)
+
+    # datapath free
+    await env.until(env.last_accept + LATENCY)
+    dropped = env.model.cnt_drop_epoch
+    env.actions.setdefault(env.cycle, []).append(("extern", None))
+    result = await send_spaced(env, ms=BASE, seq_id=seq)
+    assert result.drop == "epoch"
+    result = await send_spaced(env, ms=BASE, seq_id=seq + 1)
+    assert result.drop is None
+    await env.settle()
+    assert env.model.cnt_drop_epoch == dropped + 1 and env.model.cnt_update > 0
+
+    # update in flight
+    result, seq = await enter_track(env, 0)
+    result = await send_spaced(env, ms=BASE + ns(2), seq_id=seq)
+    assert result.drop is None
+    await env.idle(50)
+    dropped = env.model.cnt_drop_epoch
+    updates = env.model.cnt_update
+    env.actions.setdefault(env.cycle, []).append(("extern", None))
+    result = await env.send(Meas(ms=BASE, seq_id=seq + 1, log_interval=LOG_INTERVAL, epoch=env.epoch))
+    assert result.drop == "epoch"
+    await env.idle(1)
+    env.check_status(env.cycle, env.model.status())
+    assert env.model.cnt_drop_epoch == dropped + 2 and env.model.cnt_update == updates - 1
+    await env.settle()
+    env.model_check_end()
