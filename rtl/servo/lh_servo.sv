@@ -80,7 +80,7 @@ module lh_servo
   logic extern_next;
 
   // We act on enable and restart one cycle after they change, when own follows enable, so neither input
-  // drives deep logic
+  // drives deep logic (extern_next below is the one exception)
   assign enabled = enable_r;
   assign init = restart_r || (enable_r && !enable_prev_r);
   assign extern_step = enabled && !init && stepped_r && !(step_wait_r && wait_bus_r);
