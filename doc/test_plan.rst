@@ -84,8 +84,9 @@ Cases
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
        locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
        of a delay sample, an anchor spacing of 0, 16 and 17, offsets past the 48-bit saturation, a step beyond
-       3 s, and register steps, restarts and enable going low around an update's commit cycle and the holdover
-       entry
+       3 s, register steps, restarts and enable going low around an update's commit cycle and the holdover
+       entry, a register step in the cycle of a measurement, and the counter's answers to a servo step after a
+       restart and while enable is low
      - ``servo:test_lh_servo``, ``servo:test_lh_servo_bounds``
    * - targets 2, 3 and 4 through real PTP frames at a Sync interval of 2^-16 s
      - ``sync:test_target2`` (both signs of 50 ppm, with the target 4 comparison), ``sync_var:test_target3``,
