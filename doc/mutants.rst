@@ -286,7 +286,8 @@ its folder when a module was split, that still holds its old text. Three rows fo
 renamed by that work, with the same operator fault on the renamed text: M18 (``step_amount`` became
 ``step_amount_r``), M35 (``mul_done`` became the port ``i_mul_done`` when the servo's sequencer was split out) and
 M39 (``alu_cin`` became the port ``o_alu_cin`` of the operand module). M29 moved when the matcher took its
-elapsed count. M01, M02 and M22 left the table because their lines are gone, so the table holds 41 rows, 27 from the
+elapsed count, and M31, M32, M35, M36 and M40 when the servo began to hold an update back for a bus step in its
+commit cycle. M01, M02 and M22 left the table because their lines are gone, so the table holds 41 rows, 27 from the
 first draw and 14 from the second.
 
 The equivalence proofs use SymbiYosys's PDR engine alone. The ``.eqy`` files first also had a ``sat`` strategy,
