@@ -150,8 +150,11 @@ Weaknesses
   gives, which real measurements do not reach.
 * To let a bus step in an update's commit cycle win, the servo reads ``stepped`` of the time bus, ``enable`` and
   the restart pulse straight from its ports in that cycle, one cycle before its own registered copies. All three
-  come from flops in the counter and the registers, but the path now runs from them into the enables of the
-  servo's state. Synthesis has not been run on this change.
+  come from flops in the counter and the registers, and the path runs on into the enables of the servo's state.
+  In the servo's own layout after this change (``make pnr``, the ``lh_servo`` unit alone) it is the worst setup
+  path, from ``enable`` into a counter, with +502.5 ps at WC against +663.9 ps on the release commit, and every
+  other check is still met. In ``make synth`` of the whole design, run with two threads instead of eight, the
+  servo's worst path is in its multiplier (+266.6 ps), not on this one.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
