@@ -298,7 +298,9 @@ The run above left these lines and arms:
 - histograms: the saturation of a merged count and of the 40-bit total;
 - PTP parser: the beat index at its maximum (a frame longer than the index counts), and the lines of
   ``used_bytes``, a constant function that runs at elaboration only;
-- servo: a sample dropped for its epoch and discarded in the same cycle, which adds 2 to ``CNT_DROP_EPOCH``;
+- servo: a sample dropped for its epoch and discarded in the same cycle, which adds 2 to ``CNT_DROP_EPOCH``
+  (since the release commit ``servo:test_lh_servo_bounds.test_step_in_measurement_cycle`` reaches it, as a
+  Verilator run of the servo suite alone at seed 1 showed);
 - the ``default`` arms of the state machines of the record writer, the Delay_Req transmitter and the servo core.
 
 The ``default`` arm of the record writer's state machine has no way in from reset, because its four states fill
