@@ -155,6 +155,11 @@ Weaknesses
   path, from ``enable`` into a counter, with +502.5 ps at WC against +663.9 ps on the release commit, and every
   other check is still met. In ``make synth`` of the whole design, run with two threads instead of eight, the
   servo's worst path is in its multiplier (+266.6 ps), not on this one.
+* The servo models of the top-level benches follow neither order rule of the servo section. The closed-loop bench
+  ends a step wait at the first epoch change it sees with a measurement, the system bench ends it at the counter's
+  first answer, and neither models a bus step that the servo did not command. Reading their tests shows no
+  restart pulse and no ``enable`` going low while a servo step waits. Whether a register step of theirs can meet
+  an update's commit cycle was not checked.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
