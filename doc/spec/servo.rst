@@ -160,6 +160,12 @@ not a rising edge, and a measurement in the first cycle after reset is taken. If
 cycle an update commits, the update's state changes and counts are kept, but its commands are not sent
 because ``own`` is already low when they would go out.
 
+``enable`` going low also ends a step wait, as a restart does. While ``enable`` is 0 the counter's answers are
+ignored, so nothing else could end the wait, and the status would show a wait that never ends. With ``enable``
+falling in cycle e, ``step_wait`` shows 0 from cycle e + 2. A step committed in the cycle ``enable`` goes low
+is not sent, so it starts no wait. Its other state changes and ``cnt_step`` are kept as for any update in
+that cycle, and ``step_wait`` stays 0.
+
 Update
 ------
 
@@ -252,6 +258,12 @@ estimates again.
 ``cnt_step_refused``), or when it has taken it (``evt_servo_taken``) and the bus then shows ``stepped``.
 Measurements during the wait are dropped as above, because they may straddle the step.
 
+A restart and ``enable`` going low end the wait too (see State). An answer that arrives after that finds no
+wait and is ignored. A refusal is then not counted, and the ``stepped`` cycle of a step the counter took is a
+bus step that the servo did not command, seen under the same conditions as any other (see State). So no
+answer can end a later wait, and an update whose measurement came before that ``stepped`` cycle is
+discarded, because the epoch did change.
+
 Bus steps that the servo did not command
 ----------------------------------------
 
@@ -262,6 +274,18 @@ that ends a ``step_wait`` is such a step. It puts the servo in START with ``inte
 time (but not a holdover entry, see Holdover) is not committed and its measurement counts in
 ``cnt_drop_epoch`` instead of ``cnt_update``, because its epoch is no longer the bus epoch. The datapath
 still counts as busy until that update's commit cycle would have come.
+
+A bus step in the update's commit cycle, a + 159 (see Timing), also comes before the update. An update
+computed from a measurement taken before a step must not be applied after it, so the step wins in that cycle
+as it does earlier. The update commits nothing and sends no command, its measurement counts in
+``cnt_drop_epoch``, and the step puts the servo in START and counts in ``cnt_extern_step``. A bus step in cycle
+b shows in the status in cycle b + 2, so both counts show in cycle a + 161, and cycle a + 160 shows none of
+the update. A bus step from cycle a + 160 on finds the update committed.
+
+A bus step in the cycle a measurement arrives changes the bus epoch of that cycle, so that measurement is
+dropped for its epoch. A dropped measurement leaves the datapath free, and one of the new epoch in the next
+cycle is accepted unless an update is still in flight. If one is, the same step discards it, and
+``cnt_drop_epoch`` counts both measurements in one cycle.
 
 Holdover
 --------
@@ -286,7 +310,9 @@ Timing
 Cycle a is the cycle in which ``i_meas_valid`` is high. The measurement is compared with the bus epoch of
 cycle a, and with ``step_wait`` as it is in cycle a + 1. An accepted measurement's results show in cycle
 a + 160, all in that cycle: the ``o_cmd`` pulses, the status fields, the counters and the event and
-``upd_valid`` pulses. A dropped measurement is counted in cycle a + 2. A measurement that arrives less than
+``upd_valid`` pulses. Cycle a + 159 is the update's commit cycle. A restart pulse or ``enable`` going low in
+it comes after the update (see State), and a bus step in it comes before (see Bus steps that the servo did not
+command). A dropped measurement is counted in cycle a + 2. A measurement that arrives less than
 160 cycles after the last accepted one is dropped as busy, and one that arrives 160 cycles after it sees
 the state that the update left.
 
@@ -546,7 +572,10 @@ Assertions
 The RTL checks with concurrent assertions that the command pulses last one cycle and come only with
 ``own`` set, that no command is issued while ``step_wait`` is set, that updates commit exactly 160 cycles
 after their measurement, that the addend written lies inside the clamp range, that ``locked`` is set only in
-TRACK, and that the multiplier's product equals the plain product of its operands.
+TRACK, and that the multiplier's product equals the plain product of its operands. For the order of events
+they check that no update commits in a cycle with a bus step the servo did not command, that an update held
+back that way is counted with the step, that no update runs during a step wait, that ``step_wait`` rises
+exactly with a step command that goes out, and that it is 0 one cycle after the servo sees ``enable`` low.
 
 Unit testbench
 --------------
@@ -560,6 +589,9 @@ across -3 s to 3 s, outlier bursts shorter and longer than ``outlier_max``, hold
 and re-acquisition, the frequency clamp, logSyncInterval -7 to +1 with the bounds and intervals outside
 them, a coarse step from zero to a 2026 date, register steps between and during updates, restart and
 enable, refused steps, busy drops, and a reset while locked followed by a measurement in the first cycle.
+Directed cases place a bus step in each cycle around an update's commit cycle and in the cycle of a
+measurement, with and without an update in flight. Others send the counter's answers to a servo step after a
+restart and while ``enable`` is low, and take ``enable`` low while a step waits and in a step's commit cycle.
 
 The servo registers have a smoke test of their own, ``make test-servo_csr`` on seeds 1 and 2. It checks the
 reset values against the C header, random writes with byte strobes against the read-back and the settings
