@@ -14,12 +14,22 @@ egress correction, dual timing ports, best-master selection, 100GbE ports) is ou
 Checks not run
 --------------
 
-* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen meet every check on the
-  release commit. ``lh_ab_match`` does not route: in two attempts with the port minimum delays taken from the clock
-  tree, detailed routing left 13,461 and 16,972 violations (best figures after global routing +423.7 ps setup and
-  +20.0 ps hold), and the runs on the release commit and on the commit before it left 8,150 each. 97% of them lie at the pins of its 128x64
-  register file macros, whose LEF view puts the M4 supply bars 0.024 um past the signal pins, below M4's 0.04 um
-  end-to-end spacing. Building the payload from 64x64 macros, or a corrected 128x64 view, has not been tried.
+* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen met every check on the
+  release commit, where ``lh_ab_match`` did not route on 128x64 register file macros (8,150 router violations at
+  best, at the macro pins, whose LEF view puts the M4 supply bars 0.024 um past the signal pins). The payload now
+  uses 64x64 macros, and the matcher's layout meets every check at full size (73,534 cells, 128 macros, +408.9 ps
+  setup at WC, +14.7 ps hold at BC, no router violation, proved equal), but only in a run of that unit alone (the
+  build page). ``make pnr`` over all 18 units, and ``make gls`` after it, have not run since, although the layout
+  settings of every unit changed in that the 128x64 views are no longer read.
+* With the payload on 64x64 macros, synthesis of the matcher alone (``make synth SYNTH_TOP=lh_ab_match``) gives its
+  record stage 103.1 ps, on the seconds rebuild from ``req_r`` to ``u_record.first_r``, and the whole-design
+  ``make synth`` gives the matchers 225.3 ps. In that whole-design run the stampers (55.2 ps) and the feed receive
+  units (91.6 ps) miss the 150 ps margin, each on a 32-bit event or frame counter whose increment synthesis built as
+  a ripple chain behind the reset-gated valid (from ``i_rst_n``), while the PTP parser keeps 266.5 ps. The same runs
+  on the commit before, with the 128x64 payload, gave 296.5 ps for the record stage and 257.6, 246.2 and 50.5 ps for
+  the stampers, the receive units and the parser. The text of none of these units changed, so their figures moved
+  with the rest of the netlist, as the parser's did before (the bullet on ``make synth`` below). The routed matcher
+  keeps 408.9 ps at WC. No fix was tried.
 * Port minimum delays are referenced to one flop's clock pin of each unit, so skew inside the unit (8 to 26 ps in
   four units) is not covered. Where an input feeds a macro pin directly, as the matcher's sequence input feeds the
   payload's read address, the sending unit's output check is 21 ps short of the macro's 50 ps hold time. Hold
@@ -156,11 +166,18 @@ Weaknesses
   and during a slew or just after an addend change it can move by a cycle, as the pulse-per-second section says.
 * The servo keeps its values at 64 bits. They wrap only for settings or inputs outside the ranges the servo section
   gives, which real measurements do not reach.
-* The servo testbench's stand-in for the counter has two corners that no test reaches, both found by reading it.
-  A counter answer or a ``stepped`` cycle of a servo step that arrives after a restart is taken by the bench model
-  as ending the wait the restart already cleared, while the section and the RTL count the ``stepped`` cycle as a
-  step the servo did not command and the refusal not at all. A bus step in the cycle a measurement arrives leaves
-  the model busy for 160 cycles, although the RTL drops that measurement for its epoch and stays free.
+* To let a bus step in an update's commit cycle win, the servo reads ``stepped`` of the time bus, ``enable`` and
+  the restart pulse straight from its ports in that cycle, one cycle before its own registered copies. All three
+  come from flops in the counter and the registers, and the path runs on into the enables of the servo's state.
+  In the servo's own layout after this change (``make pnr``, the ``lh_servo`` unit alone) it is the worst setup
+  path, from ``enable`` into a counter, with +502.5 ps at WC against +663.9 ps on the release commit, and every
+  other check is still met. In ``make synth`` of the whole design, run with two threads instead of eight, the
+  servo's worst path is in its multiplier (+266.6 ps), not on this one.
+* The servo models of the top-level benches follow neither order rule of the servo section. The closed-loop bench
+  ends a step wait at the first epoch change it sees with a measurement, the system bench ends it at the counter's
+  first answer, and neither models a bus step that the servo did not command. Reading their tests shows no
+  restart pulse and no ``enable`` going low while a servo step waits. Whether a register step of theirs can meet
+  an update's commit cycle was not checked.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
@@ -278,17 +295,13 @@ Decisions where the plan was open
   threshold there would step forever.
 * While the servo is enabled it owns the addend, and a register write of the addend is refused and counted. A
   register step or set that meets a servo step in one cycle is taken and the servo's step refused.
+* A register step or set in an update's commit cycle comes before the update, which is then not applied, as for a
+  step while the update is computed. An update computed from a measurement taken before a step is never applied
+  after it.
+* ``enable`` going low ends a servo step wait, as a restart does, because the counter's answers are ignored from
+  then on. An answer that arrives afterwards finds no wait, so it can never end a later one.
 
 Known failing tests
 -------------------
 
-* ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
-  the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one
-  cycle before its results show. The servo section does not say which of the two comes first. The bench model
-  takes the update as still in progress and discards it, while the RTL commits it and then returns to START, the
-  order the section gives for a restart or ``enable`` going low in that cycle. Steps one cycle earlier and one
-  cycle later agree in both (``test_register_step_around_commit``).
-* ``servo:test_lh_servo_bounds.test_step_wait_while_disabled`` fails at both seeds. While ``enable`` is 0 the
-  servo ignores the counter's answers to a step, and the servo section names nothing else that ends the wait, so
-  the test expects ``step_wait`` to stay set until ``enable`` rises again. The RTL clears it one cycle after
-  ``enable`` falls. Only the status word shows the difference, since a rising ``enable`` clears the wait in both.
+No test is known to fail.
