@@ -344,9 +344,10 @@ class FlushAwareModel(MatcherModel):
         super().flush(resync)
 
 
-def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
-    """The record bench's model run, with optional records at flushes. Returns (expected, optional, model,
-    ambiguous)."""
+def run_model_stress(bench, feed, msgs, commands, split, final_retire=True, end_cycle=None):
+    """The record bench's model run, with optional records at flushes. `end_cycle` is the last cycle in which the
+    entries left pending can have been retired, such as the first cycle of a hard reset. Returns (expected,
+    optional, model, ambiguous)."""
     optional = []
     age = bench.age_out_ns[feed]
     sweep_ns = 2 * SCRUB_SWEEP * NS_PER_CYCLE
@@ -392,9 +393,10 @@ def run_model_stress(bench, feed, msgs, commands, split, final_retire=True):
     for cmd in cmd_at.get(len(msgs), []):
         model.flush(resync=cmd.kind == "resync")
     if final_retire:
-        since = max((m.lookup_cycle for m in msgs), default=bench.cycle())
+        end = bench.cycle() if end_cycle is None else end_cycle
+        since = min(max((m.lookup_cycle for m in msgs), default=end), end)
         out.extend(model.retire_all(bus_epoch=bench._bus(bench.cycle() - 32)[1],
-                                    bus_sec=bench.bus_seconds(since, bench.cycle(), floor=since)))
+                                    bus_sec=bench.bus_seconds(since, end, margin=0, floor=since - 3)))
     return out, optional, model, ambiguous
 
 

@@ -322,7 +322,9 @@ def close_cut(bench, first, reset_cycle):
     for feed in range(2):
         commands = [c for c in bench.commands if c.feed == feed]
         split = command_split(msgs[feed], commands)
-        expected, optional, _, ambiguous = run_model_stress(bench, feed, msgs[feed], commands, split)
+        # a record leaves seven cycles after its operation, and one due in the reset's first cycle is still shown
+        expected, optional, _, ambiguous = run_model_stress(bench, feed, msgs[feed], commands, split,
+                                                            end_cycle=reset_cycle - 7)
         loose = bench.loosen(expected, reset_cycle)
         # entries retired before the reset were rebuilt with an epoch the test no longer has
         for exp in expected:
