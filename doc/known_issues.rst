@@ -98,7 +98,8 @@ Weaknesses
   and ``test_lh_rec_dma.test_error_stop_latency`` checks the state and both channels around one write and one
   read error to the cycle. At the top, the memory model checks the same limit after every error response, in the
   tests that inject errors (``rec:test_dma.test_bresp_error``, ``rec:test_dma.test_rresp_error``, the error case
-  of ``rec:test_ring_size`` and the ``stress`` suite). ``rec:test_irq`` checks the interrupt at other settings, and ``rec:test_ring_size`` wraps rings of 32 and 64, both with a memory of fixed latency.
+  of ``rec:test_ring_size`` and the ``stress`` suite). ``rec:test_irq`` checks the interrupt at other settings,
+  and ``rec:test_ring_size`` wraps rings of 32 and 64, both with a memory of fixed latency.
 * Drops cannot be seen from the ports. The top-level check places each loss record's first and last drop time on
   cycles of the record writer's copy of the time bus, and checks their order, the epoch of the later one and the
   order between the loss records of a source. It does not check that drops happened in those cycles. A loss
@@ -274,8 +275,9 @@ Weaknesses
   wherever the bench gives it the elapsed count of the judging cycle: at every lookup of the record bench and of
   the step bench, and at the step bench's scrubber retirements. The record bench places its retirements by age and
   those of the final drain at no cycle, so there the model compares the install slot with the mark's slot at full
-  width, which is the same rule while both ages are below 4,096 slots. No top-level test keeps an entry for
-  4.19 ms, so the two forms differ only in the model's own tests.
+  width, which is the same rule while both ages are below 4,096 slots. The ``stress`` suite gives the model no
+  count and no mark at all (see above). No top-level test keeps an entry for 4.19 ms, so the two forms differ only
+  in the model's own tests.
 * ``ptp:test_engine.test_lowered_timeout_ends_outstanding_request`` finds the cycle in which the request is lost from
   ``o_irq``. It takes bit 10 of ``IRQ_STATUS`` to be set by the engine's ``evt_dreq_lost`` with the latency that the
   register block's section gives for its sources, although that section's table lists bits 0 to 7 only.
