@@ -442,7 +442,8 @@ class MatcherModel:
         exact = self._exact(msg, incoming, bus_epoch, installed, mark)
         line_b = msg.line == LINE_B
         flags = int(bool(exact)) << r.RF_STAMP_VALID
-        flags |= int(msg.lat_valid) << (r.RF_LAT_B_VALID if line_b else r.RF_LAT_A_VALID)
+        # the only latency sits in bit 2 for either line, the rest follows the message's line
+        flags |= int(msg.lat_valid) << r.RF_LAT_A_VALID
         flags |= int(msg.winner) << (r.RF_WIN_B if line_b else r.RF_WIN_A)
         flags |= int(line_b) << r.RF_LINE_B
         flags |= (msg.flags & 7) << (r.RF_FLAGS_B if line_b else r.RF_FLAGS_A)

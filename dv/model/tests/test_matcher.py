@@ -69,6 +69,40 @@ def test_late_and_aged_by_sequence():
     identities(m)
 
 
+def one_sided_of_each_kind(line):
+    """A late, a duplicate, an aged-by-sequence and an aged record, all for messages of `line`."""
+    m = MatcherModel(0)
+    other = LINE_B if line == LINE_A else LINE_A
+    out = []
+    m.lookup(msg(10, line, winner=True, flags=4))
+    out += m.lookup(msg(10, line, winner=True, flags=4))
+    out += m.lookup(msg(10 + 4096, other))
+    out += m.lookup(msg(10, line, winner=True, flags=4))
+    m.lookup(msg(20 + 4096, line, winner=True, flags=4))
+    out += m.retire_all()
+    return [rec for rec in out if rec.messages[0].line == line]
+
+
+def test_one_sided_latency_valid_in_bit_2_for_either_line():
+    for line in (LINE_A, LINE_B):
+        out = one_sided_of_each_kind(line)
+        assert sorted(rec.reasons[0] for rec in out) == sorted(
+            [r.REASON_DUPLICATE, r.REASON_AGED_SEQ, r.REASON_LATE, r.REASON_AGED])
+        for rec in out:
+            flags = rec.fields["flags"]
+            assert flags >> r.RF_LAT_A_VALID & 1 and not flags >> r.RF_LAT_B_VALID & 1
+            assert flags >> r.RF_LINE_B & 1 == line
+            assert flags >> (r.RF_WIN_B if line else r.RF_WIN_A) & 1
+            assert not flags >> (r.RF_WIN_A if line else r.RF_WIN_B) & 1
+            assert flags >> (r.RF_FLAGS_B if line else r.RF_FLAGS_A) & 7 == 4
+            assert flags >> (r.RF_FLAGS_A if line else r.RF_FLAGS_B) & 7 == 0
+    # a record with the latency in the bit of line B is reported
+    (solo,) = [rec for rec in one_sided_of_each_kind(LINE_B) if rec.reasons == (r.REASON_LATE,)]
+    moved = solo.fields["flags"] & ~(1 << r.RF_LAT_A_VALID) | 1 << r.RF_LAT_B_VALID
+    seen = r.unpack_record(r.pack_solo(0, solo.seq, Ts(5, 1000, 0x10), 100, r.REASON_LATE, flags=moved))
+    assert any("flags" in diff for diff in solo.compare(seen))
+
+
 def test_first_lookup_after_reset_and_resync_installs():
     for start in (0x9000_0000, 0xFFFF_F000):
         m = MatcherModel(0)

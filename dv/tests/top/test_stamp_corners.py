@@ -87,7 +87,7 @@ async def check_record_latencies(env, line_of=lambda lane, cycle: lane & 1):
                      (1, latencies[1], rec.RF_LAT_B_VALID, rec.RF_FLAGS_B)]
         else:
             line = flags >> rec.RF_LINE_B & 1
-            lines = [(line, latencies[0], rec.RF_LAT_A_VALID + line, rec.RF_FLAGS_B if line else rec.RF_FLAGS_A)]
+            lines = [(line, latencies[0], rec.RF_LAT_A_VALID, rec.RF_FLAGS_B if line else rec.RF_FLAGS_A)]
         for line, latency, valid_bit, flags_shift in lines:
             key = (hdr["source"], line, seq)
             exp = keys.get(key)
