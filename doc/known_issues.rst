@@ -230,7 +230,9 @@ Weaknesses
   low strobe.
 * The interface page says a one-sided record carries its latency-valid flag in bit 2, while the matcher's section
   puts it in the bit of the message's line (bit 3 for line B). The reference model and the record checks follow the
-  matcher's section.
+  interface page, so every top-level test that compares a one-sided record of line B with a valid latency fails
+  until the matcher follows it (``rec:test_match.test_one_sided_flags`` below). The matcher's own testbench still
+  follows its section.
 * The reference model's AXI memory, which the top-level record tests use, does not check ``AxCACHE``, ``AxLOCK``,
   ``AxPROT``, single-beat descriptor reads, the limit of eight reads in flight, ``RREADY`` held high or when
   ``BREADY`` rises. The record writer's unit testbench checks the attributes, the read length and ``RREADY`` with a
@@ -263,6 +265,10 @@ Decisions where the plan was open
 
 Known failing tests
 -------------------
+
+* ``rec:test_match.test_one_sided_flags`` fails at seed 1. It makes one-sided records of both lines on both feeds,
+  of each kind, and the matcher sets bit 3 instead of bit 2 for the latency of every one of line B (flags 0x0049
+  where 0x0045 is expected for a late record, 160 records a feed). Line A's records and every other flag agree.
 
 * ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
   the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one

@@ -160,6 +160,9 @@ Cases
        events with ``o_evt_ready`` low, decision latencies and their flags, a step, a set and a slew between a
        first beat and its events, hard resets with frames and events in flight, and the wrap of the frame tag
      - ``top:test_stamp_corners``, see the stamping corners section below
+   * - one-sided records of both lines on both feeds and of each kind (late, duplicate, aged by sequence, aged),
+       each with its latency-valid flag in bit 2, bit 3 clear and bit 6 set for line B
+     - ``rec:test_match.test_one_sided_flags``
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows

@@ -3,6 +3,7 @@
 import cocotb
 from rec_env import RecBench, conclude
 
+from lh_model import records as r
 from lh_model.matcher import LINE_A, LINE_B
 
 SEED = 1
@@ -215,4 +216,60 @@ async def test_set_while_pending(dut):
         if len(pairs) != 96 or len(invalid) != len(expected):
             bench.problem(f"test set-up: feed {feed} model gives {len(pairs)} pairs, {len(invalid)} of "
                           f"{len(expected)} records with the stamp invalid")
+    bench.finish()
+
+
+async def one_sided_round(bench, line, bases):
+    """One-sided records of every kind for messages of `line`, on both feeds: a duplicate of each pending message,
+    entries aged by sequence when the other line jumps a window ahead on their slots, late copies behind that
+    jump, and the first block retired as out of the window. The other line's jump is left pending to age out."""
+    other = LINE_B if line == LINE_A else LINE_A
+
+    async def on_both(sender, offset):
+        for feed in range(2):
+            bench.send(feed, sender, range(bases[feed] + offset, bases[feed] + offset + 32), lanes=LANES)
+        await bench.wait_traffic()
+        await bench.wait_cycles(20)
+
+    await on_both(line, 0)
+    await on_both(line, 0)
+    await on_both(line, 64)
+    await on_both(other, 64 + 4096)
+    await on_both(line, 64)
+
+
+@cocotb.test()
+async def test_one_sided_flags(dut):
+    """One-sided records of both lines on both feeds, late, duplicate, aged by sequence and aged. Every record
+    matches the model, and each one-sided record carries its latency-valid flag in bit 2 and never in bit 3,
+    with bit 6 set exactly for line B."""
+    bench = RecBench(dut, SEED + 6)
+    await bench.start(300_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    await one_sided_round(bench, LINE_A, [0x0010_0000, 0x8000_0000])
+    await one_sided_round(bench, LINE_B, [0x0020_0000, 0x8010_0000])
+    out, _ = await conclude(bench)
+
+    kinds = {r.REASON_LATE: "late", r.REASON_DUPLICATE: "duplicate", r.REASON_AGED_SEQ: "aged by sequence",
+             r.REASON_AGED: "aged"}
+    seen = set()
+    for feed, (_, result, _) in enumerate(out):
+        for rec, exp in result.pairs:
+            if rec.rtype != r.REC_SOLO:
+                continue
+            msg = exp.messages[0]
+            hdr = rec["hdr"]
+            flags = hdr["flags"]
+            got = (flags >> r.RF_LAT_A_VALID & 1, flags >> r.RF_LAT_B_VALID & 1, flags >> r.RF_LINE_B & 1)
+            want = (int(msg.lat_valid), 0, msg.line)
+            if got != want:
+                bench.problem(f"feed {feed} line {'AB'[msg.line]} {kinds.get(hdr['reason'])} seq {rec['seq']:#x}: "
+                              f"flag bits 2, 3 and 6 are {got}, expected {want}")
+            if msg.lat_valid:
+                seen.add((feed, msg.line, hdr["reason"]))
+    missing = [(feed, "AB"[line], kinds[reason]) for feed in range(2) for line in (LINE_A, LINE_B)
+               for reason in kinds if (feed, line, reason) not in seen]
+    if missing:
+        bench.problem(f"test set-up: no one-sided record with a valid latency for {missing}")
     bench.finish()
