@@ -231,8 +231,8 @@ Weaknesses
 * The interface page says a one-sided record carries its latency-valid flag in bit 2, while the matcher's section
   puts it in the bit of the message's line (bit 3 for line B). The reference model and the record checks follow the
   interface page, so every top-level test that compares a one-sided record of line B with a valid latency fails
-  until the matcher follows it (``rec:test_match.test_one_sided_flags`` below). The matcher's own testbench still
-  follows its section.
+  until the matcher follows it (the known failing tests below). The matcher's own testbench still follows its
+  section.
 * The reference model's AXI memory, which the top-level record tests use, does not check ``AxCACHE``, ``AxLOCK``,
   ``AxPROT``, single-beat descriptor reads, the limit of eight reads in flight, ``RREADY`` held high or when
   ``BREADY`` rises. The record writer's unit testbench checks the attributes, the read length and ``RREADY`` with a
@@ -269,6 +269,16 @@ Known failing tests
 * ``rec:test_match.test_one_sided_flags`` fails at seed 1. It makes one-sided records of both lines on both feeds,
   of each kind, and the matcher sets bit 3 instead of bit 2 for the latency of every one of line B (flags 0x0049
   where 0x0045 is expected for a late record, 160 records a feed). Line A's records and every other flag agree.
+  For the same reason ``rec:test_match.test_pairing_skew_gaps_duplicates``,
+  ``rec:test_match.test_wrap_with_b_after_age_out``, ``rec:test_match.test_flush_and_resync_mid_traffic``,
+  ``rec:test_match.test_reset_mid_traffic`` and ``rec_long:test_line_skew.test_skew_50us_late`` fail at seed 1,
+  each only on the flags of line B's one-sided records.
+* ``ptp:test_dreq_regs.test_frame_registers_written_through_exchanges`` fails at seed 1. It writes the
+  transmitter's frame registers every three cycles and expects each Delay_Req to carry the registers of its request
+  cycle, with its first beat at most 8 cycles later. The transmitter's section and RTL still build a frame from
+  the registers of two cycles before its first beat, once they have been still for 13 cycles. So the first request
+  (cycle 504) has its first beat only in cycle 25,610, 15 cycles after the writes stop, with the registers of
+  those last cycles, and one request is made in the 25,000 cycles of writes instead of about twenty.
 
 * ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
   the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one

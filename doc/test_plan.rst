@@ -80,6 +80,13 @@ Cases
      - ``ts:test_lh_ts.test_counter_and_error_timing``, ``ts:test_lh_ts.test_event_meets_table_write``
    * - every Delay_Req decoded by tshark, in every transport, with backpressure and a missing sideband
      - ``ts_tx:test_lh_ts_tx``, ``ptp:test_engine``
+   * - the transmitter's frame registers written at the register port's full rate (every three cycles) through
+       about twenty Delay_Req exchanges, each set of values differing from the one before in every field and in
+       every byte of each address, with all four transport values, the tag on and off, and bits above the fields
+       set. Every frame is compared byte for byte, field by field and through tshark with the registers in force
+       in its request cycle, its first beat with the bound, and every request with its frame, its report and the
+       transmitter's counters
+     - ``ptp:test_dreq_regs.test_frame_registers_written_through_exchanges``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
        locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
