@@ -213,7 +213,8 @@ Weaknesses
   ``make coverage`` does not leave out.
 * The top-level suites compare each Delay_Req's header fields and checksums in the tshark decode, but not its
   originTimestamp, flags, correction or VLAN ID. The transmitter's own testbench compares those, through the same
-  decode.
+  decode, and so does ``ptp:test_dreq_regs`` at the top, together with the addresses, the tag, DSCP, TTL or hop
+  limit and the UDP ports.
 * The top-level monitors sleep in cycles that the harness marks idle (``tb_active``, ``tb_tim_tx_active``). A new
   valid that the monitor checks must also be added to ``tb_active``, or the cycles in which only it is high are
   skipped.
@@ -277,12 +278,6 @@ Known failing tests
   ``rec:test_match.test_wrap_with_b_after_age_out``, ``rec:test_match.test_flush_and_resync_mid_traffic``,
   ``rec:test_match.test_reset_mid_traffic`` and ``rec_long:test_line_skew.test_skew_50us_late`` fail at seed 1,
   each only on the flags of line B's one-sided records.
-* ``ptp:test_dreq_regs.test_frame_registers_written_through_exchanges`` fails at seed 1. It writes the
-  transmitter's frame registers every three cycles and expects each Delay_Req to carry the registers of its request
-  cycle, with its first beat at most 8 cycles later. The transmitter's section and RTL still build a frame from
-  the registers of two cycles before its first beat, once they have been still for 13 cycles. So the first request
-  (cycle 504) has its first beat only in cycle 25,610, 15 cycles after the writes stop, with the registers of
-  those last cycles, and one request is made in the 25,000 cycles of writes instead of about twenty.
 
 * ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
   the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one

@@ -40,6 +40,7 @@ Times, delays, variations and the offset are in 2^-16 ns. Everything the grandma
 ``gm.rx.send``, which tests use as well for raw frames.
 """
 
+import ipaddress
 import json
 import os
 import random
@@ -728,14 +729,36 @@ OPTIONAL_FIELDS = {
     "origin_sec": ("ptp", "ptp.v2.sdr.origintimestamp.seconds", 1),
     "origin_ns": ("ptp", "ptp.v2.sdr.origintimestamp.nanoseconds", 1),
     "vlan_id": ("vlan", "vlan.id", 1),
+    "vlan_pcp": ("vlan", "vlan.priority", 1),
+    "vlan_dei": ("vlan", "vlan.dei", 1),
+    "dst_mac": ("eth", "eth.dst", 1),
+    "src_mac": ("eth", "eth.src", 1),
+    "ip_dscp": ("ip", "ip.dsfield.dscp", 1),
+    "ip_ttl": ("ip", "ip.ttl", 1),
+    "ip_src": ("ip", "ip.src", 1),
+    "ip_dst": ("ip", "ip.dst", 1),
+    "ip6_dscp": ("ipv6", "ipv6.tclass.dscp", 1),
+    "ip6_hop_limit": ("ipv6", "ipv6.hlim", 1),
+    "ip6_src": ("ipv6", "ipv6.src", 1),
+    "ip6_dst": ("ipv6", "ipv6.dst", 1),
+    "udp_sport": ("udp", "udp.srcport", 1),
+    "udp_dport": ("udp", "udp.dstport", 1),
     "udp_checksum": ("udp", "udp.checksum", 1),
 }
 
 
 def _number(text):
-    """A tshark field value as a number, or None when it is not one."""
+    """A tshark field value as a number, or None when it is not one. MAC, IPv4 and IPv6 addresses are taken as
+    the number whose bytes they list."""
     try:
         return int(text, 0)
+    except ValueError:
+        pass
+    parts = text.split(":")
+    if len(parts) == 6 and all(len(part) == 2 for part in parts):
+        return int("".join(parts), 16)
+    try:
+        return int(ipaddress.ip_address(text))
     except ValueError:
         pass
     try:

@@ -98,3 +98,19 @@ def test_truncated_frame_fails(tmp_path):
     data, expected, start = delay_req("l2")
     problems = tshark_check([data[:start + 20]], [expected], str(tmp_path / "short.pcap"))
     assert problems, "a truncated Delay_Req was not reported"
+
+
+def test_header_fields(tmp_path):
+    """The addresses, tag and IP fields, each once as sent and once with a wrong value."""
+    cases = {
+        "l2": dict(dst_mac=0x011B_1900_0000, src_mac=0x0200_0000_0101, vlan_pcp=3, vlan_dei=0),
+        "ipv4": dict(ip_src=0xC0A8_0A01, ip_dst=0xE000_0181, ip_ttl=1, ip_dscp=0, udp_sport=319, udp_dport=319),
+        "ipv6": dict(ip6_src=0xFE80 << 112 | 1, ip6_dst=0xFF02 << 112 | 0x181, ip6_hop_limit=1, ip6_dscp=0),
+    }
+    for kind, fields in cases.items():
+        data, expected, _ = delay_req(kind)
+        expected.pop("udp_checksum", None)
+        assert tshark_check([data], [dict(expected, **fields)], str(tmp_path / f"{kind}.pcap")) == []
+        for key, value in fields.items():
+            problems = tshark_check([data], [dict(expected, **{key: value ^ 1})], str(tmp_path / f"{key}.pcap"))
+            assert len(problems) == 1 and "expected" in problems[0], (key, problems)

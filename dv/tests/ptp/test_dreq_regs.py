@@ -5,17 +5,15 @@ from collections import deque
 
 import cocotb
 from cocotb.triggers import RisingEdge
-from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, TSTX, PtpBench, TxConfig, _bits, bring_up
+from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, TSTX, TX_FIRST_BEAT, PtpBench, TxConfig, _bits, bring_up
 from test_engine import GM_DEFAULTS, syncs
 
 from lh_model.grandmaster import capture_path, tshark_check
 from lh_model.ptp import EngineConfig
 from lh_model.tod import BYTE_TIME_DEFAULT, bytes_to_ival
 
-# The frame takes the registers on the transmitter's input in the request cycle plus this offset
+# A frame carries the registers on the transmitter's input in its request cycle
 FIELDS_FROM = 0
-# The first beat is valid at most this many cycles after the request
-FIRST_BEAT_BOUND = 8
 # With BREADY held high the register port takes a write every three cycles
 WRITE_SPACING = 3
 # A write whose later handshake is in cycle h reaches the units in cycle h + 2
@@ -42,6 +40,9 @@ RESET = {
 UPPER = {"CTRL": 0xFFFF_FFE0, "VLAN_TCI": 0xFFFF_0000, "DST_MAC_HI": 0xFFFF_0000, "SRC_MAC_HI": 0xFFFF_0000,
          "IP_TRAFFIC": 0xFFFF_0000, "UDP_SRC_PORT": 0xFFFF_0000, "PORT_NUMBER": 0xFFFF_0000, "DOMAIN": 0xFFFF_FF00}
 TRANSPORT_NAMES = {0: "L2", 1: "IPv4", 2: "IPv6", 3: "L2"}
+# Transports of consecutive sets, each differing from the one before. With the tag on in every other set, eight
+# sets give each transport with and without the tag.
+TRANSPORT_CYCLE = (1, 2, 3, 0, 2, 1, 0, 3)
 
 
 def config_of(words, tx_latency, timeout):
@@ -59,13 +60,13 @@ def config_of(words, tx_latency, timeout):
 
 def next_set(rng, previous, index):
     """Frame register words that differ from `previous` in every field, with random bits above the fields. The
-    transport steps through all four values with `index` and the tag alternates."""
+    transport follows TRANSPORT_CYCLE with `index` and the tag alternates."""
     words = {}
     for name in FRAME_REGS:
         while True:
             value = rng.getrandbits(32)
             if name == "CTRL":
-                value = (value & UPPER[name]) | (index + 1) % 4 | (index + 1) % 2 << 4
+                value = (value & UPPER[name]) | TRANSPORT_CYCLE[index % 8] | (index + 1) % 2 << 4
             if fields_differ(name, value, previous[name]):
                 break
         words[name] = value
@@ -205,16 +206,16 @@ class ChurnBench(PtpBench):
         index = len(self.offers)
         if index >= len(self.request_log):
             self.error(f"a Delay_Req's first beat in cycle {cycle} without a request")
-            request, time = cycle - FIRST_BEAT_BOUND, self.env.tod.bus(cycle - FIRST_BEAT_BOUND)[0]
+            request, time = cycle - TX_FIRST_BEAT, self.env.tod.bus(cycle - TX_FIRST_BEAT)[0]
         else:
             request, time = self.request_log[index], self.origins[index]
         self.requests_seen.append(request)
         seq = index & 0xFFFF
         self.tx_seq = (index + 1) & 0xFFFF
         self.offers.append((cycle, request, seq, time))
-        if cycle > request + FIRST_BEAT_BOUND:
+        if cycle != request + TX_FIRST_BEAT:
             self.error(f"Delay_Req seq {seq}: first beat in cycle {cycle}, {cycle - request} cycles after its request "
-                       f"in cycle {request}, more than {FIRST_BEAT_BOUND}")
+                       f"in cycle {request}, not {TX_FIRST_BEAT}")
 
     def config_at(self, cycle):
         return config_of(self.history.at(cycle), self.tx_cfg.tx_latency, self.tx_cfg.timeout)
@@ -280,9 +281,17 @@ class ChurnBench(PtpBench):
         for (request, _, _, cfg), (_, _, seq, origin) in zip(self.frame_log, self.offers):
             exp = dict(seq=seq, domain=cfg.domain, clock=cfg.clock_id, port=cfg.port_number,
                        transport=TRANSPORT_NAMES[cfg.transport], origin_sec=origin.sec, origin_ns=origin.ns,
-                       flags=0, correction_ns=0)
+                       flags=0, correction_ns=0, correction_subns=0, dst_mac=cfg.dst_mac, src_mac=cfg.src_mac)
             if cfg.vlan:
-                exp["vlan_id"] = cfg.vid
+                exp.update(vlan_id=cfg.vid, vlan_pcp=cfg.pcp, vlan_dei=0)
+            kind = cfg.kind()
+            if kind == "ipv4":
+                exp.update(ip_src=cfg.src_ip4, ip_dst=cfg.dst_ip4, ip_dscp=cfg.dscp, ip_ttl=cfg.hop_limit,
+                           udp_checksum=0)
+            elif kind == "ipv6":
+                exp.update(ip6_src=cfg.src_ip6, ip6_dst=cfg.dst_ip6, ip6_dscp=cfg.dscp, ip6_hop_limit=cfg.hop_limit)
+            if kind != "l2":
+                exp.update(udp_sport=cfg.udp_src_port, udp_dport=319)
             expected.append(exp)
         for problem in tshark_check(frames, expected, capture_path(name)):
             self.error(problem)
@@ -349,9 +358,9 @@ async def make_churn_bench(dut, watchdog, tx_cfg, **gm):
 @cocotb.test()
 async def test_frame_registers_written_through_exchanges(dut):
     """The transmitter's frame registers are rewritten at the register port's full rate, set after set, through
-    about twenty Delay_Req exchanges. Consecutive sets differ in every field, the transport steps through all four
-    values and the tag alternates. Every frame must carry the registers in force at its request, byte for byte,
-    field by field and through tshark, its first beat must come within the bound after the request, and every
+    about twenty Delay_Req exchanges. Consecutive sets differ in every field, and the transport and the tag take all
+    eight combinations. Every frame must carry the registers in force at its request, byte for byte,
+    field by field and through tshark, its first beat must come exactly nine cycles after the request, and every
     request must give its frame and its report. No Delay_Req is answered, so each request is lost when the next is
     due."""
     seed = 41 + 1000 * int(cocotb.RANDOM_SEED or 0)
