@@ -271,14 +271,6 @@ Decisions where the plan was open
 Known failing tests
 -------------------
 
-* ``rec:test_match.test_one_sided_flags`` fails at seed 1. It makes one-sided records of both lines on both feeds,
-  of each kind, and the matcher sets bit 3 instead of bit 2 for the latency of every one of line B (flags 0x0049
-  where 0x0045 is expected for a late record, 160 records a feed). Line A's records and every other flag agree.
-  For the same reason ``rec:test_match.test_pairing_skew_gaps_duplicates``,
-  ``rec:test_match.test_wrap_with_b_after_age_out``, ``rec:test_match.test_flush_and_resync_mid_traffic``,
-  ``rec:test_match.test_reset_mid_traffic`` and ``rec_long:test_line_skew.test_skew_50us_late`` fail at seed 1,
-  each only on the flags of line B's one-sided records.
-
 * ``servo:test_lh_servo_bounds.test_register_step_before_results`` fails at both seeds. It places a bus step that
   the servo did not command in the cycle in which an update commits, 159 cycles after its measurement and one
   cycle before its results show. The servo section does not say which of the two comes first. The bench model

@@ -87,8 +87,8 @@ Cases
        about twenty Delay_Req exchanges, each set of values differing from the one before in every field and in
        every byte of each address, with all four transport values, the tag on and off, and bits above the fields
        set. Every frame is compared byte for byte, field by field and through tshark with the registers in force
-       in its request cycle, its first beat with the bound, and every request with its frame, its report and the
-       transmitter's counters
+       in its request cycle, its first beat must come nine cycles after the request, and every request must give
+       its frame, its report and the transmitter's counts
      - ``ptp:test_dreq_regs.test_frame_registers_written_through_exchanges``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
