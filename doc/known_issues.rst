@@ -72,9 +72,10 @@ Weaknesses
 * The top-level ring-size tests reach register writes at most every three cycles, as the register bus allows, so
   the section's case of a tail write in the cycle right after a new size arrives is checked only in the record
   writer's unit tests. A ``RING_LOG2`` write in the cycle a ring reset ends is not tested at the top.
-* ``RING_HEAD`` moves on in the cycle after the write-back's B handshake, as the record writer's section now gives,
-  and ``dma:test_lh_rec_dma.test_irq_count_lowered`` checks it to the cycle. The top-level placement monitor still
-  accepts a head that trails the responses by up to three cycles.
+* ``RING_HEAD`` moves on in the cycle after the write-back's B handshake, as the record writer's section now gives.
+  ``dma:test_lh_rec_dma.test_irq_count_lowered`` checks it to the cycle, and so does the top-level placement monitor
+  of ``rec:test_ring_size`` for every head read it sees. Software polls the head only every 40 cycles, so few of
+  those reads fall next to a response (4 of 260 in ``test_wrap_32`` at seed 1).
 * The completion interrupt compares its pending count with ``IRQ_COUNT`` in every cycle, so lowering ``IRQ_COUNT``
   to the pending count or below pulses at once, and the count never passes 254. The record writer's testbench
   checks both (``test_irq_count_lowered``). No top-level test lowers ``IRQ_COUNT`` below a pending count or
@@ -93,10 +94,12 @@ Weaknesses
   cycles of the record writer's copy of the time bus, and checks their order, the epoch of the later one and the
   order between the loss records of a source. It does not check that drops happened in those cycles. A loss
   interval may span a step, so after a backward step its first drop time can be later than its last.
-* A message stamped from an invalid SOF entry (for example just after a hard reset) now has a stamp of its end
-  offset alone in the decision epoch, as the stamper's section gives, so its record's epoch and exactness bits
-  follow the matcher's usual rules. The stamper's testbench checks such stamps. The top-level record checks still
-  leave the epoch and exactness bits of these records open.
+* A message stamped from an invalid SOF entry (for example just after a hard reset) has a stamp of its end offset
+  alone in the decision epoch, as the stamper's section gives, and the reference model expects exactly that in the
+  stamp and in the record. At the top, ``rec:test_match.test_reset_mid_traffic`` makes the only records of such
+  messages that are compared with the model (two pairs and four one-sided records a feed). The other top-level
+  tests that meet invalid entries check the stamps and, in ``top:test_stamp_corners``, the records' latency and
+  flags.
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.

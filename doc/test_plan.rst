@@ -181,6 +181,9 @@ Cases
    * - one-sided records of both lines on both feeds and of each kind (late, duplicate, aged by sequence, aged),
        each with its latency-valid flag in bit 2, bit 3 clear and bit 6 set for line B
      - ``rec:test_match.test_one_sided_flags``
+   * - records of messages stamped from invalid SOF entries after a hard reset: pairs and one-sided records of both
+       lines on both feeds, with their epoch and exactness bits compared with the model
+     - ``rec:test_match.test_reset_mid_traffic``
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
@@ -401,9 +404,8 @@ expected sizes come from the monitor, never from the block.
        without waiting: the ring of 4 wraps twice again, and after the next ring reset the ring of 8 wraps once.
 
 The placement monitor also checks every ``RING_HEAD`` read that software makes while a ring is in use. The
-value must equal the write-backs answered up to the read's decode cycle, or up to three cycles before it, modulo
-the size. The specification gives no latency from a write-back response to ``RING_HEAD``, so the three cycles are
-our allowance. A bad descriptor takes its place in the fetch order but no data, so the monitor expects the
+value must equal, modulo the size, the write-backs whose B handshake came in or before the cycle in which the read
+was accepted, because the head moves on in the cycle after the response. A bad descriptor takes its place in the fetch order but no data, so the monitor expects the
 bursts of a buffer to continue in the next good one.
 
 The last four tests close most buffers by the buffer timeout after a few pairs (``FLUSH_TIME`` 8,

@@ -28,7 +28,7 @@ class SofEntry:
 class StampResult:
     tag: int
     seq: int
-    time: Ts | None  # None where the specification leaves the time open (flagged stamps)
+    time: Ts | None  # None where the SOF time could not be formed
     epoch: int
     sof_bad: bool
     stale: bool
@@ -97,11 +97,12 @@ class ReceivePort:
 def stamp_event(entry, tag, seq, end_off, decision_time, decision_epoch, byte_time=BYTE_TIME_DEFAULT):
     """The stamp of one event against the SOF entry its tag selects.
 
-    `entry` is None when the slot's valid bit is clear, and the time is then left open. The decision time is the
-    bus time of the acceptance cycle.
+    `entry` is None when the slot's valid bit is clear. Such an entry reads as SOF time 0 in the decision epoch,
+    so the stamp is the end offset alone. The decision time is the bus time of the acceptance cycle.
     """
     if entry is None:
-        return StampResult(tag, seq, None, None, True, False, False, 0, False)
+        time = Ts.from_units(bytes_to_ival(end_off, byte_time) % TIME_MOD)
+        return StampResult(tag, seq, time, decision_epoch, True, False, False, 0, False)
     stale = entry.tag_hi != (tag >> SOF_IDX_BITS)
     sof_bad = not entry.ok and not stale
     epoch_cross = entry.epoch != decision_epoch and not stale

@@ -72,6 +72,13 @@ def test_invalid_entry():
     assert res.sof_bad and res.flags == 1
 
 
+def test_invalid_entry_reads_as_time_zero_in_the_decision_epoch():
+    # the section's example: an end offset of 600 at the default byte time is 192 ns
+    res = stamp_event(None, 5, 1, 600, Ts(7, 500, 0), 9)
+    assert res.time == Ts(0, 192, 0) and res.epoch == 9
+    assert res.flags == 1 and not res.lat_valid and res.latency == 0
+
+
 def test_latency_example():
     port = ReceivePort(0, rx_latency=0x00C8_0000)
     port.first_beat(Ts(100, 999_999_990, 0), 0, True, 5, cycle=0)

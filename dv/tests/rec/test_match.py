@@ -155,7 +155,8 @@ async def test_flush_and_resync_mid_traffic(dut):
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """A hard reset while all ports run: no record of a message accepted before it appears, and the traffic after
-    it pairs as the model says (DR-06)."""
+    it pairs as the model says (DR-06). Then events for tags without a frame since the reset, whose records
+    carry stamps from invalid SOF entries."""
     bench = RecBench(dut, SEED + 4)
     await bench.start(600_000)
     await bench.setup_ring(log2=6)
@@ -180,7 +181,21 @@ async def test_reset_mid_traffic(dut):
     # the ring is set up again at once; records made before it runs are counted lost
     await bench.setup_ring(log2=6)
     await bench.wait_traffic()
-    await conclude(bench, allow_lost=True, since_cycle=first)
+    # events for tags that no frame has had since the reset find invalid SOF entries: two pairs and two one-sided
+    # messages of each line per feed
+    invalid_base = [b + 0x400 for b in base]
+    for feed in range(2):
+        for line, offsets in ((LINE_A, (0, 1, 2, 3)), (LINE_B, (0, 1, 8, 9))):
+            for tag, offset in enumerate(offsets, start=50):
+                bench.env.handler.inject(bench.port_of(feed, line), tag, invalid_base[feed] + offset, 40 + 60 * offset)
+    await bench.wait_traffic()
+    out, _ = await conclude(bench, allow_lost=True, since_cycle=first)
+    invalid = [(feed, rec.rtype, rec["seq"] - invalid_base[feed]) for feed, (_, result, _) in enumerate(out)
+               for rec, _ in result.pairs if 0 <= rec["seq"] - invalid_base[feed] < 16]
+    dut._log.info(f"records (feed, type, sequence offset) of messages stamped from invalid SOF entries: "
+                  f"{sorted(invalid)}")
+    if len(invalid) != 12:
+        bench.problem(f"test set-up: {len(invalid)} records of messages stamped from invalid SOF entries, not 12")
     bench.finish()
 
 

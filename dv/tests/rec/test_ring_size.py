@@ -1,6 +1,6 @@
 """Ring size writes in each ring state, with every descriptor read and memory write placed on the expected ring."""
 
-from bisect import bisect_left
+from bisect import bisect_right
 
 import cocotb
 from rec_env import BUF_BASE, RING_BASE, Clumps, RecBench, conclude, ring_reset, traffic
@@ -11,8 +11,6 @@ SEED = 61
 STOPPED, RUNNING, RESETTING, ERROR = range(4)
 LATENCY = 30
 BUF_TIMEOUT = 600
-# RING_HEAD may trail a write-back response by this many cycles; the specification gives no figure
-HEAD_LAG = 3
 
 
 class RingWatch:
@@ -27,6 +25,7 @@ class RingWatch:
         self.reads_seen = 0
         self.writes_seen = 0
         self.head_reads = 0
+        self.head_edges = 0
         self.live_from = None  # first cycle of the current ring's use, for the RING_HEAD reads
         self.new_era()
         bench.mem.read_hooks.append(self._read)
@@ -144,16 +143,18 @@ class RingWatch:
                      f"{self.writebacks % self.size} at {self.desc_addr(self.writebacks):#x})")
 
     def _head_read(self, read):
-        """Every RING_HEAD read while the ring is in use: the write-backs answered up to its decode cycle, or up to
-        HEAD_LAG cycles before it, modulo the size."""
+        """Every RING_HEAD read while the ring is in use: the write-backs whose B handshake came in or before the
+        cycle in which the read was accepted, modulo the size."""
         if read.addr != self.head_addr or self.live_from is None or read.ar_cycle < self.live_from:
             return
         self.head_reads += 1
-        decode = read.ar_cycle + 1
-        allowed = {bisect_left(self.wb_cycles, cycle) % self.size for cycle in range(decode - HEAD_LAG, decode + 1)}
-        if read.data not in allowed:
-            self.problem(f"RING_HEAD {read.data} read in cycle {decode}, expected one of {sorted(allowed)} after "
-                         f"{bisect_left(self.wb_cycles, decode)} write-backs")
+        answered = bisect_right(self.wb_cycles, read.ar_cycle)
+        # reads next to a response, where a head one cycle early or late would show
+        if bisect_right(self.wb_cycles, read.ar_cycle + 1) != bisect_right(self.wb_cycles, read.ar_cycle - 1):
+            self.head_edges += 1
+        if read.data != answered % self.size:
+            self.problem(f"RING_HEAD {read.data} read in cycle {read.ar_cycle}, expected {answered % self.size} after "
+                         f"{answered} write-backs")
 
     async def check_head(self):
         """RING_HEAD once no write is outstanding."""
@@ -502,7 +503,8 @@ async def wrap_large(dut, seed, log2, laps, base_bits=0):
         bench.problem(f"test set-up: {watch.head_reads} RING_HEAD reads checked")
     await conclude(bench, drain=False)
     watch.finish()
-    dut._log.info(f"ring of {watch.size}: {watch.writebacks} write-backs, {watch.head_reads} head reads checked, "
+    dut._log.info(f"ring of {watch.size}: {watch.writebacks} write-backs, {watch.head_reads} head reads checked "
+                  f"({watch.head_edges} with a response in their cycle or the next), "
                   f"{sum(1 for c in bench.completions if c.byte_count == 4096)} full buffers")
     bench.finish()
 

@@ -912,7 +912,9 @@ class Env:
     def _leave_reset(self, cycle):
         self.tod.reset(cycle)
         self.mirror.reset()
-        self.byte_time_level = Levels(BYTE_TIME_DEFAULT)
+        # The register keeps its value through the first reset cycle, and an event takes the byte time of two
+        # cycles before its acceptance, so events in the first two cycles after reset still use the old value.
+        self.byte_time_level.set(self.reset_windows[-1][0] + 1, BYTE_TIME_DEFAULT)
         self.rx_latency_level = [Levels(0) for _ in range(N_FEED_PORTS)]
         self.slew_rate = SLEW_RATE_RESET
         self.checker.step_cycles.clear()
