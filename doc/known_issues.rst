@@ -96,10 +96,9 @@ Weaknesses
   interval may span a step, so after a backward step its first drop time can be later than its last.
 * A message stamped from an invalid SOF entry (for example just after a hard reset) has a stamp of its end offset
   alone in the decision epoch, as the stamper's section gives, and the reference model expects exactly that in the
-  stamp and in the record. At the top, ``rec:test_match.test_reset_mid_traffic`` makes the only records of such
-  messages that are compared with the model (two pairs and four one-sided records a feed). The other top-level
-  tests that meet invalid entries check the stamps and, in ``top:test_stamp_corners``, the records' latency and
-  flags.
+  stamp and in the record. At the top, only ``rec:test_match.test_reset_mid_traffic`` makes such records on
+  purpose and compares them with the model (two pairs and four one-sided records a feed). Every top-level test
+  compares the stamps themselves, and ``top:test_stamp_corners`` checks the latency and flags of its records.
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.
