@@ -50,11 +50,14 @@ On the release commit named in the README, ``make -j2 formal`` passed all 60 tas
 at seeds 1 and 2, in 28.9 minutes of wall time and 43.4 minutes of CPU, beside the release's other runs. The
 table below keeps the per-task figures of the earlier runs it names.
 
-The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with
-the proofs running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the
-same table after a run. The matcher's figures were measured by the script that ``make formal`` runs for each
-proof (``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the flag for two
-steps or sets in one slot.
+The times are wall-clock seconds of each task, measured by ``make formal`` on an eight-core machine with the proofs
+running side by side (``FORMAL_JOBS=2`` tasks per proof). ``build/formal/summary.txt`` holds the same table after a
+run. The matcher's figures were measured by the script that ``make formal`` runs for each proof
+(``dv/formal/run.sh --jobs 2 lh_ab_match``) on that proof alone, once its checker took the flag for two steps or
+sets in one slot. The ``tile64x64_deep`` figure is CPU time from
+``make -j2 formal-proofs FORMAL_PROOFS="lh_ram_1r1w lh_ab_match"`` on a machine shared with other work, where the
+task took 544 s of wall time. The 128x64 tiling it replaced, 32 rows instead of 64, took 57 s. ``make formal-ci``
+leaves the task out.
 
 .. list-table::
    :header-rows: 1
@@ -121,11 +124,11 @@ steps or sets in one slot.
      - pass
      - 2
    * - ``lh_ram_1r1w``
-     - ``tile128x64``
-     - 4,096 x 118, 32 x 2 tiles of the 128x64 macro (pairing table shape)
+     - ``tile64x64_deep``
+     - 4,096 x 128, 64 x 2 tiles of the 64x64 macro (pairing table shape)
      - prove, 3
      - pass
-     - 57
+     - 341 (CPU)
    * - ``lh_rec_dma_srcq``
      - ``d4``, ``d16``
      - matcher record queue at depth 4 and at the built depth 16, 256-bit records
@@ -343,13 +346,13 @@ steps or sets in one slot.
      - as built, 32-bit timeout
      - prove, 10
      - pass
-     - 8 (CPU)
+     - 9 (CPU)
    * - ``lh_ts_tx``
      - ``cover``
      - as built
      - cover, 32
      - pass
-     - 68 (CPU)
+     - 85 (CPU)
    * - ``lh_csr_axil``
      - ``prove``
      - as built
@@ -393,10 +396,11 @@ Bitwuzla on it.
 
 The ``lh_ptp_parse`` rows were measured with ``make formal-proofs`` and ``FORMAL_PROOFS`` set to the one proof,
 on the shared eight-core machine with at most one other run of ours beside them, and give the CPU seconds of each
-task. The ``lh_ts_tx`` rows were measured the same way, each task alone (the other in ``FORMAL_SKIP``), after the
-transmitter took its frame registers at the request, and give the process time SymbiYosys reports. The cover task
-took 104 s of wall time and reached its last cover (a report exactly T + 23 counted cycles after its request) at
-step 25. Before that change it took 247 s of CPU and reached its last cover at step 30.
+task. The ``lh_ts_tx`` rows were measured the same way, with ``FORMAL_JOBS=1`` and one simulation of ours
+beside it, after the transmitter took its frame registers at the request, and give the process time SymbiYosys
+reports for each task. The cover task took 126 s of wall time and reached its last cover (a report exactly T + 23
+counted cycles after its request) at step 25. Before that change it took 247 s of CPU and reached its last cover
+at step 30.
 
 The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_csr_axil`` rows were measured with
 ``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
@@ -910,7 +914,7 @@ Assumptions
    * - ``lh_ab_match``
      - the payload SRAM is a cut point, so its read data is free, except that a read of the followed slot
        returns the word last written to that slot before the read. The ``lh_ram_1r1w`` task
-       ``tile128x64`` proves that guarantee for the wrapper at the pairing table's shape
+       ``tile64x64_deep`` proves that guarantee for the wrapper at the pairing table's shape
    * - ``lh_ram_1r1w``
      - addresses stay inside the array, as the wrapper's own assertions require of its users
    * - ``lh_ptp_engine_dreq``

@@ -193,6 +193,11 @@ class ServoBench:
         if self.plant is not None:
             self.plant.set_addend(c + self.voffset + ADDEND_BUS_DELAY, used)
 
+    def _seen(self):
+        """Whether the servo sees a bus step or a counter answer in this cycle: enable is 1 in this cycle and the
+        one before, and no restart pulse comes in it."""
+        return bool(self.cfg.enable) and self.enable_prev != 0 and not self.restart_pulse
+
     def _act(self, c):
         taken = refused = stepped = 0
         for kind, value in self.actions.pop(c, []):
@@ -200,11 +205,16 @@ class ServoBench:
                 taken = 1
             elif kind == "refused":
                 refused = 1
-                self.model.step_done(False)
+                # an answer that finds no wait, after a restart or enable going low, is ignored
+                if self._seen() and self.model.step_wait:
+                    self.model.step_done(False)
             elif kind == "stepped":
                 stepped = 1
                 self.epoch = (self.epoch + 1) % 16
-                self.model.step_done(True)
+                if self._seen() and self.model.step_wait:
+                    self.model.step_done(True)
+                else:
+                    self._extern_step(c)
             elif kind == "extern":
                 stepped = 1
                 self.epoch = (self.epoch + 1) % 16
@@ -221,13 +231,16 @@ class ServoBench:
         self.put("tod_sec", now // NS_PER_SEC, 48)
 
     def _extern_step(self, c):
-        if not self.cfg.enable:
+        if not self._seen():
             return
         if self.undo is not None and self.undo[0] > c:
             # the update in progress is not committed and its measurement counts as dropped for its epoch
             commit, before = self.undo
             self.expected.pop(commit, None)
             self.status_checks.pop(commit, None)
+            # measurements dropped while the update ran stay counted
+            for name in ("cnt_drop_epoch", "cnt_drop_interval", "cnt_drop_busy"):
+                setattr(before, name, getattr(self.model, name))
             self.model = before
             self.model.cnt_drop_epoch += 1
             self.undo = None
@@ -252,6 +265,8 @@ class ServoBench:
         self._observe(c)
         self._act(c)
         self._holdover(c)
+        if self.enable_prev and not self.cfg.enable:
+            self.model.disable()
         self.enable_prev = self.cfg.enable
         self.put("restart", self.restart_pulse)
         self.restart_pulse = 0
@@ -285,14 +300,17 @@ class ServoBench:
         if not self.cfg.enable:
             await self.tick()
             return None
+        # the measurement meets the bus epoch of its own cycle, after a step in that cycle
+        epoch = self.epoch + sum(1 for kind, _ in self.actions.get(a, []) if kind in ("stepped", "extern"))
         before = copy.deepcopy(self.model)
-        result = self.model.measure(meas, self.epoch, busy=self.busy(a))
+        result = self.model.measure(meas, epoch % 16, busy=self.busy(a))
         if result.drop:
             self.drop_log.append((a + DROP_LATENCY, "cnt_drop_" + result.drop))
-            # with an update in flight only the drop counter can be compared yet
+            # with an update in flight, or a step of this cycle still to act, only the drop counter can be
+            # compared yet
             in_flight = self.undo is not None and self.undo[0] > a
             span = self.hold_busy
-            in_flight = in_flight or (span is not None and span[0] <= a < span[1])
+            in_flight = in_flight or (span is not None and span[0] <= a < span[1]) or epoch != self.epoch
             self.expect_status(a + DROP_LATENCY, only=("cnt_drop_" + result.drop,) if in_flight else None)
         else:
             self.last_accept = a
