@@ -84,8 +84,10 @@ Weaknesses
   writer's unit tests. A ``RING_LOG2`` write in the cycle a ring reset ends is not tested at the top.
 * ``RING_HEAD`` moves on in the cycle after the write-back's B handshake, as the record writer's section now gives.
   ``dma:test_lh_rec_dma.test_irq_count_lowered`` checks it to the cycle, and so does the top-level placement monitor
-  of ``rec:test_ring_size`` for every head read it sees. Software polls the head only every 40 cycles, so few of
-  those reads fall next to a response (4 of 260 in ``test_wrap_32`` at seed 1).
+  of ``rec:test_ring_size`` for every head read it sees. Only a read in the cycle of a response or the cycle after
+  it can show a head that moves a cycle early or late. Software's polls every 40 cycles give few of those (4 of
+  260 reads in ``test_wrap_32`` at seed 1), and ``test_head_read_at_every_response``, which reads the head back to
+  back, gives 13 of 761 reads, for 34 write-backs.
 * The completion interrupt compares its pending count with ``IRQ_COUNT`` in every cycle, so lowering ``IRQ_COUNT``
   to the pending count or below pulses at once, and the count never passes 254. The record writer's testbench
   checks both (``test_irq_count_lowered``). No top-level test lowers ``IRQ_COUNT`` below a pending count or

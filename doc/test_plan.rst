@@ -406,8 +406,11 @@ expected sizes come from the monitor, never from the block.
 
 The placement monitor also checks every ``RING_HEAD`` read that software makes while a ring is in use. The
 value must equal, modulo the size, the write-backs whose B handshake came in or before the cycle in which the read
-was accepted, because the head moves on in the cycle after the response. A bad descriptor takes its place in the fetch order but no data, so the monitor expects the
-bursts of a buffer to continue in the next good one.
+was accepted, because the head moves on in the cycle after the response. Software's own reads come every 40
+cycles and rarely fall next to a response, so ``test_head_read_at_every_response`` reads the head back to back
+while a ring of 16 wraps twice, and needs a read in the cycle of a response or the cycle after it for at least
+a quarter of the write-backs (13 reads for 34 write-backs at seed 1). A bad descriptor takes its place in the fetch order but no data, so the monitor expects
+the bursts of a buffer to continue in the next good one.
 
 The last four tests close most buffers by the buffer timeout after a few pairs (``FLUSH_TIME`` 8,
 ``BUF_TIMEOUT`` 24), so that large rings wrap in few records. Every fortieth group in the wrap tests holds 64

@@ -523,6 +523,35 @@ async def test_wrap_64(dut):
     await wrap_large(dut, SEED + 7, 6, 3, base_bits=0x1F)
 
 
+@cocotb.test()
+async def test_head_read_at_every_response(dut):
+    """RING_HEAD read back to back while a ring of 16 wraps twice, so that many write-back responses have a read
+    in their own cycle or the next. Each read must show every write-back answered up to the cycle it was
+    accepted in, and none after."""
+    bench, watch = await start(dut, SEED + 10)
+    await clumped_setup(bench, watch, log2=4)
+    polling = True
+
+    async def poll():
+        while polling:
+            await bench.read("LH_DMA_RING_HEAD")
+
+    poller = cocotb.start_soon(poll())
+    clumps = Clumps(bench, skew=20)
+    await clumps_until(bench, watch, clumps, 2 * watch.size + 1)
+    polling = False
+    await poller
+    await settle(bench, watch)
+    watch.check_laps(2)
+    if watch.head_edges < watch.writebacks // 4:
+        bench.problem(f"test set-up: {watch.head_edges} head reads next to one of {watch.writebacks} responses")
+    await conclude(bench, drain=False)
+    watch.finish()
+    dut._log.info(f"ring of {watch.size}: {watch.writebacks} write-backs, {watch.head_reads} head reads checked "
+                  f"({watch.head_edges} with a response in their cycle or the next)")
+    bench.finish()
+
+
 async def hard_reset(bench, watch, cycles):
     """A hard reset with the memory side idle, then RING_LOG2, the state and RING_HEAD as reset leaves them."""
     bench.harvesting = False
