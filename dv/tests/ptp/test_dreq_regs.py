@@ -386,8 +386,8 @@ async def test_frame_registers_written_through_exchanges(dut):
     bench.expect(len(during) >= 15, f"only {len(during)} requests while the registers were written")
     # requests whose registers changed one cycle either side, where taking the wrong cycle shows
     edges = sum(1 for r in during if any(abs(c - (r + FIELDS_FROM)) <= 1 for c in history.changes))
-    transports = sorted({TRANSPORT_NAMES[cfg.transport] + ("+tag" if cfg.vlan else "")
-                         for _, _, _, cfg in bench.frame_log})
+    transports = sorted({TRANSPORT_NAMES[cfg.transport] + (" (value 3)" if cfg.transport == 3 else "")
+                         + ("+tag" if cfg.vlan else "") for _, _, _, cfg in bench.frame_log})
     dut._log.info(f"{len(writes)} frame register writes, {churn.sets_written} sets, {len(bench.request_log)} "
                   f"requests ({len(during)} during the writes, {edges} next to a change), frames {transports}")
 
