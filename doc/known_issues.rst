@@ -232,6 +232,11 @@ Weaknesses
   start value, so before this a unit could see a rising edge at time 0, ahead of the reset the test drives. Since
   the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs there, at seed 1, every suite that
   ``make coverage`` does not leave out.
+* ``ptp:test_dreq_regs`` rewrites the Delay_Req frame registers as fast as the register port takes writes, one
+  every three cycles, so a write in every cycle is tested only in the transmitter's testbench. Its grandmaster
+  answers no Delay_Req, because the port identity changes every few dozen cycles, so no top-level test sends a
+  Delay_Resp while the identity changes between a request and its response. ``TX_LATENCY`` and ``TIMEOUT`` stay
+  still in that test.
 * The top-level suites compare each Delay_Req's header fields and checksums in the tshark decode, but not its
   originTimestamp, flags, correction or VLAN ID. The transmitter's own testbench compares those, through the same
   decode, and so does ``ptp:test_dreq_regs`` at the top, together with the addresses, the tag, DSCP, TTL or hop
