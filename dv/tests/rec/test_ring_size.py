@@ -1,6 +1,6 @@
 """Ring size writes in each ring state, with every descriptor read and memory write placed on the expected ring."""
 
-from bisect import bisect_left
+from bisect import bisect_right
 
 import cocotb
 from rec_env import BUF_BASE, RING_BASE, Clumps, RecBench, conclude, ring_reset, traffic
@@ -11,8 +11,6 @@ SEED = 61
 STOPPED, RUNNING, RESETTING, ERROR = range(4)
 LATENCY = 30
 BUF_TIMEOUT = 600
-# RING_HEAD may trail a write-back response by this many cycles; the specification gives no figure
-HEAD_LAG = 3
 
 
 class RingWatch:
@@ -27,6 +25,7 @@ class RingWatch:
         self.reads_seen = 0
         self.writes_seen = 0
         self.head_reads = 0
+        self.head_edges = 0
         self.live_from = None  # first cycle of the current ring's use, for the RING_HEAD reads
         self.new_era()
         bench.mem.read_hooks.append(self._read)
@@ -144,16 +143,18 @@ class RingWatch:
                      f"{self.writebacks % self.size} at {self.desc_addr(self.writebacks):#x})")
 
     def _head_read(self, read):
-        """Every RING_HEAD read while the ring is in use: the write-backs answered up to its decode cycle, or up to
-        HEAD_LAG cycles before it, modulo the size."""
+        """Every RING_HEAD read while the ring is in use: the write-backs whose B handshake came in or before the
+        cycle in which the read was accepted, modulo the size."""
         if read.addr != self.head_addr or self.live_from is None or read.ar_cycle < self.live_from:
             return
         self.head_reads += 1
-        decode = read.ar_cycle + 1
-        allowed = {bisect_left(self.wb_cycles, cycle) % self.size for cycle in range(decode - HEAD_LAG, decode + 1)}
-        if read.data not in allowed:
-            self.problem(f"RING_HEAD {read.data} read in cycle {decode}, expected one of {sorted(allowed)} after "
-                         f"{bisect_left(self.wb_cycles, decode)} write-backs")
+        answered = bisect_right(self.wb_cycles, read.ar_cycle)
+        # reads next to a response, where a head one cycle early or late would show
+        if bisect_right(self.wb_cycles, read.ar_cycle + 1) != bisect_right(self.wb_cycles, read.ar_cycle - 1):
+            self.head_edges += 1
+        if read.data != answered % self.size:
+            self.problem(f"RING_HEAD {read.data} read in cycle {read.ar_cycle}, expected {answered % self.size} after "
+                         f"{answered} write-backs")
 
     async def check_head(self):
         """RING_HEAD once no write is outstanding."""
@@ -502,7 +503,8 @@ async def wrap_large(dut, seed, log2, laps, base_bits=0):
         bench.problem(f"test set-up: {watch.head_reads} RING_HEAD reads checked")
     await conclude(bench, drain=False)
     watch.finish()
-    dut._log.info(f"ring of {watch.size}: {watch.writebacks} write-backs, {watch.head_reads} head reads checked, "
+    dut._log.info(f"ring of {watch.size}: {watch.writebacks} write-backs, {watch.head_reads} head reads checked "
+                  f"({watch.head_edges} with a response in their cycle or the next), "
                   f"{sum(1 for c in bench.completions if c.byte_count == 4096)} full buffers")
     bench.finish()
 
@@ -519,6 +521,35 @@ async def test_wrap_32(dut):
 async def test_wrap_64(dut):
     """A ring of 64 wraps three times, as for the ring of 32, with the low five bits of RING_BASE set."""
     await wrap_large(dut, SEED + 7, 6, 3, base_bits=0x1F)
+
+
+@cocotb.test()
+async def test_head_read_at_every_response(dut):
+    """RING_HEAD read back to back while a ring of 16 wraps twice, so that many write-back responses have a read
+    in their own cycle or the next. Each read must show every write-back answered up to the cycle it was
+    accepted in, and none after."""
+    bench, watch = await start(dut, SEED + 10)
+    await clumped_setup(bench, watch, log2=4)
+    polling = True
+
+    async def poll():
+        while polling:
+            await bench.read("LH_DMA_RING_HEAD")
+
+    poller = cocotb.start_soon(poll())
+    clumps = Clumps(bench, skew=20)
+    await clumps_until(bench, watch, clumps, 2 * watch.size + 1)
+    polling = False
+    await poller
+    await settle(bench, watch)
+    watch.check_laps(2)
+    if watch.head_edges < watch.writebacks // 4:
+        bench.problem(f"test set-up: {watch.head_edges} head reads next to one of {watch.writebacks} responses")
+    await conclude(bench, drain=False)
+    watch.finish()
+    dut._log.info(f"ring of {watch.size}: {watch.writebacks} write-backs, {watch.head_reads} head reads checked "
+                  f"({watch.head_edges} with a response in their cycle or the next)")
+    bench.finish()
 
 
 async def hard_reset(bench, watch, cycles):
