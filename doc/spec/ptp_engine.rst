@@ -35,7 +35,8 @@ Ports
      - configuration (``engine_cfg_t``). ``restart`` is a one-cycle pulse, the rest are levels.
    * - ``i_own_port``
      - in
-     - our port identity (clockIdentity in bits 79:16, portNumber in 15:0)
+     - our port identity (clockIdentity in bits 79:16, portNumber in 15:0), the transmitter's ``CLOCK_ID`` and
+       ``PORT_NUMBER`` registers
    * - ``i_msg_valid``, ``i_msg``
      - in
      - one parsed message (``ptp_msg_t``) per pulse, with no ready. Only Sync, Follow_Up and Delay_Resp, and
@@ -178,7 +179,7 @@ completes t1 at once: t1 = originTimestamp + correctionField.
      - the master is not known, or sourcePortIdentity differs from it
      - counted in ``MASTER``
    * - 3
-     - requestingPortIdentity differs from ``i_own_port``
+     - requestingPortIdentity differs from the request's port identity (see Delay_Req schedule)
      - counted in ``RESP_PORT``
    * - 4, 5
      - duplicate, stale
@@ -296,6 +297,17 @@ When the timer runs out, the next request is due:
 A request pulse is counted in ``DREQ``. It records the last accepted Sync's sequenceId as the trigger and starts
 the request in state ASKED.
 
+The request pulse also stores ``i_own_port`` of its own cycle as the request's port identity. That is the cycle in
+which the transmitter copies its frame registers, so the stored identity is the one the Delay_Req carries.
+Step 3 of the Delay_Resp rules compares with the stored identity while the request state in the compare cycle is
+ASKED, SENT or TIMED, and with ``i_own_port`` of the compare cycle while it is IDLE. A write of ``CLOCK_ID`` or
+``PORT_NUMBER`` while a request is outstanding therefore changes nothing for that request. Its response is still
+taken, and a response that carries the new identity is counted in ``RESP_PORT``. The new identity is stored with
+the next request. A write while no request is outstanding applies to the next compare and the next request. For
+example, with a request pulse in cycle q and a new ``PORT_NUMBER`` reaching ``i_own_port`` in cycle q + 1, the
+Delay_Req and the stored identity both hold the old portNumber, and only a response to the old one is taken. When
+the new value reaches ``i_own_port`` in cycle q itself, both hold the new one.
+
 .. list-table:: Outstanding request
    :header-rows: 1
    :widths: 14 86
@@ -356,6 +368,9 @@ Where two events meet
      - nothing more
    * - due time in the cycle of a request pulse
      - absorbed by that request, so the due bit ends clear
+   * - Delay_Resp compared in the cycle of a request pulse
+     - compared with ``i_own_port`` of that cycle, the identity that the request stores. The response is decided
+       in the next cycle against the new request in state ASKED, so it is not accepted.
    * - restart (or ``enable`` 0) and anything
      - the clear wins, and nothing else of that cycle takes effect except counting by the register block
 
@@ -376,10 +391,10 @@ Reset clears the same state and zeroes the counters and the last-measurement sta
 Timing
 ------
 
-With ``i_msg_valid`` in cycle m and an empty queue, the descriptor is decided in cycle m + 3, its counter moves in
-cycle m + 5, and its measurement, if any, is on ``o_meas`` in cycle m + 13. A delay exchange completes in the
-arithmetic pipeline in the same number of cycles, so a measurement decided at least one cycle after the Delay_Resp
-sees it. A Nth Sync decided in cycle d arms the timer for D cycles, and the request is due in cycle d + 1 + D,
+With ``i_msg_valid`` in cycle m and an empty queue, the descriptor is compared in cycle m + 2 and decided in
+cycle m + 3, its counter moves in cycle m + 5, and its measurement, if any, is on ``o_meas`` in cycle m + 13. A
+delay exchange completes in the arithmetic pipeline in the same number of cycles, so a measurement decided at
+least one cycle after the Delay_Resp sees it. A Nth Sync decided in cycle d arms the timer for D cycles, and the request is due in cycle d + 1 + D,
 which also is the cycle in which an outstanding request is counted lost. ``o_dreq_req`` can pulse from cycle
 d + 2 + D.
 
