@@ -55,6 +55,7 @@ module lh_ptp_engine
   ts_t                                         dreq_t3;
   logic         [              3:0]            dreq_t3_epoch;
   logic         [    PTP_SEQ_W-1:0]            dreq_trigger;
+  logic         [    PORT_ID_W-1:0]            dreq_resp_port;
   logic                                        dreq_due;
   logic                                        dreq_armed;
   logic                                        op_valid;
@@ -135,7 +136,7 @@ module lh_ptp_engine
       .i_domain        (i_cfg.domain),
       .i_learn         (i_cfg.learn),
       .i_master_port   (i_cfg.master_port),
-      .i_own_port      (i_own_port),
+      .i_resp_port     (dreq_resp_port),
       .i_epoch         (epoch_r),
       .i_queue_valid   (queue_valid),
       .i_queue_msg     (queue_head),
@@ -166,6 +167,7 @@ module lh_ptp_engine
       .i_every          (i_cfg.dreq_every),
       .i_timeout        (i_cfg.dreq_timeout),
       .i_seed           (i_cfg.dreq_seed),
+      .i_own_port       (i_own_port),
       .i_sync_accept    (sync_accept),
       .i_sync_mask      (sync_mask),
       .i_last_sync_seq  (last_sync_seq),
@@ -181,6 +183,7 @@ module lh_ptp_engine
       .o_t3             (dreq_t3),
       .o_t3_epoch       (dreq_t3_epoch),
       .o_trigger        (dreq_trigger),
+      .o_resp_port      (dreq_resp_port),
       .o_due            (dreq_due),
       .o_armed          (dreq_armed),
       .o_cnt_dreq       (cnt_dreq),

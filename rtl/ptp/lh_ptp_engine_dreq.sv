@@ -2,7 +2,8 @@
 // Every Nth accepted Sync arms a timer with a pseudo-random delay below the Sync interval. When the timer
 // runs out the next request is due, which also ends the outstanding one as lost, and the request goes to
 // the transmitter in the first cycle it is not busy. The outstanding request then follows the transmitter's
-// reports until a Delay_Resp completes it, the transmitter abandons it, or it expires.
+// reports until a Delay_Resp completes it, the transmitter abandons it, or it expires. The request keeps the port
+// identity of its own cycle, which is the one its frame carries, for the Delay_Resp compare.
 module lh_ptp_engine_dreq
   import lh_pkg::*;
   import lh_engine_pkg::*;
@@ -14,6 +15,8 @@ module lh_ptp_engine_dreq
     input logic [ 7:0] i_every,
     input logic [31:0] i_timeout,
     input logic [31:0] i_seed,
+
+    input logic [PORT_ID_W-1:0] i_own_port,
 
     input logic                 i_sync_accept,
     input logic [         31:0] i_sync_mask,
@@ -32,6 +35,7 @@ module lh_ptp_engine_dreq
     output ts_t                         o_t3,
     output logic        [          3:0] o_t3_epoch,
     output logic        [PTP_SEQ_W-1:0] o_trigger,
+    output logic        [PORT_ID_W-1:0] o_resp_port,
     output logic                        o_due,
     output logic                        o_armed,
 
@@ -60,6 +64,7 @@ module lh_ptp_engine_dreq
   ts_t                         t3_r;
   logic        [          3:0] t3_epoch_r;
   logic        [PTP_SEQ_W-1:0] trigger_r;
+  logic        [PORT_ID_W-1:0] port_r;
   logic        [         31:0] age_r;
   logic                        request;
   logic                        done_match;
@@ -179,6 +184,18 @@ module lh_ptp_engine_dreq
     end
   end
 
+  // Port identity of the request
+  // It is taken in the request cycle, the cycle in which the transmitter copies its frame registers, so a later
+  // write of the identity registers cannot make the answer to this request look addressed to another port. No
+  // reset, because it is only read while a request is outstanding.
+  always_ff @(posedge i_clk) begin
+    if (request) begin
+      port_r <= i_own_port;
+    end
+  end
+
+  assign o_resp_port = (state_r == DREQ_IDLE) ? i_own_port : port_r;
+
   // Counter pulses, registered
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -219,6 +236,19 @@ module lh_ptp_engine_dreq
   // The LFSR never reaches the all-zero lockup state
   a_lfsr_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lfsr_r != '0);
+
+  // A Delay_Resp is compared with the identity of the request cycle for as long as the request is outstanding
+  a_request_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request |=> o_resp_port == $past(i_own_port));
+
+  a_port_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != DREQ_IDLE |=> state_r == DREQ_IDLE || $stable(o_resp_port));
+
+  // With nothing outstanding, the compare follows the registers
+  a_idle_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == DREQ_IDLE |-> o_resp_port == i_own_port);
 `endif
 
 endmodule

@@ -14,7 +14,7 @@ module lh_ptp_engine_rx
     input logic [          7:0] i_domain,
     input logic                 i_learn,
     input logic [PORT_ID_W-1:0] i_master_port,
-    input logic [PORT_ID_W-1:0] i_own_port,
+    input logic [PORT_ID_W-1:0] i_resp_port,
     input logic [          3:0] i_epoch,
 
     input  logic     i_queue_valid,
@@ -194,7 +194,7 @@ module lh_ptp_engine_rx
     flags.domain_ok = (msg_r.domain == i_domain);
     flags.master_known = master_known;
     flags.master_match = (msg_r.src_port == master_use);
-    flags.own_match = (msg_r.req_port == i_own_port);
+    flags.own_match = (msg_r.req_port == i_resp_port);
     flags.duplicate = hist_valid && (seq_diff == '0);
     flags.stale = hist_valid && seq_diff[PTP_SEQ_W-1];
     flags.pend_match = pend_valid_r && (pend_r.seq_id == msg_r.seq_id) && (pend_r.src_port == msg_r.src_port);
