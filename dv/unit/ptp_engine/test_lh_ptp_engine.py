@@ -1483,3 +1483,63 @@ async def test_seconds_carry_bounds(dut):
         got = (meas["coarse"], meas["ms"], meas["coarse_sec"], meas["coarse_ns"], meas["coarse_subns"])
         assert got == want, (meas["seq_id"], got, want)
     assert_only(env, SYNC=seq, MEAS=seq, COARSE=sum(coarse for coarse, _ in expected.values()))
+
+
+@cocotb.test()
+async def test_identity_write_between_request_and_response(dut):
+    """A Delay_Resp is compared with the port identity of its request's cycle. A write of the identity while the
+    request is outstanding still lets the response to the old identity through and turns away one addressed to the
+    new identity. With nothing outstanding the compare follows the identity at once."""
+    renamed = OWN + 1
+    moved = OWN ^ (0x1234 << 16)
+    env = await start(dut, dreq_seed=0x10)
+    await env.tick(restart=True)
+    await env.idle(2)
+    env.tx_t3 = (0, 50, 0)
+
+    async def request(in_cycle, after):
+        """Wait for the next request to fall due, drive in_cycle as the identity of its cycle and after from the
+        cycle that follows, and wait until the request is timed."""
+        for _ in range(0x1000 + 20):
+            if unpack(STS_LAYOUT, int(dut.sts_flat.value))["dreq_due"]:
+                break
+            await env.tick()
+        else:
+            raise AssertionError("no request fell due")
+        due_cycle = env.cycle
+        dut.own_port.value = in_cycle
+        await env.tick()
+        dut.own_port.value = after
+        await env.idle(12)
+        assert env.requests[-1] == due_cycle, f"request in cycle {env.requests[-1]}, due in {due_cycle}"
+        assert env.sts["dreq_state"] == 3
+
+    async def respond(seq, identity, state):
+        await env.sent(delay_resp(seq, (0, 100), req_port=identity))
+        assert env.sts["dreq_state"] == state
+
+    # Identity written in the cycle after the request, and again while it waits for its response
+    await env.send(sync(1, (0, 0), (0, 10, 0)))
+    await request(OWN, renamed)
+    dut.own_port.value = moved
+    await respond(0, renamed, 3)
+    await respond(0, moved, 3)
+    assert_only(env, SYNC=1, MEAS=1, DREQ=1, RESP_PORT=2)
+    await respond(0, OWN, 0)
+    await env.settle()
+    assert_only(env, SYNC=1, MEAS=1, DREQ=1, RESP_PORT=2, DELAY_RESP=1)
+    assert env.sts["exchange_pending"] == 1
+
+    # Nothing outstanding, so the registers decide
+    await respond(1, OWN, 0)
+    await respond(1, moved, 0)
+    assert_only(env, SYNC=1, MEAS=1, DREQ=1, RESP_PORT=3, RESP_UNKNOWN=1, DELAY_RESP=1)
+
+    # Identity written in the request's own cycle goes with that request
+    await env.send(sync(2, (0, 0), (0, 10, 0)))
+    await request(renamed, renamed)
+    await respond(1, moved, 3)
+    await respond(1, renamed, 0)
+    await env.settle()
+    assert_only(env, SYNC=2, MEAS=2, DREQ=2, RESP_PORT=4, RESP_UNKNOWN=1, DELAY_RESP=2)
+    assert env.sts["exchange_pending"] == 1
