@@ -185,11 +185,12 @@ module lh_ptp_engine_dreq
   end
 
   // Port identity of the request
-  // It is taken in the request cycle, the cycle in which the transmitter copies its frame registers, so a later
-  // write of the identity registers cannot make the answer to this request look addressed to another port. No
+  // It must be the value of the request cycle, in which the transmitter copies its frame registers, so that a
+  // later write of the identity registers cannot turn away the answer to this request. We load it in every idle
+  // cycle rather than on the request pulse, which would add 80 loads to the unregistered o_dreq_req path. No
   // reset, because it is only read while a request is outstanding.
   always_ff @(posedge i_clk) begin
-    if (request) begin
+    if (state_r == DREQ_IDLE) begin
       port_r <= i_own_port;
     end
   end
