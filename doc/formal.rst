@@ -609,8 +609,11 @@ register is free in the proof and can change in any cycle, so the bound is the r
 For example, a request of age 50 ends in the cycle the register drops to 20. A fixed register of T ends
 every request within T cycles of its request. The scheduler's state is idle exactly when no request is
 outstanding, the due bit is never set under an outstanding request, and ``age_r`` equals the checker's
-age. The covers reach an end by timeout, an end after the register was lowered below the age, an
-abandoned request and an answered one.
+age. The port identity that a Delay_Resp is compared with (``o_resp_port``) equals the checker's copy of
+``i_own_port`` from the request cycle while the request is outstanding, and ``i_own_port`` itself while none
+is. ``i_own_port`` is free as well, so it can change in any cycle. The covers reach an end by timeout, an end
+after the register was lowered below the age, an abandoned request, an answered one, and one answered after the
+identity changed.
 
 Record burst writer
 ~~~~~~~~~~~~~~~~~~~
@@ -983,7 +986,9 @@ seeds 1 and 2 in ``make formal-sim``) and never one old enough to retire. The te
 minimum, and the same rule is checked with both outcomes by the matcher's own assertions in its unit tests.
 The matcher's elapsed input carries a new mark with a chance of 0.6% in each cycle, so that about half of the
 marks follow one in the same slot (36 of 68 at seed 1, 25 of 57 at seed 2), and the closing check asks for ten
-new marks of each kind.
+new marks of each kind. The scheduler's port identity changes with a chance of 2% in each cycle, from a stream
+of its own, and the closing check asks for ten Delay_Resps accepted after the identity changed under their
+request (14 at seed 1 and 18 at seed 2).
 ``make formal`` runs it at seeds 1 and 2 from a random initial state, and both pass.
 
 The harness also holds a completion unit behind a second burst writer and record FIFO. Its log has the

@@ -1,4 +1,4 @@
-// Proof checker of lh_ptp_engine_dreq: one outstanding Delay_Req and its timeout bound
+// Proof checker of lh_ptp_engine_dreq: one outstanding Delay_Req, its timeout bound and its port identity
 module lh_ptp_engine_dreq_fv (
     input logic                              i_clk,
     input logic                              i_rst_n,
@@ -11,7 +11,9 @@ module lh_ptp_engine_dreq_fv (
     input logic                              o_due,
     input logic                       [31:0] age_r,
     input logic                              expire,
-    input logic                              abandon
+    input logic                              abandon,
+    input logic                       [79:0] i_own_port,
+    input logic                       [79:0] o_resp_port
 );
 
   import lh_engine_pkg::*;
@@ -23,6 +25,7 @@ module lh_ptp_engine_dreq_fv (
   logic ending;
   logic over_bound;
   logic ended_lowered_r;
+  logic [79:0] port_seen_r;
 
   // Start in reset
   always_ff @(posedge i_clk) begin
@@ -63,6 +66,13 @@ module lh_ptp_engine_dreq_fv (
     end
   end
 
+  // Identity of the request cycle
+  always_ff @(posedge i_clk) begin
+    if (o_dreq_req) begin
+      port_seen_r <= i_own_port;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     ended_lowered_r <= i_rst_n && !i_clear && ending && (i_timeout != '0) && (age_seen_r > i_timeout);
   end
@@ -81,6 +91,10 @@ module lh_ptp_engine_dreq_fv (
       a_due_idle : assert (!o_due || !open_r);
       a_age : assert (!open_r || age_r == age_seen_r);
       a_age_idle : assert (open_r || age_seen_r == '0);
+
+      // A Delay_Resp is compared with the identity of its request, or with the registers while none is open
+      a_port_open : assert (!open_r || o_resp_port == port_seen_r);
+      a_port_idle : assert (open_r || o_resp_port == i_own_port);
     end
   end
 
@@ -91,6 +105,7 @@ module lh_ptp_engine_dreq_fv (
       c_lowered : cover (ended_lowered_r);
       c_answered : cover (ending && i_resp_accept);
       c_abandoned : cover (ending && abandon);
+      c_port_moved : cover (ending && i_resp_accept && i_own_port != port_seen_r);
     end
   end
 
@@ -108,5 +123,7 @@ bind lh_ptp_engine_dreq lh_ptp_engine_dreq_fv u_fv (
     .o_due        (o_due),
     .age_r        (age_r),
     .expire       (expire),
-    .abandon      (abandon)
+    .abandon      (abandon),
+    .i_own_port   (i_own_port),
+    .o_resp_port  (o_resp_port)
 );

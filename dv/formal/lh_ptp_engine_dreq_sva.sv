@@ -11,7 +11,9 @@ module lh_ptp_engine_dreq_sva (
     input logic                              o_due,
     input logic                       [31:0] age_r,
     input logic                              expire,
-    input logic                              abandon
+    input logic                              abandon,
+    input logic                       [79:0] i_own_port,
+    input logic                       [79:0] o_resp_port
 );
 
   import lh_engine_pkg::*;
@@ -20,8 +22,10 @@ module lh_ptp_engine_dreq_sva (
   logic [31:0] age_seen_r;
   logic ending;
   logic over_bound;
+  logic [79:0] port_seen_r;
   int unsigned requests_seen;
   int unsigned timeouts_seen;
+  int unsigned moved_seen;
 
   assign ending = open_r && (expire || abandon || i_resp_accept);
   assign over_bound = open_r && (i_timeout != '0) && (age_seen_r >= i_timeout);
@@ -41,15 +45,26 @@ module lh_ptp_engine_dreq_sva (
     end
   end
 
-  // Requests seen through, and those ended by the timeout register, for the testbench
+  always_ff @(posedge i_clk) begin
+    if (o_dreq_req) begin
+      port_seen_r <= i_own_port;
+    end
+  end
+
+  // Requests seen through, those ended by the timeout register, and those answered after an identity write,
+  // for the testbench
   initial requests_seen = 0;
   initial timeouts_seen = 0;
+  initial moved_seen = 0;
   always @(posedge i_clk) begin
     if (i_rst_n && ending) begin
       requests_seen <= requests_seen + 1;
     end
     if (i_rst_n && over_bound && expire) begin
       timeouts_seen <= timeouts_seen + 1;
+    end
+    if (i_rst_n && ending && i_resp_accept && i_own_port != port_seen_r) begin
+      moved_seen <= moved_seen + 1;
     end
   end
 
@@ -79,6 +94,12 @@ module lh_ptp_engine_dreq_sva (
   a_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> age_r == age_seen_r);
 
+  // A Delay_Resp is compared with the identity of its request, or with the registers while none is open
+  a_port_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> o_resp_port == port_seen_r);
+  a_port_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !open_r |-> o_resp_port == i_own_port);
+
 endmodule
 
 bind lh_ptp_engine_dreq lh_ptp_engine_dreq_sva u_sva (
@@ -93,5 +114,7 @@ bind lh_ptp_engine_dreq lh_ptp_engine_dreq_sva u_sva (
     .o_due        (o_due),
     .age_r        (age_r),
     .expire       (expire),
-    .abandon      (abandon)
+    .abandon      (abandon),
+    .i_own_port   (i_own_port),
+    .o_resp_port  (o_resp_port)
 );

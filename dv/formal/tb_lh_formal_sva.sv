@@ -246,6 +246,7 @@ module tb_lh_formal_sva;
   logic [7:0] dreq_every;
   logic [31:0] dreq_timeout;
   logic [31:0] dreq_seed;
+  logic [PORT_ID_W-1:0] dreq_own_port;
   logic sync_accept;
   logic [31:0] sync_mask;
   logic [PTP_SEQ_W-1:0] last_sync_seq;
@@ -266,7 +267,7 @@ module tb_lh_formal_sva;
       .i_every          (dreq_every),
       .i_timeout        (dreq_timeout),
       .i_seed           (dreq_seed),
-      .i_own_port       ('0),
+      .i_own_port       (dreq_own_port),
       .i_sync_accept    (sync_accept),
       .i_sync_mask      (sync_mask),
       .i_last_sync_seq  (last_sync_seq),

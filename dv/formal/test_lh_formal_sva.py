@@ -85,6 +85,9 @@ class Bench:
         self.tx_seq = 0
         self.sync_seq = 0
         self.dreq_timeout = 40
+        # The port identity moves now and then, from a stream of its own
+        self.port_rng = random.Random(f"formal-sva-port-{cocotb.RANDOM_SEED}")
+        self.own_port = self.port_rng.getrandbits(80)
         self.evt = None
         self.late_model = deque()
         self.late_seen = 0
@@ -132,6 +135,7 @@ class Bench:
         dut.dreq_every.value = 1
         dut.dreq_timeout.value = self.dreq_timeout
         dut.dreq_seed.value = 0
+        dut.dreq_own_port.value = self.own_port
         dut.sync_mask.value = 0x3F
         dut.last_sync_seq.value = 0
         dut.dreq_sent_seq.value = 0
@@ -383,6 +387,9 @@ class Bench:
         ok = int(rng.random() < 0.85)
         dut.dreq_done.value = ((tx[2] if tx is not None else 0) << (96 + 4 + 1)) | (rng.getrandbits(96) << 5) | ok
         dut.resp_accept.value = int(state == 3 and rng.random() < 0.1)
+        if self.port_rng.random() < 0.02:
+            self.own_port = self.port_rng.getrandbits(80)
+        dut.dreq_own_port.value = self.own_port
 
         # Counter: addends around nominal, small steps both ways, sets just before a second or the seconds
         # wrap, slews at rates above and below the limit, UTC changes and snapshots
@@ -842,6 +849,7 @@ async def proof_properties_under_random_traffic(dut):
         "matcher marks after one in another slot": counter(dut.u_match.u_sva.alone_checks),
         "Delay_Req outcomes": counter(dut.u_dreq.u_sva.requests_seen),
         "Delay_Req timeouts": counter(dut.u_dreq.u_sva.timeouts_seen),
+        "Delay_Resps accepted after an identity write": counter(dut.u_dreq.u_sva.moved_seen),
         "counter steps and sets": counter(dut.u_tod.u_sva.steps_seen),
         "slew steps at the limit": counter(dut.u_tod.u_sva.slew_limit_seen),
         "counter snapshots": counter(dut.u_tod.u_sva.snaps_seen),
