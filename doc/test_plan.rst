@@ -51,7 +51,9 @@ Cases
    * - sequence wrap with line B arriving after age-out
      - ``rec:test_match.test_wrap_with_b_after_age_out``, ``match:test_lh_ab_match.test_age_out_across_wrap``
    * - a Delay_Resp addressed to another port identity
-     - ``ptp:test_engine.test_delay_resp_to_another_port``
+     - ``ptp:test_engine.test_delay_resp_to_another_port``,
+       ``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response`` (the identity written
+       between a request and its response)
    * - a full record ring in the same cycle as a histogram snapshot
      - ``rec_long:test_ring_snapshot.test_snapshot_around_fill`` (the snapshot request swept from three cycles before to
        three after the cycle in which the ring fills) and ``rec_long:test_ring_snapshot.test_cover_snapshot_in_fill_cycle``
