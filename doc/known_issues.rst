@@ -82,9 +82,12 @@ Weaknesses
 * The top-level ring-size tests reach register writes at most every three cycles, as the register bus allows, so
   the section's case of a tail write in the cycle right after a new size arrives is checked only in the record
   writer's unit tests. A ``RING_LOG2`` write in the cycle a ring reset ends is not tested at the top.
-* ``RING_HEAD`` moves on in the cycle after the write-back's B handshake. ``dma:test_lh_rec_dma.test_irq_count_lowered``
-  checks this to the cycle, and at the top the ring-size tests check every ``RING_HEAD`` read they make against the
-  B handshakes, also to the cycle. The other top-level tests read the head only to harvest completions.
+* ``RING_HEAD`` moves on in the cycle after the write-back's B handshake, as the record writer's section now gives.
+  ``dma:test_lh_rec_dma.test_irq_count_lowered`` checks it to the cycle, and so does the top-level placement monitor
+  of ``rec:test_ring_size`` for every head read it sees. Only a read in the cycle of a response or the cycle after
+  it can show a head that moves a cycle early or late. Software's polls every 40 cycles give few of those (4 of
+  260 reads in ``test_wrap_32`` at seed 1), and ``test_head_read_at_every_response``, which reads the head back to
+  back, gives 13 of 761 reads, for 34 write-backs.
 * The completion interrupt compares its pending count with ``IRQ_COUNT`` in every cycle, so lowering ``IRQ_COUNT``
   to the pending count or below pulses at once, and the count never passes 254. The record writer's testbench
   checks both (``test_irq_count_lowered``). At the top, ``rec:test_irq.test_irq_count_lowered`` lowers
@@ -105,11 +108,12 @@ Weaknesses
   order between the loss records of a source. It does not check that drops happened in those cycles. A loss
   interval may span a step, so after a backward step its first drop time can be later than its last.
 * A message stamped from an invalid SOF entry (for example just after a hard reset) has a stamp of its end offset
-  alone in the decision epoch, so its record's epoch and exactness bits follow the matcher's usual rules. The
-  stamper's testbench checks such stamps, the top-level stamp check compares their time and epoch, and the record
-  models compare their records like any other. ``top:test_reset.test_reset_mid_traffic`` compares the two pair
-  records made of such copies with the matcher model. Those pairs are made in second 0 and epoch 0, so no
-  top-level test reaches such an entry across a step.
+  alone in the decision epoch, as the stamper's section gives, and the reference model expects exactly that in the
+  stamp and in the record. At the top, ``rec:test_match.test_reset_mid_traffic`` makes such records on purpose and
+  compares them with the model (two pairs and four one-sided records a feed), and ``top:test_reset.test_reset_mid_traffic``
+  compares the two pairs it makes of such copies with the matcher model. Every top-level test compares the stamps
+  themselves, and ``top:test_stamp_corners`` checks the latency and flags of its records. Whether a top-level test
+  reaches such an entry across a step was not checked.
 * After the ring is enabled, the first descriptor read takes the memory's read latency. Matcher records offered
   before it returns fill their queues and are then dropped and counted, as specified. The line-rate test waits three
   read latencies before it starts traffic.
@@ -199,10 +203,13 @@ Weaknesses
   solver answered (Bitwuzla was stopped after 10 minutes, Yices after 3). The transmitter proof checks one frame and
   one report per request within the stated bound and that the frame copy holds the registers of the request cycle,
   not the frame's bytes, checksums or t3.
-* A Delay_Req carries the port identity of its request cycle, while the engine compares each Delay_Resp with the
-  ``CLOCK_ID`` and ``PORT_NUMBER`` registers in force when the response arrives. A write of either between a
-  request and its response therefore makes the engine count that response as addressed to another port identity.
-  This was found by reading the engine's section and is not tested.
+* The engine compares a Delay_Resp with the port identity stored with its request, which is the identity the
+  Delay_Req carries. The reference model of the top-level benches still compares with the ``CLOCK_ID`` and
+  ``PORT_NUMBER`` registers in force when the response arrives, so after a write of either between a request and
+  its response it would expect the response to the old identity in ``RESP_PORT``. No top-level test writes a new
+  identity while a request is outstanding. The ``ptp`` bench sets one identity before its traffic starts, and
+  ``test_csr_timing`` writes the registers with no PTP traffic. So the rule is tested only in the engine's
+  testbench (``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response``).
 * The matcher proof covers the age rule, the install slot and the flag for two steps or sets in one slot. The epoch
   and mark-age parts of the exactness rule are checked by the matcher's assertions in simulation only.
 * The record writer's completion unit is proved with a 5-entry write log (3 data bursts and 2 write-backs in
@@ -231,9 +238,15 @@ Weaknesses
   start value, so before this a unit could see a rising edge at time 0, ahead of the reset the test drives. Since
   the change, ``sync_reset`` at seed 2 has run in Verilator once, and CI runs there, at seed 1, every suite that
   ``make coverage`` does not leave out.
+* ``ptp:test_dreq_regs`` rewrites the Delay_Req frame registers as fast as the register port takes writes, one
+  every three cycles, so a write in every cycle is tested only in the transmitter's testbench. Its grandmaster
+  answers no Delay_Req, because the port identity changes every few dozen cycles, so no top-level test sends a
+  Delay_Resp while the identity changes between a request and its response. ``TX_LATENCY`` and ``TIMEOUT`` stay
+  still in that test.
 * The top-level suites compare each Delay_Req's header fields and checksums in the tshark decode, but not its
   originTimestamp, flags, correction or VLAN ID. The transmitter's own testbench compares those, through the same
-  decode.
+  decode, and so does ``ptp:test_dreq_regs`` at the top, together with the addresses, the tag, DSCP, TTL or hop
+  limit and the UDP ports.
 * The top-level monitors sleep in cycles that the harness marks idle (``tb_active``, ``tb_tim_tx_active``). A new
   valid that the monitor checks must also be added to ``tb_active``, or the cycles in which only it is high are
   skipped.
@@ -256,9 +269,6 @@ Weaknesses
 * At the top, no test checks that ``RING_TAIL`` posts the tail on a write with every strobe low, or that the
   engine's ``RESTART`` ignores a write with its byte's strobe low. The other command bits are checked under a
   low strobe.
-* A one-sided record carries its latency-valid flag in bit 2 for either line, as the interface page says, and the
-  matcher's section and RTL now follow it. The reference model and the top-level record checks still expect
-  bit 3 for a line B record.
 * The reference model's AXI memory, which the top-level record tests use, does not check ``AxCACHE``, ``AxLOCK``,
   ``AxPROT``, single-beat descriptor reads, the limit of eight reads in flight, ``RREADY`` held high or when
   ``BREADY`` rises. The record writer's unit testbench checks the attributes, the read length and ``RREADY`` with a

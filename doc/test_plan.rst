@@ -51,7 +51,9 @@ Cases
    * - sequence wrap with line B arriving after age-out
      - ``rec:test_match.test_wrap_with_b_after_age_out``, ``match:test_lh_ab_match.test_age_out_across_wrap``
    * - a Delay_Resp addressed to another port identity
-     - ``ptp:test_engine.test_delay_resp_to_another_port``
+     - ``ptp:test_engine.test_delay_resp_to_another_port``,
+       ``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response`` (the identity written
+       between a request and its response)
    * - a full record ring in the same cycle as a histogram snapshot
      - ``rec_long:test_ring_snapshot.test_snapshot_around_fill`` (the snapshot request swept from three cycles before to
        three after the cycle in which the ring fills) and ``rec_long:test_ring_snapshot.test_cover_snapshot_in_fill_cycle``
@@ -87,6 +89,13 @@ Cases
    * - a Delay_Req frame register written in every cycle, and in the cycles around a request, with every frame
        compared with the registers of its request cycle and its first beat 9 cycles after the request
      - ``ts_tx:test_lh_ts_tx.test_writes_every_cycle``, ``ts_tx:test_lh_ts_tx.test_register_change``
+   * - the transmitter's frame registers written at the register port's full rate (every three cycles) through
+       about twenty Delay_Req exchanges, each set of values differing from the one before in every field and in
+       every byte of each address, with all four transport values, the tag on and off, and bits above the fields
+       set. Every frame is compared byte for byte, field by field and through tshark with the registers in force
+       in its request cycle, its first beat must come nine cycles after the request, and every request must give
+       its frame, its report and the transmitter's counts
+     - ``ptp:test_dreq_regs.test_frame_registers_written_through_exchanges``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
        locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
@@ -175,9 +184,6 @@ Cases
        response, until software starts the ring again (checked by the memory model)
      - ``rec:test_dma.test_bresp_error``, ``rec:test_dma.test_rresp_error``,
        ``rec:test_ring_size.test_size_in_error_and_resetting``, ``stress:test_stress.test_stress``
-   * - pair records of copies stamped from an invalid SOF entry after a hard reset: epoch, stamp, skew and
-       exactness by the matcher model
-     - ``top:test_reset.test_reset_mid_traffic``
    * - table stamps just past a second boundary that the bus has not reached and 254 s behind it, rebuilt with
        their own seconds
      - ``match:test_lh_ab_match.test_stamp_ahead_of_bus``
@@ -186,6 +192,13 @@ Cases
        events with ``o_evt_ready`` low, decision latencies and their flags, a step, a set and a slew between a
        first beat and its events, hard resets with frames and events in flight, and the wrap of the frame tag
      - ``top:test_stamp_corners``, see the stamping corners section below
+   * - one-sided records of both lines on both feeds and of each kind (late, duplicate, aged by sequence, aged),
+       each with its latency-valid flag in bit 2, bit 3 clear and bit 6 set for line B
+     - ``rec:test_match.test_one_sided_flags``
+   * - records of messages stamped from invalid SOF entries after a hard reset: pairs and one-sided records of both
+       lines on both feeds, with their epoch and exactness bits compared with the model
+     - ``rec:test_match.test_reset_mid_traffic``, ``top:test_reset.test_reset_mid_traffic`` (its two pairs of
+       injected copies, with stamp and skew)
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
@@ -406,10 +419,13 @@ expected sizes come from the monitor, never from the block.
      - 5, then 2 and the tail without waiting: the ring of 4 wraps twice. After a ring reset, the tail and then 3
        without waiting: the ring of 4 wraps twice again, and after the next ring reset the ring of 8 wraps once.
 
-The placement monitor also checks every ``RING_HEAD`` read that software makes while a ring is in use. A
-write-back whose B handshake is in cycle t moves the head in cycle t + 1, so a read accepted in cycle t or later
-must count it, and one accepted before must not. A bad descriptor takes its place in the fetch order but no data, so the monitor expects the
-bursts of a buffer to continue in the next good one.
+The placement monitor also checks every ``RING_HEAD`` read that software makes while a ring is in use. The
+value must equal, modulo the size, the write-backs whose B handshake came in or before the cycle in which the read
+was accepted, because the head moves on in the cycle after the response. Software's own reads come every 40
+cycles and rarely fall next to a response, so ``test_head_read_at_every_response`` reads the head back to back
+while a ring of 16 wraps twice, and needs a read in the cycle of a response or the cycle after it for at least
+a quarter of the write-backs (13 reads for 34 write-backs at seed 1). A bad descriptor takes its place in the fetch order but no data, so the monitor expects
+the bursts of a buffer to continue in the next good one.
 
 The last four tests close most buffers by the buffer timeout after a few pairs (``FLUSH_TIME`` 8,
 ``BUF_TIMEOUT`` 24), so that large rings wrap in few records. Every fortieth group in the wrap tests holds 64

@@ -3,6 +3,7 @@
 import cocotb
 from rec_env import RecBench, conclude
 
+from lh_model import records as r
 from lh_model.matcher import LINE_A, LINE_B
 
 SEED = 1
@@ -154,7 +155,8 @@ async def test_flush_and_resync_mid_traffic(dut):
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """A hard reset while all ports run: no record of a message accepted before it appears, and the traffic after
-    it pairs as the model says (DR-06)."""
+    it pairs as the model says (DR-06). Then events for tags without a frame since the reset, whose records
+    carry stamps from invalid SOF entries."""
     bench = RecBench(dut, SEED + 4)
     await bench.start(600_000)
     await bench.setup_ring(log2=6)
@@ -179,7 +181,21 @@ async def test_reset_mid_traffic(dut):
     # the ring is set up again at once; records made before it runs are counted lost
     await bench.setup_ring(log2=6)
     await bench.wait_traffic()
-    await conclude(bench, allow_lost=True, since_cycle=first)
+    # events for tags that no frame has had since the reset find invalid SOF entries: two pairs and two one-sided
+    # messages of each line per feed
+    invalid_base = [b + 0x400 for b in base]
+    for feed in range(2):
+        for line, offsets in ((LINE_A, (0, 1, 2, 3)), (LINE_B, (0, 1, 8, 9))):
+            for tag, offset in enumerate(offsets, start=50):
+                bench.env.handler.inject(bench.port_of(feed, line), tag, invalid_base[feed] + offset, 40 + 60 * offset)
+    await bench.wait_traffic()
+    out, _ = await conclude(bench, allow_lost=True, since_cycle=first)
+    invalid = [(feed, rec.rtype, rec["seq"] - invalid_base[feed]) for feed, (_, result, _) in enumerate(out)
+               for rec, _ in result.pairs if 0 <= rec["seq"] - invalid_base[feed] < 16]
+    dut._log.info(f"records (feed, type, sequence offset) of messages stamped from invalid SOF entries: "
+                  f"{sorted(invalid)}")
+    if len(invalid) != 12:
+        bench.problem(f"test set-up: {len(invalid)} records of messages stamped from invalid SOF entries, not 12")
     bench.finish()
 
 
@@ -223,7 +239,7 @@ async def test_far_set_rebuilds_pending_seconds(dut):
     """A set to 300.5 s while line A's copies are pending from second 0: each pair record carries A's seconds
     rebuilt on the bus, 256 (the latest second at or before 300 whose low 8 bits are A's 0), not A's own 0, and
     a skew saturated positive, since B's seconds are the later by more than one."""
-    bench = RecBench(dut, SEED + 6)
+    bench = RecBench(dut, SEED + 7)
     await bench.start(400_000)
     await bench.setup_ring(log2=6)
     bench.line_rate()
@@ -250,4 +266,60 @@ async def test_far_set_rebuilds_pending_seconds(dut):
         if len(pairs) != 64 or len(rebuilt) != len(pairs) or len(expected) != len(pairs):
             bench.problem(f"test set-up: feed {feed} model gives {len(pairs)} pairs, {len(rebuilt)} with A's "
                           f"seconds rebuilt to 256, {len(expected)} records")
+    bench.finish()
+
+
+async def one_sided_round(bench, line, bases):
+    """One-sided records of every kind for messages of `line`, on both feeds: a duplicate of each pending message,
+    entries aged by sequence when the other line jumps a window ahead on their slots, late copies behind that
+    jump, and the first block retired as out of the window. The other line's jump is left pending to age out."""
+    other = LINE_B if line == LINE_A else LINE_A
+
+    async def on_both(sender, offset):
+        for feed in range(2):
+            bench.send(feed, sender, range(bases[feed] + offset, bases[feed] + offset + 32), lanes=LANES)
+        await bench.wait_traffic()
+        await bench.wait_cycles(20)
+
+    await on_both(line, 0)
+    await on_both(line, 0)
+    await on_both(line, 64)
+    await on_both(other, 64 + 4096)
+    await on_both(line, 64)
+
+
+@cocotb.test()
+async def test_one_sided_flags(dut):
+    """One-sided records of both lines on both feeds, late, duplicate, aged by sequence and aged. Every record
+    matches the model, and each one-sided record carries its latency-valid flag in bit 2 and never in bit 3,
+    with bit 6 set exactly for line B."""
+    bench = RecBench(dut, SEED + 6)
+    await bench.start(300_000)
+    await bench.setup_ring(log2=6)
+    bench.line_rate()
+    await one_sided_round(bench, LINE_A, [0x0010_0000, 0x8000_0000])
+    await one_sided_round(bench, LINE_B, [0x0020_0000, 0x8010_0000])
+    out, _ = await conclude(bench)
+
+    kinds = {r.REASON_LATE: "late", r.REASON_DUPLICATE: "duplicate", r.REASON_AGED_SEQ: "aged by sequence",
+             r.REASON_AGED: "aged"}
+    seen = set()
+    for feed, (_, result, _) in enumerate(out):
+        for rec, exp in result.pairs:
+            if rec.rtype != r.REC_SOLO:
+                continue
+            msg = exp.messages[0]
+            hdr = rec["hdr"]
+            flags = hdr["flags"]
+            got = (flags >> r.RF_LAT_A_VALID & 1, flags >> r.RF_LAT_B_VALID & 1, flags >> r.RF_LINE_B & 1)
+            want = (int(msg.lat_valid), 0, msg.line)
+            if got != want:
+                bench.problem(f"feed {feed} line {'AB'[msg.line]} {kinds.get(hdr['reason'])} seq {rec['seq']:#x}: "
+                              f"flag bits 2, 3 and 6 are {got}, expected {want}")
+            if msg.lat_valid:
+                seen.add((feed, msg.line, hdr["reason"]))
+    missing = [(feed, "AB"[line], kinds[reason]) for feed in range(2) for line in (LINE_A, LINE_B)
+               for reason in kinds if (feed, line, reason) not in seen]
+    if missing:
+        bench.problem(f"test set-up: no one-sided record with a valid latency for {missing}")
     bench.finish()

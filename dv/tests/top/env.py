@@ -445,12 +445,12 @@ class StampChecker:
             problems.append(f"seq {seen.seq} != {res.seq}")
         if seen.flags != res.flags:
             problems.append(f"flags {seen.flags:#x} != {res.flags:#x}")
-        # the time means nothing where the SOF time was below zero
+        # the time and epoch mean something unless the entry was invalid (or its SOF time negative)
         if res.time is not None:
             if seen.time != res.time:
                 diff = "" if seen.time is None else f" (diff {(seen.time - res.time) / 65536:.4f} ns)"
                 problems.append(f"time {seen.time} != {res.time}{diff}")
-        if seen.epoch != res.epoch:
+        if res.epoch is not None and seen.epoch != res.epoch:
             problems.append(f"epoch {seen.epoch} != {res.epoch}")
         if problems:
             self.error(f"{where}: " + ", ".join(problems))
@@ -912,8 +912,8 @@ class Env:
     def _leave_reset(self, cycle):
         self.tod.reset(cycle)
         self.mirror.reset()
-        # BYTE_TIME takes its reset value at the edge that ends the first reset cycle, and an event accepted in the
-        # first two cycles after a one-cycle reset still uses the value from before it
+        # The register keeps its value through the first reset cycle, and an event takes the byte time of two
+        # cycles before its acceptance, so events in the first two cycles after reset still use the old value.
         self.byte_time_level.set(self.reset_windows[-1][0] + 1, BYTE_TIME_DEFAULT)
         self.rx_latency_level = [Levels(0) for _ in range(N_FEED_PORTS)]
         self.slew_rate = SLEW_RATE_RESET
