@@ -551,6 +551,7 @@ class EngineModel:
         self.log = []
         self.tx_busy_until = -1  # last cycle the transmitter is busy, None while a report is awaited
         self.timeout_from = 0  # first cycle of the timeout value in force
+        self.compare_port = self.cfg.own_port  # identity a Delay_Resp is compared with
         self._clear(reload=False)
 
     def _clear(self, reload=True):
@@ -655,7 +656,8 @@ class EngineModel:
         self.due = False
         self.count("DREQ")
         self.req_state = REQ_ASKED
-        self.req = dict(cycle=at, trigger=self.last_seq.get(SYNC, 0), seq=None, t3=None, epoch=None)
+        self.req = dict(cycle=at, trigger=self.last_seq.get(SYNC, 0), seq=None, t3=None, epoch=None,
+                        port=self.cfg.own_port)
         self.requests.append(at)
         self.tx_busy_until = None
 
@@ -691,6 +693,10 @@ class EngineModel:
         if not self.cfg.enable:
             return None, None
         d = self.decide_cycle(m)
+        # a Delay_Resp is compared in the cycle before its decision, with the identity stored with the request
+        # outstanding then, or with our own identity while none is
+        self.advance(d - 2)
+        self.compare_port = self.req["port"] if self.req_state != REQ_IDLE else self.cfg.own_port
         self.advance(d - 1)
         self.last_decide = d
         if self.cleared_at is not None and m <= self.cleared_at <= d:
@@ -758,7 +764,7 @@ class EngineModel:
             sum_corr = pending.msg.correction + msg.correction
             return "FOLLOW_UP", self._measure(pending, msg.body_sec, msg.body_ns, sum_corr, d, bus_epoch)
         # Delay_Resp
-        if msg.req_port != self.cfg.own_port:
+        if msg.req_port != self.compare_port:
             self.count("RESP_PORT")
             return "RESP_PORT", None
         bad = self._seq_bad(msg)

@@ -334,6 +334,27 @@ def test_engine_timeout_changed_under_request():
     assert lost() == [65, 345] and engine.counts["DREQ_LOST"] == 2
 
 
+def test_delay_resp_compared_with_the_identity_stored_at_the_request():
+    engine = EngineModel(EngineConfig(own_port=OWN, learn=False, master_port=GM, dreq_every=1))
+    engine.message(_desc(PtpMsg(SYNC, seq_id=1, src_port=GM, log_interval=-28, body_sec=3), Ts(3, 10, 0)), 10, 0)
+    engine.advance(15)
+    assert engine.requests == [15]
+    engine.tx_sent(7, 16)
+    engine.tx_done(7, Ts(3, 1000, 0), 0, True, 30)
+    # a new identity while the request is outstanding: a response to it is counted, the one to the old is taken
+    other = port_id(0x0200_00FF_FE00_0A0C, 3)
+    engine.configure(40, {"own_port": other})
+    resp = PtpMsg(DELAY_RESP, seq_id=7, src_port=GM, req_port=other, body_sec=3, body_ns=2000)
+    assert engine.message(_desc(resp, None), 50, 0)[0] == "RESP_PORT"
+    resp.req_port = OWN
+    assert engine.message(_desc(resp, None), 60, 0)[0] == "DELAY_RESP"
+    # with no request outstanding the compare takes the identity in force
+    resp.seq_id = 8
+    assert engine.message(_desc(resp, None), 70, 0)[0] == "RESP_PORT"
+    resp.req_port = other
+    assert engine.message(_desc(resp, None), 80, 0)[0] == "RESP_UNKNOWN"
+
+
 def test_probe_structs_unpack():
     msg = PtpMsg(DELAY_RESP, seq_id=0xBEEF, domain=9, src_port=GM, flags=0x0200, correction=-(5 << 16),
                  log_interval=-7, body_sec=(1 << 47) + 3, body_ns=999_999_999, req_port=OWN, length=54)
