@@ -204,12 +204,12 @@ Weaknesses
   one report per request within the stated bound and that the frame copy holds the registers of the request cycle,
   not the frame's bytes, checksums or t3.
 * The engine compares a Delay_Resp with the port identity stored with its request, which is the identity the
-  Delay_Req carries. The reference model of the top-level benches still compares with the ``CLOCK_ID`` and
-  ``PORT_NUMBER`` registers in force when the response arrives, so after a write of either between a request and
-  its response it would expect the response to the old identity in ``RESP_PORT``. No top-level test writes a new
+  Delay_Req carries, and the reference model does the same. The ``ptp`` bench does not pass writes of ``CLOCK_ID``
+  or ``PORT_NUMBER`` on to the model, which keeps the identity it was built with. No top-level test writes a new
   identity while a request is outstanding. The ``ptp`` bench sets one identity before its traffic starts, and
   ``test_csr_timing`` writes the registers with no PTP traffic. So the rule is tested only in the engine's
-  testbench (``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response``).
+  testbench (``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response``) and the model's
+  own tests.
 * The matcher proof covers the age rule, the install slot and the flag for two steps or sets in one slot. The epoch
   and mark-age parts of the exactness rule are checked by the matcher's assertions in simulation only.
 * The record writer's completion unit is proved with a 5-entry write log (3 data bursts and 2 write-backs in
