@@ -536,8 +536,9 @@ class EngineModel:
     runs the Delay_Req timer, due time, timeout and request up to and including that cycle, given the
     transmitter's busy state through ``tx_busy_until`` (the last busy cycle, None while a report is awaited).
     Within one cycle a restart comes first, then a decision, then the transmitter's reports, then ``advance``.
-    ``requests`` lists the predicted request cycles, ``measurements`` the measurements, ``counts`` the counters
-    by register name, and ``status`` the last-measurement group.
+    ``set_own_port(value, cycle)`` gives a new port identity on ``i_own_port`` from `cycle` on, and may be called
+    ahead of the model. ``requests`` lists the predicted request cycles, ``measurements`` the measurements,
+    ``counts`` the counters by register name, and ``status`` the last-measurement group.
     """
 
     def __init__(self, cfg=None):
@@ -549,6 +550,7 @@ class EngineModel:
         self.lfsr = LFSR_RESET
         self.log = []
         self.tx_busy_until = -1  # last cycle the transmitter is busy, None while a report is awaited
+        self.own_ports = [(-(1 << 62), self.cfg.own_port)]  # (first cycle, identity) on i_own_port
         self._clear(reload=False)
 
     def _clear(self, reload=True):
@@ -560,7 +562,8 @@ class EngineModel:
         self.due = False
         self.due_cycle = None
         self.req_state = REQ_IDLE
-        self.req = None  # dict(cycle, trigger, seq, t3, epoch)
+        self.req = None  # dict(cycle, trigger, seq, t3, epoch, port)
+        self.req_ended = None  # (last cycle outstanding, stored identity) of the request that ended last
         self.timeout_at = None
         self.exch_pending = None
         self.exch_current = None
@@ -572,10 +575,39 @@ class EngineModel:
     def reset(self):
         self.__init__(self.cfg)
 
+    def set_own_port(self, value, cycle):
+        self.own_ports = [entry for entry in self.own_ports if entry[0] < cycle] + [(cycle, value)]
+
+    def own_port_at(self, cycle):
+        value = self.own_ports[0][1]
+        for start, port in self.own_ports:
+            if start > cycle:
+                break
+            value = port
+        return value
+
+    def _end_request(self, cycle):
+        """The outstanding request ends in `cycle`, in which it still counts as outstanding."""
+        if self.req is not None:
+            self.req_ended = (cycle, self.req["port"])
+        self.req_state = REQ_IDLE
+        self.req = None
+        self.timeout_at = None
+
+    def compare_port(self, cycle):
+        """The identity step 3 compares a Delay_Resp with in compare cycle `cycle`, once every event up to that
+        cycle is known. A request made in `cycle` stored the identity of that cycle, so it serves either way."""
+        if self.req is not None:
+            return self.req["port"]
+        if self.req_ended is not None and self.req_ended[0] >= cycle:
+            return self.req_ended[1]
+        return self.own_port_at(cycle)
+
     def restart(self, cycle):
         """Restart pulse (or enable low) in `cycle`: the clear wins over everything else of that cycle, and no
         measurement comes out after it."""
         self.advance(cycle - 1)
+        self._end_request(cycle)
         self._clear()
         self.cleared_at = cycle
         self.measurements = [meas for meas in self.measurements if meas.cycle <= cycle]
@@ -623,9 +655,7 @@ class EngineModel:
         if self.req_state != REQ_IDLE:
             self.count("DREQ_LOST")
             self.log.append((at, "lost", self.req))
-            self.req_state = REQ_IDLE
-            self.req = None
-            self.timeout_at = None
+            self._end_request(at)
 
     def _request_cycle(self):
         """First cycle after the due time with the transmitter not busy, None while that is not known."""
@@ -637,7 +667,8 @@ class EngineModel:
         self.due = False
         self.count("DREQ")
         self.req_state = REQ_ASKED
-        self.req = dict(cycle=at, trigger=self.last_seq.get(SYNC, 0), seq=None, t3=None, epoch=None)
+        self.req = dict(cycle=at, trigger=self.last_seq.get(SYNC, 0), seq=None, t3=None, epoch=None,
+                        port=self.own_port_at(at))
         self.requests.append(at)
         self.tx_busy_until = None
         if self.cfg.dreq_timeout:
@@ -660,9 +691,7 @@ class EngineModel:
             else:
                 self.count("DREQ_ABANDONED")
                 self.log.append((cycle, "abandoned", self.req))
-                self.req_state = REQ_IDLE
-                self.req = None
-                self.timeout_at = None
+                self._end_request(cycle)
 
     # Messages
     def decide_cycle(self, m):
@@ -742,8 +771,8 @@ class EngineModel:
             self.pending = None
             sum_corr = pending.msg.correction + msg.correction
             return "FOLLOW_UP", self._measure(pending, msg.body_sec, msg.body_ns, sum_corr, d, bus_epoch)
-        # Delay_Resp
-        if msg.req_port != self.cfg.own_port:
+        # Delay_Resp, against the identity of the compare cycle, the one before the decision
+        if msg.req_port != self.compare_port(d - 1):
             self.count("RESP_PORT")
             return "RESP_PORT", None
         bad = self._seq_bad(msg)
@@ -756,9 +785,7 @@ class EngineModel:
         self.count("DELAY_RESP")
         self.last_seq[DELAY_RESP] = msg.seq_id
         req = self.req
-        self.req_state = REQ_IDLE
-        self.req = None
-        self.timeout_at = None
+        self._end_request(d)
         t4 = self._time(msg.body_sec, msg.body_ns, -msg.correction)
         sm = None if t4 is None else ts_sub(t4, req["t3"])
         if sm is None:

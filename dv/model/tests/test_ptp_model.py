@@ -241,6 +241,57 @@ def test_engine_epoch_and_lost_follow_up():
     assert engine.pending is not None
 
 
+def test_engine_keeps_the_port_identity_of_each_request():
+    new = port_id(0x0200_00FF_FE00_0001, 2)
+    other = port_id(0x0200_00FF_FE00_0002, 7)
+    engine = EngineModel(EngineConfig(own_port=OWN, dreq_every=1))
+    fast = dict(src_port=GM, log_interval=-28)
+    resp = dict(src_port=GM, body_sec=0, body_ns=500)
+
+    def answer(seq, port, m):
+        return engine.message(_desc(PtpMsg(DELAY_RESP, seq_id=seq, req_port=port, **resp), None), m, 0)[0]
+
+    # the new identity reaches i_own_port in the cycle after the request pulse
+    engine.message(_desc(PtpMsg(SYNC, seq_id=1, **fast), Ts(0, 5, 0)), 10, 0)
+    engine.advance(20)
+    q = engine.requests[-1]
+    engine.set_own_port(new, q + 1)
+    engine.tx_sent(0, q + 1)
+    engine.tx_done(0, Ts(0, 9, 0), 0, True, q + 30)
+    assert answer(0, new, q + 100) == "RESP_PORT"
+    assert answer(0, OWN, q + 110) == "DELAY_RESP"
+    # no request outstanding: the identity in force
+    assert answer(1, OWN, q + 120) == "RESP_PORT"
+    assert answer(1, new, q + 130) == "RESP_UNKNOWN"
+
+    # a new identity in the request cycle itself is the one stored
+    engine.message(_desc(PtpMsg(SYNC, seq_id=2, **fast), Ts(0, 5, 0)), 300, 0)
+    engine.set_own_port(other, 305)
+    engine.advance(310)
+    assert engine.requests[-1] == 305 and engine.req["port"] == other
+    engine.tx_sent(1, 306)
+    engine.tx_done(1, Ts(0, 9, 0), 0, True, 330)
+    assert answer(1, new, 400) == "RESP_PORT" and answer(1, other, 410) == "DELAY_RESP"
+    assert engine.counts["RESP_PORT"] == 3 and engine.counts["DELAY_RESP"] == 2
+
+
+def test_engine_port_identity_in_the_cycle_a_request_ends():
+    engine = EngineModel(EngineConfig(own_port=OWN, dreq_every=1, dreq_timeout=100))
+    new = port_id(0x0200_00FF_FE00_0001, 9)
+    engine.message(_desc(PtpMsg(SYNC, seq_id=1, src_port=GM, log_interval=-28), Ts(0, 5, 0)), 10, 0)
+    engine.advance(20)
+    assert engine.requests == [15]
+    engine.set_own_port(new, 50)
+    engine.tx_sent(0, 16)
+    engine.tx_done(0, Ts(0, 9, 0), 0, True, 40)
+    # lost by the timeout in 115: compared in 115 with the stored identity, decided against IDLE
+    msg = PtpMsg(DELAY_RESP, seq_id=0, src_port=GM, req_port=OWN, body_ns=500)
+    assert engine.message(_desc(msg, None), 113, 0)[0] == "RESP_UNKNOWN"
+    assert [entry[:2] for entry in engine.log if entry[1] == "lost"] == [(115, "lost")]
+    # compared in 117, with no request outstanding
+    assert engine.message(_desc(msg, None), 115, 0)[0] == "RESP_PORT"
+
+
 class _Sig:
     def __init__(self):
         self.value = 0
