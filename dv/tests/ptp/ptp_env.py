@@ -1,6 +1,7 @@
 """Top-level bench for the PTP path: the grandmaster on the timing port, the parser, engine and transmitter models
 fed in cycle order, the Delay_Req checks (frame bytes, tshark's PTP dissector) and the register comparisons."""
 
+import copy
 import dataclasses
 import heapq
 import os
@@ -12,7 +13,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "top"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from env import TestbenchError, bring_up  # noqa: E402
+from env import Levels, TestbenchError, _merge, bring_up  # noqa: E402
 from lh_model import ptp  # noqa: E402
 from lh_model.grandmaster import Grandmaster, capture_path, tshark_check  # noqa: E402
 from lh_model.ptp import (  # noqa: E402
@@ -160,6 +161,43 @@ class TxConfig:
         return data
 
 
+class IdentityMirror:
+    """``CLOCK_ID`` and ``PORT_NUMBER`` as the transmitter and the engine see them, cycle by cycle, from the
+    writes the register port took. ``on_write`` returns (cycle, clock, port) when a write changes them."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self, cycle=None):
+        """The register reset values, from `cycle` on (from the start when None)."""
+        self.staged_lo = 0
+        self.clock_id = 0
+        self.port_number = 1
+        if cycle is None:
+            self.levels = Levels((0, 1))
+        else:
+            self.levels.set(cycle, (0, 1))
+
+    def on_write(self, wr):
+        addr = wr.addr & 0xFFFC
+        if addr == TSTX["CLOCK_ID_LO"]:
+            self.staged_lo = _merge(self.staged_lo, wr.data, wr.strb)
+            return None
+        if addr == TSTX["CLOCK_ID_HI"]:
+            high = _merge(self.clock_id >> 32, wr.data, wr.strb)
+            self.clock_id = high << 32 | self.staged_lo
+        elif addr == TSTX["PORT_NUMBER"]:
+            self.port_number = _merge(self.port_number, wr.data, wr.strb) & 0xFFFF
+        else:
+            return None
+        cycle = wr.cycle + CSR_TO_UNIT
+        self.levels.set(cycle, (self.clock_id, self.port_number))
+        return cycle, self.clock_id, self.port_number
+
+    def at(self, cycle):
+        return self.levels.at(cycle)
+
+
 # The bench
 
 
@@ -196,6 +234,8 @@ class PtpBench:
         self.rx_since = -(1 << 40)
         self.model_cycle = -1
         self.running = True
+        self.identity = IdentityMirror()
+        env.csr_write_hooks.append(self._on_identity_write)
         self.gm.tx.on_offer = self._on_offer
         self.gm.tx.in_reset = env.rst_low
         self.gm.frame_listeners.append(self._on_tx_frame)
@@ -326,6 +366,18 @@ class PtpBench:
             self.dut._log.error(text)
         self.errors.append(text)
 
+    def _on_identity_write(self, wr):
+        change = self.identity.on_write(wr)
+        if change is not None:
+            cycle, clock, number = change
+            self.engine.set_own_port(port_id(clock, number), cycle)
+
+    def frame_cfg(self, request):
+        """The transmitter's frame registers for a request in cycle `request`, with the identity in force then."""
+        cfg = copy.copy(self.tx_cfg)
+        cfg.clock_id, cfg.port_number = self.identity.at(request)
+        return cfg
+
     def _on_offer(self, cycle):
         """The first beat of a Delay_Req was offered in `cycle`: the engine asked in cycle - 9."""
         request = cycle - TX_FIRST_BEAT
@@ -343,7 +395,7 @@ class PtpBench:
             self.error(f"transmit frame without an offered first beat (last beat in cycle {frame.last_cycle})")
             return
         _, request, seq, origin = self.offers[index]
-        expected = self.tx_cfg.frame(seq, origin.sec, origin.ns)
+        expected = self.frame_cfg(request).frame(seq, origin.sec, origin.ns)
         self.dreq_frames.append((frame, expected, request))
         if frame.data != expected:
             self.error(f"Delay_Req seq {seq}: bytes differ from the specified layout\n  seen     {frame.data.hex()}"
@@ -547,6 +599,7 @@ class PtpBench:
         self.expected_done = []
         self.events = []
         self.parser.reset()
+        self.identity.reset(start)
         self.tx_cfg = TxConfig()
         self.gm.tx_latency = 0
         self.engine_cfg = EngineConfig(enable=False, learn=True, own_port=self.tx_cfg.own_port)
@@ -674,8 +727,10 @@ class PtpBench:
         frames = [frame.data for frame, _, _ in self.dreq_frames]
         if not frames:
             return
-        expected = [dict(seq=seq, domain=self.tx_cfg.domain, clock=self.tx_cfg.clock_id,
-                         port=self.tx_cfg.port_number) for (_, _, seq, _) in self.offers[:len(frames)]]
+        expected = []
+        for _, request, seq, _ in self.offers[:len(frames)]:
+            clock, number = self.identity.at(request)
+            expected.append(dict(seq=seq, domain=self.tx_cfg.domain, clock=clock, port=number))
         for problem in tshark_check(frames, expected, capture_path(name)):
             self.error(problem)
 

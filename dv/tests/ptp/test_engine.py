@@ -2,9 +2,11 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
-from ptp_env import ENG, ENG_COUNTER_BASE, OWN_CLOCK, OWN_PORT_NUMBER, TSTX, PtpBench, TxConfig
+from ptp_env import CSR_TO_UNIT, ENG, ENG_COUNTER_BASE, OWN_CLOCK, OWN_PORT_NUMBER, TSTX, PtpBench, TxConfig
 
-from lh_model.ptp import ENGINE_COUNTERS, SYNC, EngineConfig, PtpMsg, Transport, frame_for, port_id
+from lh_model.ptp import (
+    ENGINE_COUNTERS, PARSE_MSG_DELAY, SYNC, EngineConfig, PtpMsg, Transport, frame_for, port_id,
+)
 from lh_model.tod import Ts
 
 L_FAST = -18  # Sync every 2^-18 s (1,272 cycles), Delay_Req delays of 0 to 1,023 cycles
@@ -170,6 +172,93 @@ async def test_delay_resp_to_another_port(dut):
     bench.expect(counts["RESP_PORT"] >= 2 * counts["DREQ"] - 2 and counts["DELAY_RESP"] >= counts["DREQ"] - 1,
                  counts)
     await bench.finish("resp_other_port")
+
+
+# New port identities for the Delay_Reqs they are written under: a portNumber alone, a clockIdentity alone
+# (CLOCK_ID_LO staged, CLOCK_ID_HI committing), then both
+IDENTITY_WRITES = {
+    1: (OWN_CLOCK, 0x00A5),
+    3: (0x5A02_00FF_FE00_F00D, 0x00A5),
+    5: (0x0A0B_0CFF_FE0D_0E0F, 0x8001),
+}
+WRONG_T4_NS = 1000
+
+
+@cocotb.test()
+async def test_identity_write_between_request_and_response(dut):
+    """The grandmaster answers every Delay_Req, and under three of them CLOCK_ID, PORT_NUMBER or both are written
+    after the request and before its response arrives. Each of those gets a response addressed to the new identity
+    first, which must be counted in RESP_PORT, then the one addressed to the identity its Delay_Req carried, which
+    must be taken. The next Delay_Req must carry the new identity, byte for byte and through tshark, and be
+    answered normally. Every counter is compared with the engine model."""
+    bench = await make_bench(dut, 80_000, two_step=True, resp_delay=(50, 90))
+    gm = bench.gm
+    env = bench.env
+    written = {}  # Delay_Req index -> its identity writes as env.csr_writes recorded them
+
+    async def write_identity(index, clock, number):
+        first = len(env.csr_writes)
+        old_clock, old_number = bench.identity.at(env.cycle())
+        if clock != old_clock:
+            await bench.write(TSTX["CLOCK_ID_LO"], clock & 0xFFFF_FFFF)
+            await bench.write(TSTX["CLOCK_ID_HI"], clock >> 32)
+        if number != old_number:
+            await bench.write(TSTX["PORT_NUMBER"], number)
+        written[index] = env.csr_writes[first:]
+
+    def policy(record):
+        index = len(gm.dreqs) - 1
+        if index not in IDENTITY_WRITES:
+            return [gm.delay_resp(record)]
+        clock, number = IDENTITY_WRITES[index]
+        cocotb.start_soon(write_identity(index, clock, number))
+        # a microsecond off, so that taking it instead of the right one would show in the measurements
+        wrong = gm.delay_resp(record, req_port=port_id(clock, number))
+        wrong.body_ns += WRONG_T4_NS if wrong.body_ns < 10**9 - WRONG_T4_NS else -WRONG_T4_NS
+        return [wrong, gm.delay_resp(record)]
+
+    gm.resp_policy = policy
+    await syncs(bench, 8)
+    await bench.settle()
+
+    # each write lands after its request and before the first response is compared
+    for index, (clock, number) in IDENTITY_WRITES.items():
+        bench.expect(index + 1 < len(gm.dreqs), f"test set-up: no Delay_Req after the write under Delay_Req {index}")
+        bench.expect(index in written, f"test set-up: the identity writes under Delay_Req {index} did not finish")
+        if index + 1 >= len(gm.dreqs) or index not in written:
+            continue
+        request = bench.offers[index][1]
+        landed = [wr.cycle + CSR_TO_UNIT for wr in written[index]
+                  if wr.addr in (TSTX["CLOCK_ID_HI"], TSTX["PORT_NUMBER"])]
+        first_resp = gm.dreqs[index].responses[0]
+        compared = first_resp.last_cycle + PARSE_MSG_DELAY + 2
+        bench.expect(landed and request < min(landed) and max(landed) < compared,
+                     f"test set-up: identity under Delay_Req {index} reached the units in cycles {landed}, not "
+                     f"between its request in cycle {request} and the response compared in cycle {compared}")
+        bench.expect(max(landed, default=0) < bench.offers[index + 1][1],
+                     f"test set-up: Delay_Req {index + 1} was requested before the new identity was in force")
+        old = gm.dreqs[index].msg.src_port
+        carried = gm.dreqs[index + 1].msg.src_port
+        bench.expect(old != port_id(clock, number), f"test set-up: Delay_Req {index} already carries the new identity")
+        bench.expect(carried == port_id(clock, number),
+                     f"Delay_Req {index + 1} carries identity {carried:#x}, written {port_id(clock, number):#x}")
+
+    # the exchanges the measurements carry hold the true t4 of a Delay_Req, never a misaddressed one's
+    true_t4 = {record.t4 for record in gm.dreqs}
+    carried = [meas.t4 for meas in bench.engine.measurements if meas.t4 is not None]
+    bench.expect(carried and all(t4.units() in true_t4 for t4 in carried),
+                 f"the model's exchanges carry t4 {[str(t4) for t4 in carried if t4.units() not in true_t4]}, "
+                 f"which no Delay_Req arrived at")
+    counts = bench.engine.counts
+    requests = len(gm.dreqs)
+    bench.expect(counts["RESP_PORT"] == len(IDENTITY_WRITES), f"RESP_PORT {counts['RESP_PORT']} in the model")
+    bench.expect(counts["DELAY_RESP"] == requests and counts["DREQ"] == requests and counts["DREQ_LOST"] == 0,
+                 f"{requests} Delay_Reqs, model counts {counts}")
+    seen = await bench.check_engine("identity writes: ")
+    bench.expect(seen["RESP_PORT"] == len(IDENTITY_WRITES) and seen["DELAY_RESP"] == requests,
+                 f"RESP_PORT reads {seen['RESP_PORT']} and DELAY_RESP {seen['DELAY_RESP']} for {requests} requests "
+                 f"and {len(IDENTITY_WRITES)} identity writes")
+    await bench.finish("identity_write")
 
 
 @cocotb.test()
