@@ -383,6 +383,161 @@ class Servo:
         return values
 
 
+# an update of a measurement in cycle a commits in cycle a + 159 and shows from a + 160
+UPDATE_COMMIT = 159
+STATE_FIELDS = ("state", "fbase", "integ", "favg", "d", "d_valid", "dev", "locked", "lock_cnt", "out_cnt", "ms_a",
+                "seq_a", "trig_seq", "trig_valid", "step_wait", "after_step", "holdover", "last_offset", "freq",
+                "freq_out")
+
+
+@dataclass
+class Flight:
+    """An accepted measurement whose update has not committed yet: its cycle, and per servo its Result, the state
+    before it and what it added to each counter."""
+
+    cycle: int
+    meas: Meas
+    results: list
+    before: list
+    deltas: list
+
+
+class ServoOrder:
+    """Feeds servo models (the bit-exact one and any others, with the same measurements) in the order that the
+    servo section gives the events of a cycle, where Servo applies an update at once.
+
+    Call ``cycle(c, ...)`` once for every cycle in order, with the servo's enable, the restart pulse, ``stepped``
+    of the bus and the counter's answers of that cycle, then ``measure(c, m, epoch)`` when a measurement arrives
+    in it. ``cycle`` returns the update that commits in c as (Flight, sent), where sent is False when ``enable``
+    fell in its commit cycle. ``discarded`` collects the updates that a bus step the servo did not command threw
+    away, and ``abandoned`` those that a restart or ``enable`` low ended.
+    """
+
+    def __init__(self, servos):
+        self.servos = list(servos)
+        self.enable = False
+        self.live = False
+        self.taken = False
+        self.flight = None
+        self.busy_until = None
+        self.discarded = []
+        self.abandoned = []
+        self.extern = []  # cycles of the bus steps the servo did not command
+
+    @property
+    def step_wait(self):
+        return self.servos[0].step_wait
+
+    def _revert(self, flight, state=True):
+        for servo, before, delta in zip(self.servos, flight.before, flight.deltas):
+            for name in COUNTERS:
+                setattr(servo, name, getattr(servo, name) - delta[name])
+            if state:
+                for name in STATE_FIELDS:
+                    setattr(servo, name, before[name])
+
+    def _commit(self, flight, sent):
+        if sent:
+            for servo, result in zip(self.servos, flight.results):
+                if result.steps:
+                    servo.step_wait = True
+        self.flight = None
+        return (flight, sent)
+
+    def cycle(self, c, enable, restart=False, stepped=False, taken=False, refused=False, addend=ADDEND_NOMINAL):
+        was = self.enable
+        self.enable = enable
+        self.live = was and enable and not restart
+        flight = self.flight
+        if restart or (enable and not was):
+            if flight is not None:
+                self._revert(flight, state=False)
+                self.abandoned.append(flight)
+            self.flight = None
+            self.busy_until = None
+            self.taken = False
+            for servo in self.servos:
+                servo.restart(addend)
+            return None
+        if was and not enable:
+            committed = None
+            if flight is not None:
+                if c == flight.cycle + UPDATE_COMMIT:
+                    committed = self._commit(flight, False)
+                else:
+                    self._revert(flight)
+                    self.abandoned.append(flight)
+            self.flight = None
+            self.busy_until = None
+            self.taken = False
+            for servo in self.servos:
+                servo.disable()
+            return committed
+        if not self.live:
+            return None
+
+        # A bus step comes before the update that commits in its cycle
+        if stepped:
+            if self.taken and self.step_wait:
+                for servo in self.servos:
+                    servo.step_wait = False
+                self.taken = False
+            else:
+                if flight is not None:
+                    self._revert(flight)
+                    for servo in self.servos:
+                        servo.cnt_drop_epoch += 1
+                    self.discarded.append(flight)
+                    self.flight = flight = None
+                self.extern.append(c)
+                for servo in self.servos:
+                    servo.extern_step()
+        if refused and self.step_wait:
+            for servo in self.servos:
+                servo.step_done(False)
+            self.taken = False
+        elif taken and self.step_wait:
+            self.taken = True
+
+        if flight is not None and c == flight.cycle + UPDATE_COMMIT:
+            return self._commit(flight, True)
+        return None
+
+    def measure(self, c, m, epoch):
+        """A measurement in cycle c: the Result of each servo, or None when the servo does not see it. An
+        accepted one's commands go out only if ``cycle`` later returns it as sent."""
+        if not self.live:
+            return None
+        if self.busy_until is not None and c <= self.busy_until:
+            results = []
+            for servo in self.servos:
+                result = Result()
+                if m.epoch != epoch or servo.step_wait:
+                    servo.cnt_drop_epoch += 1
+                    result.drop = "epoch"
+                elif not LOG_INTERVAL_MIN <= m.log_interval <= LOG_INTERVAL_MAX:
+                    servo.cnt_drop_interval += 1
+                    result.drop = "interval"
+                else:
+                    servo.cnt_drop_busy += 1
+                    result.drop = "busy"
+                results.append(result)
+            return results
+        before = [({name: getattr(servo, name) for name in STATE_FIELDS},
+                   {name: getattr(servo, name) for name in COUNTERS}) for servo in self.servos]
+        results = [servo.measure(m, epoch) for servo in self.servos]
+        if results[0].drop:
+            return results
+        deltas = [{name: getattr(servo, name) - counts[name] for name in COUNTERS}
+                  for servo, (_, counts) in zip(self.servos, before)]
+        self.flight = Flight(c, m, results, [state for state, _ in before], deltas)
+        self.busy_until = c + UPDATE_COMMIT
+        # the wait starts only when the step goes out with the update
+        for servo in self.servos:
+            servo.step_wait = False
+        return results
+
+
 def phase_correction_ns(freq_before, freq_after, log_interval):
     """The change of the frequency output (2^-48 ns per cycle) integrated over one Sync interval, in ns."""
     return float(freq_after - freq_before) * float(cycles_per_interval(log_interval)) / 2**48

@@ -2,8 +2,9 @@
 
 import math
 
-from lh_model.servo import (CYCLE_UNITS, DELAY, FREQ, HOLDOVER, K, K_REAL, RECIP, START, TRACK, Meas, Plant, Servo,
-                            ServoCfg, negate_normalized, normalized_units, phase_correction_ns, run_loop, split_step)
+from lh_model.servo import (CYCLE_UNITS, DELAY, FREQ, HOLDOVER, K, K_REAL, RECIP, START, TRACK, UPDATE_COMMIT, Meas,
+                            Plant, Servo, ServoCfg, ServoOrder, negate_normalized, normalized_units,
+                            phase_correction_ns, run_loop, split_step)
 from lh_model.tod import ADDEND_MAX_DEFAULT, ADDEND_NOMINAL, IVAL_PER_SEC
 
 
@@ -216,3 +217,105 @@ def test_plant_offsets():
     plant.apply_step((second.arrival + plant.interval * 3 // 4) // CYCLE_UNITS, ns(50))
     third = plant.sync()
     assert third.meas.sm_fresh == 0 and third.meas.epoch == 2
+
+
+# The order rules of a cycle, through ServoOrder
+
+
+def _order_enabled():
+    order = ServoOrder([Servo(ServoCfg())])
+    order.cycle(0, True)
+    return order, order.servos[0]
+
+
+def _idle(order, first, last, **events):
+    for c in range(first, last + 1):
+        order.cycle(c, True, **events)
+
+
+def test_order_bus_step_in_the_commit_cycle_discards_the_update():
+    order, servo = _order_enabled()
+    _idle(order, 1, 9)
+    assert order.measure(10, Meas(ms=1000 << 16, log_interval=-16), 0)[0].drop is None
+    _idle(order, 11, 10 + UPDATE_COMMIT - 1)
+    assert order.cycle(10 + UPDATE_COMMIT, True, stepped=True) is None
+    assert servo.state == START and servo.cnt_update == 0 and servo.cnt_drop_epoch == 1
+    assert servo.cnt_extern_step == 1 and order.discarded and order.discarded[0].cycle == 10
+    # still busy until the discarded update's commit cycle, free after it
+    assert order.measure(10 + UPDATE_COMMIT, Meas(log_interval=-16, epoch=1), 1)[0].drop == "busy"
+    order.cycle(10 + UPDATE_COMMIT + 1, True)
+    assert order.measure(10 + UPDATE_COMMIT + 1, Meas(ms=5 << 16, log_interval=-16, epoch=1), 1)[0].drop is None
+
+
+def test_order_bus_step_after_the_commit_cycle_finds_the_update_made():
+    order, servo = _order_enabled()
+    _idle(order, 1, 9)
+    order.measure(10, Meas(ms=1000 << 16, log_interval=-16), 0)
+    _idle(order, 11, 10 + UPDATE_COMMIT - 1)
+    flight, sent = order.cycle(10 + UPDATE_COMMIT, True)
+    assert sent and flight.cycle == 10
+    order.cycle(10 + UPDATE_COMMIT + 1, True, stepped=True)
+    assert servo.cnt_update == 1 and servo.cnt_drop_epoch == 0 and servo.cnt_extern_step == 1
+    assert servo.ms_a == 1000 << 16 and servo.state == START
+
+
+def _commanded_step(order, servo, a=10):
+    _idle(order, 1, a - 1)
+    result = order.measure(a, Meas(coarse=1, coarse_sec=-5, log_interval=-16), 0)[0]
+    assert result.steps and not servo.step_wait
+    _idle(order, a + 1, a + UPDATE_COMMIT - 1)
+    return a + UPDATE_COMMIT
+
+
+def test_order_step_wait_ends_at_the_stepped_cycle_after_taken():
+    order, servo = _order_enabled()
+    commit = _commanded_step(order, servo)
+    order.cycle(commit, True)
+    assert servo.step_wait
+    order.cycle(commit + 4, True, taken=True)
+    assert servo.step_wait
+    order.cycle(commit + 8, True, stepped=True)
+    assert not servo.step_wait and servo.cnt_extern_step == 0 and servo.cnt_step == 1
+    # any later stepped cycle is a step the servo did not command
+    order.cycle(commit + 20, True, stepped=True)
+    assert servo.cnt_extern_step == 1
+
+
+def test_order_refusal_and_a_bus_step_before_the_answer():
+    order, servo = _order_enabled()
+    commit = _commanded_step(order, servo)
+    order.cycle(commit, True)
+    # a register step shows before the counter answers: not the end of the wait
+    order.cycle(commit + 2, True, stepped=True)
+    assert servo.step_wait and servo.cnt_extern_step == 1
+    order.cycle(commit + 4, True, refused=True)
+    assert not servo.step_wait and servo.cnt_step_refused == 1
+
+
+def test_order_enable_low_ends_a_step_wait():
+    order, servo = _order_enabled()
+    commit = _commanded_step(order, servo)
+    order.cycle(commit, True)
+    assert servo.step_wait
+    order.cycle(commit + 2, False)
+    assert not servo.step_wait
+    # the answer while enable is low is ignored, and the stepped cycle after enable returns is an extern step
+    order.cycle(commit + 4, False, taken=True)
+    order.cycle(commit + 5, True)
+    order.cycle(commit + 8, True, stepped=True)
+    assert servo.cnt_extern_step == 1 and servo.cnt_step_refused == 0 and not servo.step_wait
+
+
+def test_order_enable_low_in_the_commit_cycle_keeps_the_step_unsent():
+    order, servo = _order_enabled()
+    commit = _commanded_step(order, servo)
+    flight, sent = order.cycle(commit, False)
+    assert not sent and flight.results[0].steps
+    assert servo.cnt_step == 1 and servo.cnt_update == 1 and not servo.step_wait and servo.after_step
+
+
+def test_order_enable_low_before_the_commit_abandons_the_update():
+    order, servo = _order_enabled()
+    commit = _commanded_step(order, servo)
+    assert order.cycle(commit - 1, False) is None
+    assert servo.cnt_step == 0 and servo.cnt_update == 0 and not servo.after_step and order.abandoned
