@@ -13,8 +13,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "ptp"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
 from env import bring_up  # noqa: E402
+from probes import TOD_STS, ServoInputs, read_int  # noqa: E402
 from lh_model.grandmaster import Grandmaster, clock_cycles, wire_time  # noqa: E402
-from lh_model.servo import Meas, Servo, ServoCfg, phase_correction_ns, wrap_signed  # noqa: E402
+from lh_model.servo import Meas, Servo, ServoCfg, ServoOrder, phase_correction_ns, wrap_signed  # noqa: E402
 from lh_model.tod import ADDEND_NOMINAL, IVAL_PER_SEC  # noqa: E402
 from ptp_env import ENG, ENG_CTRL_ENABLE, ENG_CTRL_LEARN, OWN_CLOCK, OWN_PORT_NUMBER, TxConfig  # noqa: E402
 
@@ -65,7 +66,8 @@ class SyncBench:
         self.errors = []
         self.fixed = Servo(cfg, ADDEND_NOMINAL)
         self.real = Servo(cfg, ADDEND_NOMINAL, exact=False)
-        self.last_epoch = None
+        self.order = ServoOrder([self.fixed, self.real])
+        self.inputs = ServoInputs(env)
         self.freq_prev = None
 
     @classmethod
@@ -113,36 +115,43 @@ class SyncBench:
 
     def start_probes(self, every):
         cocotb.start_soon(self._sampler(every))
-        cocotb.start_soon(self._measurements())
+        self.env.cycle_hooks.append(self._on_cycle)
 
     async def _sampler(self, every):
         while True:
             await clock_cycles(self.dut.clk, every)
             self.samples.append((self.env.cycle(), self.true_offset()))
 
-    async def _measurements(self):
-        """Every measurement the engine gives: the exact and the real-number servo take it with the bus epoch of its
-        cycle, and the servo's update trace is read in its commit cycle."""
+    def _on_cycle(self, edge):
+        """Both servo models follow the servo's inputs of every cycle in the servo's order: its enable and restart,
+        ``stepped`` on the bus, the counter's answers to a servo step, and each measurement with the bus epoch of
+        its cycle. The servo's update trace is read after the commit cycle of each accepted measurement."""
+        env = self.env
+        cycle = edge - 1
+        order = self.order
+        if env.rst_low(cycle):
+            order.reset()
+            self.inputs.reset(cycle)
+            return
         top = self.top
-        valid = top.meas_valid
-        while True:
-            # sleep until meas_valid rises, then sample every edge until it falls
-            await RisingEdge(valid)
-            while True:
-                await RisingEdge(self.dut.clk)
-                if int(valid.value) != 1:
-                    break
-                cycle = self.env.cycle() - 1
-                meas = Meas(**unpack(int(top.meas.value), MEAS_FIELDS))
-                epoch = self.bus()["epoch"]
-                if self.last_epoch is not None and epoch != self.last_epoch:
-                    for servo in (self.fixed, self.real):
-                        if servo.step_wait:
-                            servo.step_done(True)
-                self.last_epoch = epoch
-                fixed = self.fixed.measure(meas, epoch)
-                real = self.real.measure(meas, epoch)
-                cocotb.start_soon(self._trace(cycle, meas, fixed, real))
+        enable = self.inputs.enable(cycle)
+        restart = cycle in self.inputs.restarts
+        bus = unpack(int(top.tod_bus.value), BUS_FIELDS)
+        taken = refused = False
+        addend = ADDEND_NOMINAL
+        if order.step_wait or restart or (enable and not order.enable):
+            sts = read_int(top.tod_sts)
+            if sts is not None:
+                flags = TOD_STS.decode(sts, ("evt_servo_taken", "evt_servo_refused", "addend"))
+                taken, refused = bool(flags["evt_servo_taken"]), bool(flags["evt_servo_refused"])
+                addend = flags["addend"]
+        order.cycle(cycle, enable, restart, bool(bus["stepped"]), taken, refused, addend)
+        if read_int(top.meas_valid) != 1:
+            return
+        meas = Meas(**unpack(int(top.meas.value), MEAS_FIELDS))
+        results = order.measure(cycle, meas, bus["epoch"])
+        if results is not None:
+            cocotb.start_soon(self._trace(cycle, meas, *results))
 
     async def _trace(self, cycle, meas, fixed, real):
         # right after the edge that ends the commit cycle
@@ -150,10 +159,13 @@ class SyncBench:
         seen = unpack(int(self.top.u_servo.o_sts.value) & ((1 << 129) - 1), UPD_FIELDS)
         if fixed.drop:
             return
+        thrown = any(flight.cycle == cycle for flight in self.order.discarded + self.order.abandoned)
+        want = None if thrown else fixed.upd
         rtl = (seen["upd_offset"], seen["upd_freq"]) if seen["upd_valid"] else None
-        if rtl != fixed.upd:
-            self.errors.append(f"measurement in cycle {cycle}: servo trace {rtl}, bit-exact model {fixed.upd}")
-        self.updates.append((cycle, meas, fixed, real, rtl))
+        if rtl != want:
+            self.errors.append(f"measurement in cycle {cycle}: servo trace {rtl}, bit-exact model {want}")
+        if not thrown:
+            self.updates.append((cycle, meas, fixed, real, rtl))
 
     # Figures
     def offsets_from(self, first_cycle):

@@ -35,7 +35,6 @@ async def test_reset_while_locked(dut):
     updates = len(bench.updates)
     bench.fixed.__init__(bench.cfg)
     bench.real.__init__(bench.cfg, exact=False)
-    bench.last_epoch = None
     bench.gm.start_syncs(count=100, first_cycle=bench.env.cycle() + 4)
     await clock_cycles(dut.clk, 100 * INTERVAL_CYCLES + 400)
     status = await bench.read(SERVO["STATUS"])

@@ -15,11 +15,11 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "ptp"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
 from lh_model.matcher import MatcherModel, ScrubFollower, age_threshold, note_mark  # noqa: E402
-from lh_model.servo import Meas, Servo, ServoCfg  # noqa: E402
+from lh_model.servo import Meas, Servo, ServoCfg, ServoOrder  # noqa: E402
 from lh_model.tod import Ts  # noqa: E402
 
 from env import TestbenchError  # noqa: E402
-from probes import ELAPSED, MEAS, SERVO_CMD, TOD_BUS, TOD_STS, read_int  # noqa: E402
+from probes import ELAPSED, MEAS, SERVO_CMD, TOD_BUS, TOD_STS, ServoInputs, read_int  # noqa: E402
 from rec_env import NS_PER_CYCLE, RecBench  # noqa: E402
 
 # the counter shows a step taken in cycle k on the bus from k + 7
@@ -54,7 +54,9 @@ class TimingWatch:
     * The time bus (``u_tod``'s output) is compared in every cycle with the model, and checked never to go
       backward except in the cycle a commanded step or set shows on it with a new epoch.
     * Every measurement (``meas``) is given to the bit-exact servo model with the bus epoch of its cycle, and the
-      addends and steps the servo commands are compared, in order, with the model's.
+      addends and steps the servo commands are compared, in order, with the model's. The model follows the
+      servo's ``enable`` and restart, ``stepped`` on the bus and the counter's answers to a servo step in every
+      cycle, so a bus step the servo did not command discards an update up to its commit cycle.
     """
 
     def __init__(self, env, servo_cfg=None):
@@ -70,7 +72,8 @@ class TimingWatch:
             if len(handle) != packed.width:
                 raise AssertionError(f"{handle._name} is {len(handle)} bits, the package layout gives {packed.width}")
         self.servo = Servo(servo_cfg or ServoCfg(), exact=True)
-        self.servo_enabled = False
+        self.order = ServoOrder([self.servo])
+        self.inputs = ServoInputs(env)
         self.errors = []
         self.bus_checked = 0
         self.prev = None
@@ -78,7 +81,6 @@ class TimingWatch:
         self.cmd_seen = {"addend": deque(), "step": deque()}
         self.cmd_model = {"addend": deque(), "step": deque()}
         self.cmd_compared = {"addend": 0, "step": 0}
-        self.step_pending = False
         self.steps = []  # (cycle, fields) of every servo step
         self.addends = []  # (cycle, addend) of every servo addend write
         self.meas_count = 0
@@ -95,11 +97,6 @@ class TimingWatch:
             self.env.dut._log.error(text)
         self.errors.append(text)
 
-    def enable_servo(self, cycle):
-        """The servo is enabled from `cycle` on: it starts from the addend in use."""
-        self.servo_enabled = True
-        self.servo.restart(self.env.tod.addend_in_use(cycle))
-
     def _on_write(self, wr):
         # register steps and sets show on the bus 5 to 7 cycles after their pulse
         mirror = self.env.mirror
@@ -114,19 +111,14 @@ class TimingWatch:
         cycle = edge - 1
         if env.rst_low(cycle):
             self.prev = None
+            self.inputs.reset(cycle)
             return
+        self._servo_cycle(cycle)
         cmd = _int(self.cmd_sig)
         if cmd is None:
             self.error(f"servo_cmd has X bits in cycle {cycle}")
         elif cmd & CMD_STROBES:
             self._command(cycle, SERVO_CMD.decode(cmd))
-        if self.step_pending:
-            sts = _int(self.sts_sig)
-            if sts is not None:
-                flags = TOD_STS.decode(sts, ("evt_servo_taken", "evt_servo_refused"))
-                if flags["evt_servo_taken"] or flags["evt_servo_refused"]:
-                    self.step_pending = False
-                    self.servo.step_done(bool(flags["evt_servo_taken"]))
         if _int(self.meas_valid) == 1:
             self._measurement(cycle)
         self._bus(cycle)
@@ -136,6 +128,28 @@ class TimingWatch:
         elif not pps and self.pps_start is not None:
             self.pps_rises.append((self.pps_start, cycle - self.pps_start))
             self.pps_start = None
+
+    def _servo_cycle(self, cycle):
+        """The servo's inputs of the cycle into the model, in the servo's order. A committed update's commands join
+        the model's list in its commit cycle, one cycle before they can be seen."""
+        order = self.order
+        enable = self.inputs.enable(cycle)
+        restart = cycle in self.inputs.restarts
+        raw = _int(self.bus_sig)
+        stepped = raw is not None and bool(raw >> BUS_STEPPED & 1)
+        taken = refused = False
+        if order.step_wait:
+            sts = _int(self.sts_sig)
+            if sts is not None:
+                flags = TOD_STS.decode(sts, ("evt_servo_taken", "evt_servo_refused"))
+                taken, refused = bool(flags["evt_servo_taken"]), bool(flags["evt_servo_refused"])
+        rising = restart or (enable and not order.enable)
+        addend = self.env.tod.addend_in_use(cycle) if rising else 0
+        committed = order.cycle(cycle, enable, restart, stepped, taken, refused, addend)
+        if committed is not None and committed[1]:
+            result = committed[0].results[0]
+            self.cmd_model["addend"].extend(result.addends)
+            self.cmd_model["step"].extend(tuple(value) for value in result.steps)
 
     def _command(self, cycle, fields):
         env = self.env
@@ -150,7 +164,6 @@ class TimingWatch:
             value = (fields["step_sec"], fields["step_ns"], fields["step_subns"])
             self.steps.append((cycle, value))
             self.cmd_seen["step"].append((cycle, value))
-            self.step_pending = True
         if (fields["addend_wr"] or fields["step_wr"]) and not fields["own"]:
             self.error(f"servo command in cycle {cycle} with own low")
         self._compare_commands()
@@ -162,17 +175,14 @@ class TimingWatch:
             return
         m = Meas(**MEAS.decode(value))
         self.meas_count += 1
-        if not self.servo_enabled:
-            return
         # the servo works from its registered copy of the bus
         _, epoch = self.env.tod.bus(cycle)
-        result = self.servo.measure(m, epoch)
+        results = self.order.measure(cycle, m, epoch)
+        if results is None:
+            return
+        result = results[0]
         if result.drop:
             self.drops += 1
-        for value in result.addends:
-            self.cmd_model["addend"].append(value)
-        for value in result.steps:
-            self.cmd_model["step"].append(tuple(value))
         if result.evt_lock and self.lock_cycle is None:
             self.lock_cycle = cycle
 

@@ -152,7 +152,6 @@ async def test_servo_lock_under_line_rate(dut):
     # the servo takes the counter, then the grandmaster starts from its offset and frequency error
     await bench.write("LH_SERVO_CTRL", regs.LH_SERVO_CTRL_ENABLE_MASK)
     enabled_at = env.csr_writes[-1].cycle + 2
-    watch.enable_servo(enabled_at)
     first_sync = bench.cycle() + 2
     ptp.gm.offset = 0
     ptp.gm.offset = int(setup["master_ns"] * 65536) - ptp.gm.master_time_at_cycle(first_sync)
@@ -449,7 +448,6 @@ async def servo_step_case(dut, direction):
     await bench.wait_cycles(3 * MEM_LATENCY)
     regs = bench.csr.r
     await bench.write("LH_SERVO_CTRL", regs.LH_SERVO_CTRL_ENABLE_MASK)
-    watch.enable_servo(env.csr_writes[-1].cycle + 2)
     first_sync = bench.cycle() + 2
     ptp.gm.offset = 0
     ptp.gm.offset = int((1_000 * 10**9 + 0.25) * 65536) - ptp.gm.master_time_at_cycle(first_sync)

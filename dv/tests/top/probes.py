@@ -43,3 +43,35 @@ TOD_STS = Packed([
     ("cnt_step", CNT_W, False), ("cnt_set", CNT_W, False), ("cnt_refused", CNT_W, False),
     ("cnt_clamp", CNT_W, False), ("evt_refused", 1, False), ("evt_snap", 1, False), ("addend_min", 40, False),
     ("addend_max", 40, False), ("evt_servo_taken", 1, False), ("evt_servo_refused", 1, False)])
+
+
+class ServoInputs:
+    """The servo's ``enable`` and restart pulse, cycle by cycle, from the register writes the block took: the
+    servo's CTRL and the engine's RESTART, each in force from the cycle two after its later handshake."""
+
+    def __init__(self, env):
+        self.r = env.csr.r
+        self.points = [(-(1 << 40), False)]
+        self.restarts = set()
+        env.csr_write_hooks.append(self._on_write)
+
+    def _on_write(self, wr):
+        r = self.r
+        addr = wr.addr & 0xFFFC
+        cycle = wr.cycle + 2
+        if addr == r.LH_SERVO_CTRL and wr.strb & 1:
+            enable = bool(wr.data & r.LH_SERVO_CTRL_ENABLE_MASK)
+            self.points = [p for p in self.points if p[0] < cycle] + [(cycle, enable)]
+        elif addr == r.LH_ENGINE_CTRL and wr.strb >> 1 & 1 and wr.data & r.LH_ENGINE_CTRL_RESTART_MASK:
+            self.restarts.add(cycle)
+
+    def reset(self, cycle):
+        """A block reset: enable low from `cycle` on."""
+        self.points = [p for p in self.points if p[0] < cycle] + [(cycle, False)]
+
+    def enable(self, cycle):
+        value = False
+        for start, level in self.points:
+            if start <= cycle:
+                value = level
+        return value
