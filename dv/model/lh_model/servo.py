@@ -424,6 +424,11 @@ class ServoOrder:
         self.abandoned = []
         self.extern = []  # cycles of the bus steps the servo did not command
 
+    def reset(self):
+        """A block reset: the servo models are set up again by their owner."""
+        self.enable = self.live = self.taken = False
+        self.flight = self.busy_until = None
+
     @property
     def step_wait(self):
         return self.servos[0].step_wait
