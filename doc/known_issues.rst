@@ -175,11 +175,16 @@ Weaknesses
   path, from ``enable`` into a counter, with +502.5 ps at WC against +663.9 ps on the release commit, and every
   other check is still met. In ``make synth`` of the whole design, run with two threads instead of eight, the
   servo's worst path is in its multiplier (+266.6 ps), not on this one.
-* The servo models of the top-level benches follow neither order rule of the servo section. The closed-loop bench
-  ends a step wait at the first epoch change it sees with a measurement, the system bench ends it at the counter's
-  first answer, and neither models a bus step that the servo did not command. Reading their tests shows no
-  restart pulse and no ``enable`` going low while a servo step waits. Whether a register step of theirs can meet
-  an update's commit cycle was not checked.
+* The servo models of the closed-loop and system benches now follow the servo section's order of a cycle's
+  events: they read ``stepped`` on the bus, the counter's answers to a servo step, the servo's ``enable`` and the
+  PTP restart in every cycle, end a step wait at a refusal or at the ``stepped`` cycle after the step was taken,
+  end it when ``enable`` goes low, and let a bus step that the servo did not command discard an update up to and
+  including its commit cycle. No top-level test exercises these rules. The closed-loop suites have no register
+  step, restart or ``enable`` change while the servo runs, and the system suite's register step case leaves the
+  servo disabled, so only the servo's own testbench and the model's own tests check them. A measurement that
+  arrives within a cycle of the end of a step wait is judged with the wait as the model holds it after that
+  cycle's events, which the section's "``step_wait`` as it is in cycle a + 1" may not match. The system bench
+  still models no holdover entry.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm that holds a ``return``. Those points are left out of the
   coverage figures, as ``dv/coverage/exclusions.txt`` says.
 * Two mutants are waived, M07 and M24, for the reasons the mutant page gives.
@@ -200,13 +205,12 @@ Weaknesses
   solver answered (Bitwuzla was stopped after 10 minutes, Yices after 3). The transmitter proof checks one frame and
   one report per request within the stated bound and that the frame copy holds the registers of the request cycle,
   not the frame's bytes, checksums or t3.
-* The engine compares a Delay_Resp with the port identity stored with its request, which is the identity the
-  Delay_Req carries. The reference model of the top-level benches still compares with the ``CLOCK_ID`` and
-  ``PORT_NUMBER`` registers in force when the response arrives, so after a write of either between a request and
-  its response it would expect the response to the old identity in ``RESP_PORT``. No top-level test writes a new
-  identity while a request is outstanding. The ``ptp`` bench sets one identity before its traffic starts, and
-  ``test_csr_timing`` writes the registers with no PTP traffic. So the rule is tested only in the engine's
-  testbench (``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response``).
+* The engine compares a Delay_Resp with the port identity stored with its request, and the engine model of the
+  top-level benches does the same, following every ``CLOCK_ID`` and ``PORT_NUMBER`` write cycle by cycle.
+  ``ptp:test_engine.test_identity_write_between_request_and_response`` writes the identity between three requests
+  and their responses, each more than a hundred cycles from the request's edges. A write that reaches the
+  engine in the cycle of the request pulse or the one after it, as in the section's example, is tested only in
+  the engine's testbench (``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response``).
 * The matcher proof covers the age rule, the install slot and the flag for two steps or sets in one slot. The epoch
   and mark-age parts of the exactness rule are checked by the matcher's assertions in simulation only.
 * The record writer's completion unit is proved with a 5-entry write log (3 data bursts and 2 write-backs in
@@ -237,9 +241,7 @@ Weaknesses
   ``make coverage`` does not leave out.
 * ``ptp:test_dreq_regs`` rewrites the Delay_Req frame registers as fast as the register port takes writes, one
   every three cycles, so a write in every cycle is tested only in the transmitter's testbench. Its grandmaster
-  answers no Delay_Req, because the port identity changes every few dozen cycles, so no top-level test sends a
-  Delay_Resp while the identity changes between a request and its response. ``TX_LATENCY`` and ``TIMEOUT`` stay
-  still in that test.
+  answers no Delay_Req. ``TX_LATENCY`` and ``TIMEOUT`` stay still in that test.
 * The top-level suites compare each Delay_Req's header fields and checksums in the tshark decode, but not its
   originTimestamp, flags, correction or VLAN ID. The transmitter's own testbench compares those, through the same
   decode, and so does ``ptp:test_dreq_regs`` at the top, together with the addresses, the tag, DSCP, TTL or hop

@@ -52,8 +52,9 @@ Cases
      - ``rec:test_match.test_wrap_with_b_after_age_out``, ``match:test_lh_ab_match.test_age_out_across_wrap``
    * - a Delay_Resp addressed to another port identity
      - ``ptp:test_engine.test_delay_resp_to_another_port``,
-       ``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response`` (the identity written
-       between a request and its response)
+       ``ptp_engine:test_lh_ptp_engine.test_identity_write_between_request_and_response`` and
+       ``ptp:test_engine.test_identity_write_between_request_and_response`` (the identity written between a request
+       and its response)
    * - a full record ring in the same cycle as a histogram snapshot
      - ``rec_long:test_ring_snapshot.test_snapshot_around_fill`` (the snapshot request swept from three cycles before to
        three after the cycle in which the ring fills) and ``rec_long:test_ring_snapshot.test_cover_snapshot_in_fill_cycle``
@@ -92,6 +93,12 @@ Cases
        in its request cycle, its first beat must come nine cycles after the request, and every request must give
        its frame, its report and the transmitter's counts
      - ``ptp:test_dreq_regs.test_frame_registers_written_through_exchanges``
+   * - ``CLOCK_ID``, ``PORT_NUMBER`` or both written after a Delay_Req and before its response, with the
+       grandmaster answering every request. A response addressed to the new identity comes first and must be
+       counted in ``RESP_PORT``, the response to the identity the request carried must be taken (the first is a
+       microsecond off, so taking it would show in the measurements), the next Delay_Req must carry the new
+       identity byte for byte and through tshark, and every counter is compared with the engine model
+     - ``ptp:test_engine.test_identity_write_between_request_and_response``
    * - the servo's own cases (a real 1 s interval, a lost Sync, exact subns steps, outlier bursts, holdover, the
        frequency clamp, logSyncInterval from -16 to 3, a coarse start, a register step, restart, a reset while
        locked) against the bit-exact model, and at their bounds the forms of a coarse offset, the sequence window
