@@ -72,6 +72,10 @@ Cases
      - ``ptp:test_parse`` at the top, ``ptp_parse:test_lh_ptp_parse`` in the parser's testbench
    * - the PTP engine's exchanges and discards, restart, and a block reset in mid-exchange
      - ``ptp:test_engine``
+   * - ``DREQ_TIMEOUT`` lowered below the age of an outstanding Delay_Req: the cycle in which the request is lost
+       (by the Delay_Req lost interrupt on ``o_irq``), ``DREQ_LOST`` and ``STATUS`` against the cycles the register
+       block samples them, and the next request answered
+     - ``ptp:test_engine.test_lowered_timeout_ends_outstanding_request``
    * - the engine's message rules and its t1, ms, coarse and sm arithmetic on random traffic against models written
        from its section, restarts and enable low at random cycles, range errors, and its event pulses checked
        against the counters in every cycle
@@ -160,6 +164,9 @@ Cases
      - ``match:test_lh_ab_match.test_pairs_across_step``, ``match:test_lh_ab_match.test_sixteen_sets``,
        ``match:test_lh_ab_match.test_sixteen_sets_in_sixteen_slots``,
        ``match:test_lh_ab_match.test_one_set_keeps_slot_exact``, ``match:test_lh_ab_match.test_two_changes_in_one_slot``
+   * - the seconds of a pending entry rebuilt on the bus after a set to 300.5 s, which differ from the stamp's own
+       (256 against 0), and the skew saturated against them
+     - ``rec:test_match.test_far_set_rebuilds_pending_seconds``
    * - the elapsed count through addend changes, steps, sets, slews and resets, and its mark
      - ``tod:test_lh_tod.test_elapsed_from_reset``, ``tod:test_lh_tod.test_elapsed_follows_addend``,
        ``tod:test_lh_tod.test_elapsed_step_free``, ``tod:test_lh_tod.test_elapsed_reset``,
@@ -180,6 +187,10 @@ Cases
      - ``dma:test_lh_rec_dma.test_irq_count_lowered``
    * - the error state two cycles after a write and a read error, and the last new data burst and descriptor read
      - ``dma:test_lh_rec_dma.test_error_stop_latency``
+   * - at the top, no data burst or descriptor read first presented later than two cycles after an error
+       response, until software starts the ring again (checked by the memory model)
+     - ``rec:test_dma.test_bresp_error``, ``rec:test_dma.test_rresp_error``,
+       ``rec:test_ring_size.test_size_in_error_and_resetting``, ``stress:test_stress.test_stress``
    * - table stamps just past a second boundary that the bus has not reached and 254 s behind it, rebuilt with
        their own seconds
      - ``match:test_lh_ab_match.test_stamp_ahead_of_bus``
@@ -193,7 +204,8 @@ Cases
      - ``rec:test_match.test_one_sided_flags``
    * - records of messages stamped from invalid SOF entries after a hard reset: pairs and one-sided records of both
        lines on both feeds, with their epoch and exactness bits compared with the model
-     - ``rec:test_match.test_reset_mid_traffic``
+     - ``rec:test_match.test_reset_mid_traffic``, ``top:test_reset.test_reset_mid_traffic`` (its two pairs of
+       injected copies, with stamp and skew)
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
    * - the design-review rows
@@ -212,9 +224,10 @@ then the trailing lines catch up, so every message has a partner. Each case chec
 * every partnered message is reported by a pair record, and there is no one-sided record and no scrubber
   retirement,
 * no record is dropped and no loss record is written,
-* a pair across a step that was made by B's lookup has ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` clear, and one made
-  by A's lookup has A's own stamp, full seconds included, with ``RF_STAMP_VALID`` set and ``RF_SKEW_VALID`` clear.
-  Pairs of both kinds must occur at every step,
+* a pair across a step that was made by B's lookup has ``RF_STAMP_VALID`` and ``RF_SKEW_VALID`` clear, with A's
+  seconds rebuilt on the bus and the skew taken against them, and one made by A's lookup has A's own stamp, full
+  seconds included, with ``RF_STAMP_VALID`` set and ``RF_SKEW_VALID`` clear. Pairs of both kinds must occur at
+  every step,
 * the skew histograms hold exactly the pair records with a valid skew,
 * a full scrubber round fitted after the lag and the age-out, counted as the cycles without a lookup less the
   paused cycles that ``CNT_SCRUB_PAUSE`` reports,
@@ -459,7 +472,8 @@ The completion interrupt
 
 The tests in ``test_irq`` of the ``rec`` suite check the completion interrupt from the block's ports alone. The
 memory model notes the cycle of every write-back response and the ``DESC_CTRL_IRQ`` bit of its descriptor. From
-those the record writer model gives each ``evt_done`` pulse by the rule of the record writer's section, and the
+those and the ``IRQ_COUNT`` writes, which reach the record writer two cycles after their last handshake, the record
+writer model gives each ``evt_done`` pulse by the rule of the record writer's section, and the
 register block's timing then gives ``IRQ_STATUS`` bit 0 and ``o_irq`` in every cycle, with only that bit enabled.
 A pulse in cycle c sets the bit for cycle c + 1, a W1C write whose later handshake is in cycle h clears it for
 cycle h + 2 unless a pulse came in h + 1, and ``o_irq`` follows the bit one cycle later. The test compares
@@ -483,6 +497,10 @@ still set.
      - ``IRQ_COUNT`` 3, ``IRQ_TIME`` 0. Completions with quiet stretches of 1,500 cycles, one flagged
        descriptor, a ring reset with a completion pending, whose count carries on after it, and a partial count
        left at the end that never pulses
+   * - ``test_irq_count_lowered``
+     - ``IRQ_COUNT`` 8, ``IRQ_TIME`` 0. With three completions pending and none to come, ``IRQ_COUNT`` is
+       lowered to 2, then with two pending to 2, and with one pending to 0, which acts as 1. Each write pulses in
+       the third cycle after its last handshake, and ``IRQ_COUNT`` goes back to 8 after each.
 
 Each test fails its set-up check if a kind of pulse it aims at does not occur. The module takes 32 s of CPU at
 seed 1, the simulator's build included (``make test-rec TEST_MODULE=test_irq``).

@@ -532,7 +532,8 @@ class EngineModel:
 
     The test feeds it in cycle order: ``message(desc, m, bus_epoch)`` for a parser descriptor pulsed in cycle m,
     with the bus epoch the engine holds in its decision cycle; ``tx_sent(seq, cycle)`` and
-    ``tx_done(seq, t3, epoch, ok, cycle)`` for the transmitter's reports; ``restart(cycle)``. ``advance(cycle)``
+    ``tx_done(seq, t3, epoch, ok, cycle)`` for the transmitter's reports; ``restart(cycle)``;
+    ``configure(cycle, changes)`` for register values that reach the engine in `cycle`. ``advance(cycle)``
     runs the Delay_Req timer, due time, timeout and request up to and including that cycle, given the
     transmitter's busy state through ``tx_busy_until`` (the last busy cycle, None while a report is awaited).
     Within one cycle a restart comes first, then a decision, then the transmitter's reports, then ``advance``.
@@ -551,6 +552,7 @@ class EngineModel:
         self.log = []
         self.tx_busy_until = -1  # last cycle the transmitter is busy, None while a report is awaited
         self.own_ports = [(-(1 << 62), self.cfg.own_port)]  # (first cycle, identity) on i_own_port
+        self.timeout_from = 0  # first cycle of the timeout value in force
         self._clear(reload=False)
 
     def _clear(self, reload=True):
@@ -564,7 +566,6 @@ class EngineModel:
         self.req_state = REQ_IDLE
         self.req = None  # dict(cycle, trigger, seq, t3, epoch, port)
         self.req_ended = None  # (last cycle outstanding, stored identity) of the request that ended last
-        self.timeout_at = None
         self.exch_pending = None
         self.exch_current = None
         self.last_decide = None
@@ -592,7 +593,6 @@ class EngineModel:
             self.req_ended = (cycle, self.req["port"])
         self.req_state = REQ_IDLE
         self.req = None
-        self.timeout_at = None
 
     def compare_port(self, cycle):
         """The identity step 3 compares a Delay_Resp with in compare cycle `cycle`, once every event up to that
@@ -612,6 +612,19 @@ class EngineModel:
         self.cleared_at = cycle
         self.measurements = [meas for meas in self.measurements if meas.cycle <= cycle]
 
+    def configure(self, cycle, changes):
+        """Register values that reach the engine's configuration in `cycle`. Enabling starts the engine as a
+        restart does."""
+        self.advance(cycle - 1)
+        for key, value in changes.items():
+            if key == "enable" and value and not self.cfg.enable:
+                self.restart(cycle)
+            if key == "own_port":
+                self.set_own_port(value, cycle)
+            setattr(self.cfg, key, value)
+            if key == "dreq_timeout":
+                self.timeout_from = cycle
+
     def count(self, name):
         self.counts[name] = (self.counts[name] + 1) & 0xFFFF_FFFF
 
@@ -629,8 +642,9 @@ class EngineModel:
             events = []
             if self.timer_at is not None:
                 events.append((self.timer_at, 0))
-            if self.timeout_at is not None:
-                events.append((self.timeout_at, 1))
+            timeout = self._timeout_cycle()
+            if timeout is not None:
+                events.append((timeout, 1))
             if self.due:
                 request = self._request_cycle()
                 if request is not None:
@@ -646,7 +660,6 @@ class EngineModel:
                     self.due = True
                     self.due_cycle = at
             elif kind == 1:
-                self.timeout_at = None
                 self._lose(at)
             else:
                 self._make_request(at)
@@ -656,6 +669,13 @@ class EngineModel:
             self.count("DREQ_LOST")
             self.log.append((at, "lost", self.req))
             self._end_request(at)
+
+    def _timeout_cycle(self):
+        """The cycle in which the outstanding request reaches the timeout in force, None without one. A value
+        that reaches the engine at or below the request's age ends it in that cycle."""
+        if self.req_state == REQ_IDLE or not self.cfg.dreq_timeout:
+            return None
+        return max(self.req["cycle"] + self.cfg.dreq_timeout, self.timeout_from)
 
     def _request_cycle(self):
         """First cycle after the due time with the transmitter not busy, None while that is not known."""
@@ -671,8 +691,6 @@ class EngineModel:
                         port=self.own_port_at(at))
         self.requests.append(at)
         self.tx_busy_until = None
-        if self.cfg.dreq_timeout:
-            self.timeout_at = at + self.cfg.dreq_timeout
 
     def tx_sent(self, seq, cycle):
         self.advance(cycle - 1)

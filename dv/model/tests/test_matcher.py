@@ -2,7 +2,7 @@
 
 from lh_model import records as r
 from lh_model.matcher import (LINE_A, LINE_B, MatcherModel, MatchMsg, ScrubFollower, age_threshold, aged_out,
-                              _mark_key, compare_records, next_mark, note_mark)
+                              _mark_key, compare_records, next_mark, note_mark, rebuilt_seconds)
 from lh_model.tod import Ts
 
 
@@ -163,39 +163,39 @@ def test_entry_from_older_epoch_is_not_exact():
     assert not solo.fields["flags"] & 1
 
 
-def invalid_entry_msg(seq, line):
-    """A message stamped against an invalid SOF entry: sof_bad, no stamp, and an epoch without meaning."""
-    return MatchMsg(0, line, seq, None, None, 0, False, line == LINE_A, 1)
+def invalid_entry_msg(seq, line, epoch):
+    """A message stamped against an invalid SOF entry: sof_bad, and the stamp of a 600-byte end offset alone
+    (192 ns) in the decision epoch."""
+    return MatchMsg(0, line, seq, Ts(0, 192, 0), epoch, 0, False, line == LINE_A, 1)
 
 
-def test_invalid_entry_leaves_epoch_and_stamp_valid_open():
+def test_invalid_entry_is_judged_like_any_other_entry():
     m = MatcherModel(0)
-    m.lookup(invalid_entry_msg(21, LINE_A))
-    (solo,) = m.retire_all(bus_epoch=0)
-    assert solo.fields["epoch"] is None and solo.fields["stamp"] is None
-    assert solo.free_flags == 1 << r.RF_STAMP_VALID
+    m.lookup(invalid_entry_msg(21, LINE_A, epoch=4))
+    (solo,) = m.retire_all(bus_epoch=4, bus_sec=0)
     sof_bad_a = 1 << r.RF_FLAGS_A | 1 << r.RF_WIN_A
-    for epoch in (0, 9):
-        for flags in (sof_bad_a, sof_bad_a | 1 << r.RF_STAMP_VALID):
-            seen = r.unpack_record(r.pack_solo(0, 21, Ts(0xFFFF_FFFF_FF8C, 965_949_609, 0x9FB7), 0,
-                                               r.REASON_AGED, flags=flags, epoch=epoch))
-            assert solo.compare(seen) == []
-    wrong = r.unpack_record(r.pack_solo(0, 21, Ts(1, 2, 3), 0, r.REASON_AGED, flags=sof_bad_a | 1 << r.RF_LINE_B,
-                                        epoch=9))
-    assert any("flags" in diff for diff in solo.compare(wrong))
-    assert m.counts["stamp_invalid"] == 0
+    assert solo.fields["epoch"] == 4 and solo.fields["stamp"] == (0, 192, 0) and solo.free_flags == 0
+    assert solo.fields["flags"] == sof_bad_a | 1 << r.RF_STAMP_VALID
+    m.lookup(invalid_entry_msg(22, LINE_A, epoch=4))
+    (solo,) = m.retire_all(bus_epoch=5, bus_sec=0)
+    assert solo.fields["flags"] == sof_bad_a and m.counts["stamp_invalid"] == 1
+    seen = r.unpack_record(r.pack_solo(0, 22, Ts(0, 192, 0), 0, r.REASON_AGED, flags=sof_bad_a, epoch=4))
+    assert solo.compare(seen) == []
+    wrong = r.unpack_record(r.pack_solo(0, 22, Ts(0, 192, 0), 0, r.REASON_AGED, flags=sof_bad_a, epoch=9))
+    assert any("epoch" in diff for diff in solo.compare(wrong))
 
 
-def test_invalid_entry_in_a_pair_leaves_only_its_own_fields_open():
+def test_invalid_entry_in_a_pair_takes_its_stamp_and_flag_into_the_skew():
     m = MatcherModel(0)
-    m.lookup(invalid_entry_msg(22, LINE_A))
-    (pair,) = m.lookup(msg(22, LINE_B, epoch=2), bus_epoch=2)
-    assert pair.fields["epoch"] is None and pair.free_flags == 1 << r.RF_STAMP_VALID
-    assert not pair.fields["flags"] >> r.RF_SKEW_VALID & 1
-    m.lookup(msg(23, LINE_A, epoch=1))
-    (known,) = m.lookup(invalid_entry_msg(23, LINE_B), bus_epoch=2)
-    assert known.fields["epoch"] == 1 and known.free_flags == 0
-    assert not known.fields["flags"] & 1
+    m.lookup(invalid_entry_msg(23, LINE_A, epoch=2))
+    (pair,) = m.lookup(msg(23, LINE_B, epoch=2, sec=0, ns=1192), bus_epoch=2, bus_sec=0)
+    assert pair.fields["epoch"] == 2 and pair.free_flags == 0
+    assert pair.fields["flags"] & 3 == 1 << r.RF_STAMP_VALID
+    # B at 1,192 ns and 0x10 subns against A at 192 ns: 1,000 ns, floored to 2^-8 ns
+    assert pair.fields["skew"] == ((1000 << 16) + 0x10) >> 8 and pair.sample[2] is False
+    m.lookup(msg(24, LINE_A, epoch=1))
+    (pair,) = m.lookup(invalid_entry_msg(24, LINE_B, epoch=2), bus_epoch=2, bus_sec=5)
+    assert pair.fields["epoch"] == 1 and pair.fields["flags"] & 3 == 0
     assert m.counts["stamp_invalid"] == 1
 
 
@@ -351,6 +351,87 @@ def test_sixteen_sets_bring_the_epoch_back_but_the_mark_does_not():
     m.lookup(msg(10, LINE_A, epoch=3), now=100_000)
     (solo,) = m.retire_all(bus_epoch=3, mark=90_000)
     assert solo.fields["flags"] & 1 and solo.fields["stamp"][0] == 5
+
+
+def test_table_stamp_seconds_are_rebuilt_on_the_bus_seconds():
+    # an A-first pair across a set from second 5 to second 1,000: A's seconds rebuilt to 773, whose low 8 bits are 5
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=2, sec=5, ns=1000), now=5000)
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=3, sec=1000, ns=1400), bus_epoch=3, now=9000, mark=8000, bus_sec=1000)
+    assert flags_of(rec) == 0
+    assert rec.fields["stamp_a"] == (773, 1000, 0x10)
+    assert rec.fields["skew"] == 0x7FFF_FFFF and rec.sample[2] is False
+    # a B-first pair: A keeps its own stamp, and B's rebuilt stamp gives the skew
+    m.lookup(msg(10, LINE_B, epoch=2, sec=5, ns=1400), now=5000)
+    (rec,) = m.lookup(msg(10, LINE_A, epoch=3, sec=3, ns=1000), bus_epoch=3, now=9000, mark=8000, bus_sec=3)
+    assert rec.fields["stamp_a"] == (3, 1000, 0x10)
+    # B rebuilt to 5 - 256 (the window on bus second 3 is -251 to 4) wraps the 48-bit seconds, so the sign of the
+    # saturated skew is open
+    assert rec.fields["skew"] == frozenset({-(1 << 31), (1 << 31) - 1})
+    # an exact entry still takes the rebuild, which is its own seconds unless it is ahead of the bus
+    m.lookup(msg(11, LINE_A, epoch=3, sec=7, ns=999_999_000), now=9100)
+    (rec,) = m.lookup(msg(11, LINE_B, epoch=3, sec=8, ns=500), bus_epoch=3, now=9200, mark=8000, bus_sec=8)
+    assert flags_of(rec) == 0b11 and rec.fields["stamp_a"] == (7, 999_999_000, 0x10)
+    assert rec.fields["skew"] == (1500 << 16) >> 8
+    # a retired entry is rebuilt on the bus seconds too, here to 556 on either of two bus seconds
+    m.lookup(msg(12, LINE_A, epoch=2, sec=300, ns=1000), now=5000)
+    (solo,) = m.retire_all(bus_epoch=3, mark=8000, bus_sec={556, 557})
+    assert solo.fields["stamp"] == (556, 1000, 0x10) and not solo.fields["flags"] & 1
+
+
+def test_rebuild_window_runs_from_254_behind_to_one_ahead():
+    # the section's example: with S = 1,000, low bits 233 give 1,001 and low bits 235 give 747
+    assert rebuilt_seconds(1001, 1000) == (1001, 1001)
+    assert rebuilt_seconds(235, 1000) == (747, 747)
+    assert rebuilt_seconds(1000 - 254, 1000)[0] == 746 and rebuilt_seconds(1000 - 255, 1000)[0] == 1001
+    # near time zero the window reaches below zero, where the 48-bit seconds wrap
+    assert rebuilt_seconds(200, 3) == ((1 << 48) - 56, -56)
+    # an entry one second ahead of the bus keeps its seconds
+    m = MatcherModel(0)
+    m.lookup(msg(15, LINE_A, epoch=2, sec=1001, ns=5), now=5000)
+    (pair,) = m.lookup(msg(15, LINE_B, epoch=2, sec=1001, ns=505), bus_epoch=2, now=6000, bus_sec=1000)
+    assert pair.fields["stamp_a"] == (1001, 5, 0x10) and pair.fields["skew"] == (500 << 16) >> 8
+
+
+def test_rebuilt_seconds_set_is_compared_as_a_set():
+    m = MatcherModel(0)
+    m.lookup(msg(14, LINE_A, epoch=2, sec=45, ns=1000), now=5000)
+    (solo,) = m.retire_all(bus_epoch=3, mark=8000, bus_sec={299, 300})
+    assert solo.fields["stamp"] == (frozenset({45, 301}), 1000, 0x10)
+    hdr = dict(source=0, reason=r.REASON_AGED, epoch=2, flags=solo.fields["flags"])
+    good = r.Record(r.REC_SOLO, 0, dict(hdr=hdr, seq=14, stamp=Ts(301, 1000, 0x10), latency=100, reserved_w5=0,
+                                        reserved_w7=0))
+    assert solo.compare(good) == []
+    good.fields["stamp"] = Ts(46, 1000, 0x10)
+    assert solo.compare(good) == ["stamp seconds 46 != {45, 301}"]
+
+
+def test_mark_rule_compares_the_12_bit_age_with_the_held_mark_age():
+    # installed in slot 100, the step in slot 200, judged in slot 4,246: the entry's age reads 50 slots and the
+    # mark's 4,046, so the entry counts as younger than the step, though it was installed before it
+    judged = 4246 * 1024
+    m = MatcherModel(0)
+    m.lookup(msg(9, LINE_A, epoch=3), now=100 * 1024)
+    (rec,) = m.lookup(msg(9, LINE_B, epoch=3), bus_epoch=3, now=judged, mark=200 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0b11
+    # at full width, as without a count, it is older than the step
+    m.lookup(msg(10, LINE_A, epoch=3), now=100 * 1024)
+    (rec,) = m.lookup(msg(10, LINE_B, epoch=3), bus_epoch=3, mark=200 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0
+    # within 4,096 slots both give the same
+    m.lookup(msg(11, LINE_A, epoch=3), now=100 * 1024)
+    (rec,) = m.lookup(msg(11, LINE_B, epoch=3), bus_epoch=3, now=4000 * 1024, mark=200 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0
+    # the mark's age is held to 4,096 slots: a step 5,000 slots back and an entry 4,100 slots old (age 4)
+    m.lookup(msg(12, LINE_A, epoch=3), now=1000 * 1024)
+    (rec,) = m.lookup(msg(12, LINE_B, epoch=3), bus_epoch=3, now=5100 * 1024, mark=100 * 1024, bus_sec=5)
+    assert flags_of(rec) == 0b11
+    # equal ages: the crowded mark decides
+    for seq, crowded in ((13, False), (14, True)):
+        m.lookup(msg(seq, LINE_A, epoch=3), now=(200 * 1024, 200 * 1024 + 1023))
+        (rec,) = m.lookup(msg(seq, LINE_B, epoch=3), bus_epoch=3, now=300 * 1024, mark=(200 * 1024 + 5, crowded),
+                          bus_sec=5)
+        assert flags_of(rec) == (0 if crowded else 0b11)
 
 
 # Line A is looked up every third cycle and line B trails by 31 cycles; the other cycles are free for the
