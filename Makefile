@@ -90,8 +90,12 @@ test-model: $(MODEL_RUN)/exit_code
 
 # Longest runs first, because make starts prerequisites in the order given and the last long run to start sets
 # the end of a parallel run. Suites with a wall-clock limit of their own (the closed-loop runs) go first, then
-# the other suites of the whole design, then the unit suites.
-LONG_SUITES := $(foreach suite,$(SUITES),$(if $($(suite)_TIMEOUT),$(suite)))
+# the other suites of the whole design, then the unit suites. Among the closed-loop runs the system suite's lock
+# case and its step cases take the most CPU (build page), so they lead. On eight cores the lock case alone sets
+# the shortest possible run, and it must not wait for a slot.
+FIRST_SUITES := system system_steps
+LONG_SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(SUITES))) \
+  $(filter-out $(FIRST_SUITES),$(foreach suite,$(SUITES),$(if $($(suite)_TIMEOUT),$(suite))))
 DESIGN_SUITES := $(foreach suite,$(SUITES),$(if $(filter $(TOP_FILES),$($(suite)_FILES)),$(suite)))
 ORDERED_SUITES := $(LONG_SUITES) $(filter-out $(LONG_SUITES),$(DESIGN_SUITES)) \
   $(filter-out $(LONG_SUITES) $(DESIGN_SUITES),$(SUITES))
@@ -170,7 +174,7 @@ FORMAL_PROOFS += lh_csr_axil
 # Proofs that have no concurrent copy in the simulation harness yet (known issues page)
 FORMAL_NO_SIM := lh_csr_axil
 FORMAL_JOBS ?= 1
-# Tasks that CI leaves to make formal, to keep its run within 90 minutes on two cores: cover tasks whose
+# Tasks that CI leaves to make formal, to keep its run within the two-core limit: cover tasks whose
 # properties CI still proves, of more than half a minute of CPU each, and the larger sizes of proofs that CI runs
 # at a smaller size (known issues page)
 FORMAL_SKIP ?=

@@ -8,7 +8,7 @@ LOG := build/ci
 .PHONY: all $(STEPS)
 all: $(STEPS)
 
-# CI runs three top-level suites at fewer seeds than make test does, to stay within 90 minutes on two cores
+# CI runs three top-level suites at fewer seeds than make test does, to stay within its two-core limit
 test_ARGS := top_SEEDS=1 rec_long_SEEDS=1 stress_SEEDS='1 2'
 
 # A step that fails is recorded and the others go on. The time keyword also counts the CPU time of every
