@@ -20,6 +20,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.handle import LogicArrayObject, LogicObject, PackedObject
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
@@ -31,8 +32,15 @@ RESP_DECERR = 3
 WB_STRB = 0x00FF_0000
 
 
+# Plain bit vectors are read as their bit string, without building a LogicArray, since the memory reads every
+# channel in every cycle
+_BIT_HANDLES = (LogicObject, LogicArrayObject, PackedObject)
+
+
 def _int(handle):
     try:
+        if isinstance(handle, _BIT_HANDLES):
+            return int(handle._handle.get_signal_val_binstr(), 2)
         return int(handle.value)
     except ValueError:
         return None

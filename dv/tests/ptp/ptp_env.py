@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "top"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from env import TestbenchError, bring_up  # noqa: E402
+from env import TestbenchError, bring_up, sample  # noqa: E402
 from lh_model import ptp  # noqa: E402
 from lh_model.grandmaster import Grandmaster, capture_path, tshark_check  # noqa: E402
 from lh_model.ptp import (  # noqa: E402
@@ -60,11 +60,7 @@ OWN_PORT_NUMBER = 3
 OWN_PORT = port_id(OWN_CLOCK, OWN_PORT_NUMBER)
 
 
-def _bits(handle):
-    try:
-        return int(handle.value)
-    except ValueError:
-        return None
+_bits = sample
 
 
 # Delay_Req frames as the transmitter specification lays them out

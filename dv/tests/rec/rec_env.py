@@ -17,7 +17,7 @@ from cocotb.triggers import ClockCycles
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "top"))
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
-from env import Env, TestbenchError  # noqa: E402
+from env import Env, TestbenchError, sample  # noqa: E402
 from lh_model import records as r  # noqa: E402
 from lh_model.axi_mem import AxiMemory  # noqa: E402
 from lh_model.frames import build_frame  # noqa: E402
@@ -39,11 +39,7 @@ BUF_BASE = 0x0010_0000
 LINE_SEL_DEFAULT = 0xA
 
 
-def _value(handle):
-    try:
-        return int(handle.value)
-    except ValueError:
-        return None
+_value = sample
 
 
 @dataclass

@@ -408,4 +408,5 @@ class StepRecBench(RecBench):
         records = [(rec.rtype, rec["seq"], rec["hdr"]["reason"], rec["hdr"]["flags"]) for rec in self.delivered(feed)]
         steps = [(edge, self.epoch_at[edge]) for edge in self.epoch_edges]
         with open(os.path.join(folder, f"step_feed{feed}.json"), "w") as out:
-            json.dump(dict(lookups=lookups, records=records, steps=steps, end=self.cycle()), out)
+            # dumps, not dump: dump streams through the pure-Python encoder, dumps through the C one
+            out.write(json.dumps(dict(lookups=lookups, records=records, steps=steps, end=self.cycle())))
