@@ -57,10 +57,11 @@ if [[ $netlist == 1 ]]; then
   dut=""
 fi
 
-# Random start state for the modules under test and everything below them
+# Random start state for the modules under test and everything below them, in the simulator's fast two-state
+# form. It gave the same logs as the plain form in 4% to 9% less CPU on the top-level suites (README).
 random_start=()
 if [[ -n $dut ]]; then
-  random_start=(--two-state="random:$seed")
+  random_start=(--two-state="random:$seed" --two-state-fast)
   for module in $dut; do
     random_start+=(--two-state-module "$module")
   done
