@@ -160,7 +160,8 @@ each row is still killed by that test alone::
 Run time
 --------
 
-CI must finish in under 90 minutes on 2 cores and under 30 minutes on 8. A full ``bash .ci/run`` took 72 minutes
+CI must finish in at most 75 minutes on 2 cores and at most 30 minutes on 8, with room left for the suites
+still to come. The two-core limit was 90 minutes when the runs in the table below were made. A full ``bash .ci/run`` took 72 minutes
 and about 550 core-minutes on the 8-core build machine before the changes below. Most of that went to the
 closed-loop runs at two seeds, to a Verilator build of the whole design for every top-level suite, to the
 coverage runs of the closed-loop suites, and to mutant rows that ran whole suites at both seeds.
@@ -182,6 +183,16 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
 * After the release commit's two-core run took 92.1 minutes, CI runs ``top`` and ``rec_long`` at seed 1 and
   ``stress`` at seeds 1 and 2, and leaves six more proof tasks to ``make formal``. In that run these took about
   670 s (the seeds) and 540 s (the proof tasks) of CPU.
+* The lock case of the system suite and the step cases (``system_steps``) start first in ``make test``
+  (``FIRST_SUITES`` in the Makefile). The lock case is the longest single run (1,081 s of CPU), and before the
+  change it came fourth among the closed-loop runs, so on eight cores it could wait for a slot while the other
+  steps took theirs.
+* The record and PTP benches and the AXI memory model read nets as bit strings, as the top-level monitors do,
+  and the system suite writes its study file with the C encoder of the JSON module. A forward step case of
+  ``system_steps`` at seed 1 took 83.3 s against 86.3 s, both runs side by side.
+* The simulator runs the random start in its fast two-state form. Side by side with the plain form,
+  ``sync_reset`` took 199.8 s against 220.4 s and ``make test-top SEEDS=1`` 134.3 s against 139.4 s, with the
+  same logs. ``tools/README.rst`` gives the figures and the options that were measured and left out.
 
 .. list-table:: Full ``.ci/run`` in a clean clone, each pinned to its cores with taskset
    :header-rows: 1
@@ -275,6 +286,78 @@ tests fewer, about 20 s of CPU). After the cuts the two-core run passed every st
 alone, but the same simulations took up to 14% more CPU than in the release commit's run (``system_steps`` 963 s
 against 850 s), so the margin depends on the machine's speed on the day. No eight-core run of these commits was
 made.
+
+Measured for the 75-minute limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last two-core run spent 10,510 s of CPU in 5,307 s, so both cores were busy for 99% of it and the jobs
+already pack onto two cores. That run can only get shorter if its jobs take less CPU. The measurements below were
+made with subsets of the suites on the shared eight-core machine, at most two jobs at a time. The same run took up
+to twice as much CPU when the other workers loaded the machine (the forward step case took from 83 s to 191 s), so
+only runs made side by side are compared. No ``.ci/run``, whole ``make test`` or whole ``make coverage`` was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - what was measured
+     - runs
+     - CPU (s)
+     - kept
+   * - fast two-state form of the random start
+     - ``sync_reset``, ``top`` at seed 1, a step case, each against the plain form
+     - 199.8, 134.3, 185.7 against 220.4, 139.4, 181.9
+     - yes
+   * - bit-string reads in the benches
+     - forward step case of ``system_steps`` against the previous commit
+     - 83.3 against 86.3
+     - yes
+   * - one simulation and one build thread
+     - ``top`` at seed 1, a step case, ``tod`` on two cores, each against the default
+     - 97.4, 173.0, 71.5 and 74.7 against 102.4, 190.0, 62.6 and 68.7
+     - no, within the spread
+   * - the simulator's cache folder
+     - the top-level harness and a one-line module, run twice
+     - the folder stayed empty
+     - no
+   * - Verilator ``-O0`` instead of ``-Os`` for the generated code
+     - build of the top-level harness, then the ``top`` coverage run at seed 1
+     - build 69.8 against 130.2, run 400.5 against 129.7
+     - no
+   * - Verilator ``-O1``
+     - build of the top-level harness
+     - 120.9 against 130.2
+     - no
+   * - ccache between builds, with its folder in ``build/ccache``
+     - ``pps`` build after the top-level build, against an empty cache
+     - 5.8 against 22.9
+     - as before
+   * - Bitwuzla for the matcher's ``prove`` (Yices today)
+     - ``lh_ab_match`` ``prove``
+     - 344.8 against 216.0
+     - no
+   * - Yices for the matcher queue's ``d4`` (Bitwuzla today)
+     - ``lh_rec_dma_srcq`` ``d4``
+     - stopped at 226 s of wall time without an answer, against 66.8
+     - no
+
+The builds count the Verilator step and the C++ compile, with an empty cache. ccache shares the runtime between
+the unit builds, but not with the top-level build, because Verilator compiles that harness without timing support
+and so with other defines. Under cProfile the forward step case spent 38% of its Python time in the top-level monitor's
+cycle loop, which already reads nets as bit strings and sleeps in idle cycles, 18% in the stream sources of
+cocotbext-axi, which write their nets in every cycle, and 12% in the net reads of the record and PTP benches and
+the memory model, which the change above makes cheaper. In ``sync_reset``, 99% of the samples that perf took fell in the simulator and 1% in Python,
+so the closed-loop suites gain nothing from faster bench code.
+
+The estimate below applies these figures to the step times of the last two-core run (test 6,837 s, coverage
+1,833 s, mutants-ci 222 s, formal-ci 1,584 s, and 34 s for the installs, lint and elab). The fast form saved nothing
+measurable on the step case, 3.7% on ``top`` and 9.3% on ``sync_reset``, and the bench reads save about 3.5% of
+the Python-bound top-level runs, which we take as half of the step, so the test step comes to between 6,100 and
+6,500 s. Coverage runs in Verilator and keeps its 1,833 s, less about 30 s in the benches. The formal step keeps its 1,584 s, because the engines that it uses were the faster ones. Mutants-ci
+comes to about 210 s. That is 9,730 to 10,130 s of CPU, or 81 to 84 minutes on two cores, still over the
+75-minute limit. On eight cores the lock case of the system suite now starts at once and sets the floor. It takes
+1,081 s of CPU alone and up to about half again as much on a loaded machine, and the whole run's CPU spread over
+eight cores is about 21 minutes, so we estimate 22 to 28 minutes, under the 30-minute limit. Both figures are
+estimates, and neither length was measured on these commits.
 
 Layout
 ------

@@ -40,9 +40,13 @@ Checks not run
 * Release 1.0 is not marked. Every check in the README's results table ran on one commit, and two of them miss:
   ``make pnr`` fails on ``lh_ab_match``, and in ``make synth`` the PTP parser keeps less than the 150 ps margin.
 * CI runs ``top`` and ``rec_long`` at seed 1 and ``stress`` at seeds 1 and 2, fewer seeds than ``make test``, and
-  leaves ten proof tasks to ``make formal``, so that it fits in 90 minutes on two cores. The release commit ran
-  every seed and every task. The two-core run of the current CI took 88.5 minutes, only 1.5 minutes under the
-  limit, and the eight-core length of the current CI has not been measured (the build page).
+  leaves ten proof tasks to ``make formal``, to keep its length within its limits. The release commit ran every
+  seed and every task.
+* CI misses its two-core limit of 75 minutes. Its last two-core run took 88.5 minutes, with both cores busy for
+  99% of it. The fast two-state form of the random start, the cheaper net reads of the benches and the earlier
+  start of the system suite's lock case are estimated to bring it to 81 to 84 minutes. The eight-core length is
+  estimated at 22 to 28 minutes, under its 30-minute limit. Neither length was measured by a run of ``.ci/run`` on
+  these commits (the build page, run time section).
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
   ``lh_hist`` is laid out at ``CNT_W = 20``.
 
