@@ -363,6 +363,10 @@ steps or sets in one slot.
      - pass
      - 2
 
+The counter proof runs on Yices. Its ``prove`` and ``cover`` tasks took 19.6 s and 4.9 s of CPU there, against
+36.3 s and 15.3 s on Bitwuzla, each pair side by side on the shared machine. The table keeps the times measured
+on Bitwuzla.
+
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.
 The ``lh_ptp_engine_dreq``, ``lh_tod`` and ``lh_rec_dma_burst`` rows were measured

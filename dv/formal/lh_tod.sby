@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang --top lh_tod lh_pkg.sv lh_tod_less.sv lh_tod_step.sv lh_tod_counter.sv lh_tod_elapsed.sv lh_tod.sv lh_tod_fv.sv
