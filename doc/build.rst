@@ -343,6 +343,10 @@ only runs made side by side are compared. No ``.ci/run``, whole ``make test`` or
      - ``lh_tod`` ``prove`` and ``cover``
      - 19.6 and 4.9 against 36.3 and 15.3
      - yes
+   * - Yices for the histogram proof (Bitwuzla before)
+     - ``lh_hist`` ``prove`` and ``cover``
+     - 4.5 and 5.1 against 6.4 and 15.3
+     - yes
    * - Yices for three more Bitwuzla tasks
      - ``lh_rec_dma_e2e`` ``records`` and ``ring``, ``lh_rec_dma_cpl`` ``prove``, ``lh_rec_dma_srcq`` ``d16``
      - stopped without an answer after 240, 181, 198 and 129 s of wall time, against 101.9, 71.5, 83.4 and 50.8
@@ -364,8 +368,8 @@ The estimate below applies these figures to the step times of the last two-core 
 1,833 s, mutants-ci 222 s, formal-ci 1,584 s, and 34 s for the installs, lint and elab). The fast form saved nothing
 measurable on the step case, 3.7% on ``top`` and 9.3% on ``sync_reset``, and the bench reads save about 3.5% of
 the Python-bound top-level runs, which we take as half of the step, so the test step comes to between 6,100 and
-6,500 s. Coverage runs in Verilator and keeps its 1,833 s, less about 30 s in the benches. The formal step saves about 27 s on the counter proof and comes to about 1,560 s. Mutants-ci
-comes to about 210 s. That is 9,700 to 10,100 s of CPU, or 81 to 84 minutes on two cores, still over the
+6,500 s. Coverage runs in Verilator and keeps its 1,833 s, less about 30 s in the benches. The formal step saves about 39 s on the counter and histogram proofs and comes to about 1,545 s. Mutants-ci
+comes to about 210 s. That is 9,690 to 10,090 s of CPU, or 81 to 84 minutes on two cores, still over the
 75-minute limit. On eight cores the lock case of the system suite now starts at once and sets the floor. It takes
 1,081 s of CPU alone and up to about half again as much on a loaded machine, and the whole run's CPU spread over
 eight cores is about 21 minutes, so we estimate 22 to 28 minutes, under the 30-minute limit. Both figures are

@@ -363,9 +363,9 @@ steps or sets in one slot.
      - pass
      - 2
 
-The counter proof runs on Yices. Its ``prove`` and ``cover`` tasks took 19.6 s and 4.9 s of CPU there, against
-36.3 s and 15.3 s on Bitwuzla, each pair side by side on the shared machine. The table keeps the times measured
-on Bitwuzla.
+The counter and histogram proofs run on Yices. The counter's ``prove`` and ``cover`` tasks took 19.6 s and 4.9 s
+of CPU there, against 36.3 s and 15.3 s on Bitwuzla, and the histogram's 4.5 s and 5.1 s against 6.4 s and
+15.3 s, each pair side by side on the shared machine. The table keeps the times measured on Bitwuzla.
 
 The whole target took 3 minutes 15 seconds of wall time before the counter, Delay_Req scheduler, stamper,
 histogram, burst writer and descriptor fetch proofs were added, of which the simulation took about 12 seconds.

@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -G CNT_W=3 -G BINS=8 --top lh_hist lh_pkg.sv lh_hist_array.sv lh_hist.sv lh_hist_fv.sv
