@@ -43,8 +43,9 @@ Checks not run
   leaves ten proof tasks to ``make formal``, to keep its length within its limits. The release commit ran every
   seed and every task.
 * CI misses its two-core limit of 75 minutes. Its last two-core run took 88.5 minutes, with both cores busy for
-  99% of it. The fast two-state form of the random start, the cheaper net reads of the benches and the earlier
-  start of the system suite's lock case are estimated to bring it to 81 to 84 minutes. The eight-core length is
+  99% of it. The fast two-state form of the random start, the cheaper net reads of the benches, Yices for the
+  counter and histogram proofs and the earlier start of the system suite's lock case are estimated to bring it to
+  81 to 84 minutes. The eight-core length is
   estimated at 22 to 28 minutes, under its 30-minute limit. Neither length was measured by a run of ``.ci/run`` on
   these commits (the build page, run time section).
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
