@@ -160,11 +160,11 @@ each row is still killed by that test alone::
 Run time
 --------
 
-CI must finish in at most 75 minutes on 2 cores and at most 30 minutes on 8, with room left for the suites
-still to come. The two-core limit was 90 minutes when the runs in the table below were made. A full ``bash .ci/run`` took 72 minutes
-and about 550 core-minutes on the 8-core build machine before the changes below. Most of that went to the
-closed-loop runs at two seeds, to a Verilator build of the whole design for every top-level suite, to the
-coverage runs of the closed-loop suites, and to mutant rows that ran whole suites at both seeds.
+CI must finish in at most 75 minutes on 2 cores and at most 30 minutes on 8, with room left for the suites still to
+come. The two-core limit was 90 minutes when the runs in the table below were made. A full ``bash .ci/run`` took 72
+minutes and about 550 core-minutes on the 8-core build machine before the changes below. Most of that went to the
+closed-loop runs at two seeds, to a Verilator build of the whole design for every top-level suite, to the coverage
+runs of the closed-loop suites, and to mutant rows that ran whole suites at both seeds.
 
 What changed, each measured as CPU time (user plus system) of the runs it removes or shortens:
 
@@ -337,7 +337,7 @@ only runs made side by side are compared. No ``.ci/run``, whole ``make test`` or
      - no
    * - Yices for the matcher queue's ``d4`` (Bitwuzla today)
      - ``lh_rec_dma_srcq`` ``d4``
-     - stopped at 226 s of wall time without an answer, against 66.8
+     - stopped by hand at 226 s of wall time without an answer, against 66.8
      - no
    * - Yices for the counter proof (Bitwuzla before)
      - ``lh_tod`` ``prove`` and ``cover``
@@ -347,33 +347,35 @@ only runs made side by side are compared. No ``.ci/run``, whole ``make test`` or
      - ``lh_hist`` ``prove`` and ``cover``
      - 4.5 and 5.1 against 6.4 and 15.3
      - yes
-   * - Yices for three more Bitwuzla tasks
+   * - Yices for four more Bitwuzla tasks
      - ``lh_rec_dma_e2e`` ``records`` and ``ring``, ``lh_rec_dma_cpl`` ``prove``, ``lh_rec_dma_srcq`` ``d16``
-     - stopped without an answer after 240, 181, 198 and 129 s of wall time, against 101.9, 71.5, 83.4 and 50.8
+     - stopped by hand without an answer after 240, 181, 198 and 129 s of wall time, against 101.9, 71.5, 83.4
+       and 50.8
      - no
 
-The builds count the Verilator step and the C++ compile, with an empty cache. ccache shares the runtime between
-the unit builds, but not with the top-level build, because Verilator compiles that harness without timing support
-and so with other defines. Under cProfile the forward step case spent 38% of its Python time in the top-level monitor's
+The builds count the Verilator step and the C++ compile, with an empty cache. ccache shares the runtime between the
+unit builds, but not with the top-level build, because Verilator compiles that harness without timing support and
+so with other defines. Under cProfile the forward step case spent 38% of its Python time in the top-level monitor's
 cycle loop, which already reads nets as bit strings and sleeps in idle cycles, 18% in the stream sources of
 cocotbext-axi, which write their nets in every cycle, and 12% in the net reads of the record and PTP benches and
-the memory model, which the change above makes cheaper. In ``sync_reset``, 99% of the samples that perf took fell in the simulator and 1% in Python,
-so the closed-loop suites gain nothing from faster bench code. The simulator itself is slow there because
-cocotb is attached. A test that only waits on a timer runs the top-level harness at about 0.22 ms of CPU per
-cycle (30,000 cycles in 6.6 s), while the same harness without cocotb, out of reset and with the same random
-start, runs a million cycles in 5.6 s. None of the simulator's options that we tried changed that figure
-(``tools/README.rst``).
+the memory model, which the change above makes cheaper. In ``sync_reset``, 99% of the samples that perf took fell
+in the simulator and 1% in Python, so the closed-loop suites gain nothing from faster bench code. The simulator
+itself is slow there because cocotb is attached. A test that only waits on a timer runs the top-level harness at
+about 0.22 ms of CPU per cycle (30,000 cycles in 6.6 s), while the same harness without cocotb, out of reset and
+with the same random start, runs a million cycles in 5.6 s. None of the simulator's options that we tried changed
+that figure (``tools/README.rst``).
 
-The estimate below applies these figures to the step times of the last two-core run (test 6,837 s, coverage
-1,833 s, mutants-ci 222 s, formal-ci 1,584 s, and 34 s for the installs, lint and elab). The fast form saved nothing
-measurable on the step case, 3.7% on ``top`` and 9.3% on ``sync_reset``, and the bench reads save about 3.5% of
-the Python-bound top-level runs, which we take as half of the step, so the test step comes to between 6,100 and
-6,500 s. Coverage runs in Verilator and keeps its 1,833 s, less about 30 s in the benches. The formal step saves about 39 s on the counter and histogram proofs and comes to about 1,545 s. Mutants-ci
-comes to about 210 s. That is 9,690 to 10,090 s of CPU, or 81 to 84 minutes on two cores, still over the
-75-minute limit. On eight cores the lock case of the system suite now starts at once and sets the floor. It takes
-1,081 s of CPU alone and up to about half again as much on a loaded machine, and the whole run's CPU spread over
-eight cores is about 21 minutes, so we estimate 22 to 28 minutes, under the 30-minute limit. Both figures are
-estimates, and neither length was measured on these commits.
+The estimate below applies these figures to the step times of the last two-core run (test 6,837 s, coverage 1,833
+s, mutants-ci 222 s, formal-ci 1,584 s, and 34 s for the installs, lint and elab). The fast form saved nothing
+measurable on the step case, 3.7% on ``top`` and 9.3% on ``sync_reset``, and the bench reads save about 3.5% of the
+Python-bound top-level runs, which we take as half of the step, so the test step comes to between 6,100 and 6,500
+s. Coverage runs in Verilator and keeps its 1,833 s, less about 30 s in the benches. The formal step saves about 39
+s on the counter and histogram proofs and comes to about 1,545 s. Mutants-ci comes to about 210 s. That is 9,690 to
+10,090 s of CPU, or 81 to 84 minutes on two cores, still over the 75-minute limit. On eight cores the lock case of
+the system suite now starts at once and sets the floor. It takes 1,081 s of CPU alone and up to about half again as
+much on a loaded machine, and the whole run's CPU spread over eight cores is about 21 minutes, so we estimate 22 to
+28 minutes, under the 30-minute limit. Both figures are estimates, and neither length was measured on these
+commits.
 
 Layout
 ------
