@@ -90,9 +90,9 @@ test-model: $(MODEL_RUN)/exit_code
 
 # Longest runs first, because make starts prerequisites in the order given and the last long run to start sets
 # the end of a parallel run. Suites with a wall-clock limit of their own (the closed-loop runs) go first, then
-# the other suites of the whole design, then the unit suites. Among the closed-loop runs the system suite's lock
-# case and its step cases take the most CPU (build page), so they lead. On eight cores the lock case alone sets
-# the shortest possible run, and it must not wait for a slot.
+# the other suites of the whole design, then the unit suites. The system suite's lock case is the longest single
+# run (build page) and leads, with the step cases after it, because on eight cores the lock case alone sets the
+# shortest possible run and must not wait for a slot.
 FIRST_SUITES := system system_steps
 LONG_SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(SUITES))) \
   $(filter-out $(FIRST_SUITES),$(foreach suite,$(SUITES),$(if $($(suite)_TIMEOUT),$(suite))))
