@@ -311,6 +311,10 @@ only runs made side by side are compared. No ``.ci/run``, whole ``make test`` or
      - forward step case of ``system_steps`` against the previous commit
      - 83.3 against 86.3
      - yes
+   * - both of the above together
+     - lock case of the system suite at seed 1 against the commit before either
+     - 795.2 against 841.8
+     - yes
    * - one simulation and one build thread
      - ``top`` at seed 1, a step case, ``tod`` on two cores, each against the default
      - 97.4, 173.0, 71.5 and 74.7 against 102.4, 190.0, 62.6 and 68.7
@@ -372,10 +376,10 @@ Python-bound top-level runs, which we take as half of the step, so the test step
 s. Coverage runs in Verilator and keeps its 1,833 s, less about 30 s in the benches. The formal step saves about 39
 s on the counter and histogram proofs and comes to about 1,545 s. Mutants-ci comes to about 210 s. That is 9,690 to
 10,090 s of CPU, or 81 to 84 minutes on two cores, still over the 75-minute limit. On eight cores the lock case of
-the system suite now starts at once and sets the floor. It takes 1,081 s of CPU alone and up to about half again as
-much on a loaded machine, and the whole run's CPU spread over eight cores is about 21 minutes, so we estimate 22 to
-28 minutes, under the 30-minute limit. Both figures are estimates, and neither length was measured on these
-commits.
+the system suite now starts at once and sets the floor. It took 1,081 s of CPU alone in an earlier run, and a
+loaded machine can add up to half as much again, less the 5.5% that the side-by-side pair above saved. The whole
+run's CPU spread over eight cores is about 21 minutes, so we estimate 22 to 28 minutes, under the 30-minute limit.
+Both figures are estimates, and neither length was measured on these commits.
 
 Layout
 ------
