@@ -41,7 +41,8 @@ Each row gives the failing case, its severity, the fix, and the test that covers
        request it abandons for want of a transmit sideband.
      - ``ptp:test_engine.test_unanswered_delay_req_expires`` (a Delay_Resp dropped, the next request sent and
        answered), ``ptp:test_engine.test_missing_transmit_sideband`` (a sideband withheld, the request abandoned and
-       the next one completing)
+       the next one completing), ``ptp:test_engine.test_lowered_timeout_ends_outstanding_request`` (a timeout
+       lowered under an outstanding request, checked to the cycle)
    * - DR-05
      - A flush swept the table for 4,096 cycles with events held, so held events found their SOF entries overwritten.
      - serious
@@ -85,7 +86,8 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - A pending entry's 8-bit seconds could not be rebuilt across a large step.
      - minor
      - Across epochs the stamp is marked invalid.
-     - ``rec:test_match.test_set_while_pending``, ``match:test_lh_ab_match.test_step_while_pending``
+     - ``rec:test_match.test_set_while_pending``, ``rec:test_match.test_far_set_rebuilds_pending_seconds``,
+       ``match:test_lh_ab_match.test_step_while_pending``
    * - DR-13
      - A step in whole ns rounds by up to 0.5 ns, above the servo tracking target.
      - minor
