@@ -58,6 +58,13 @@ Checks not run
   81 to 84 minutes. The eight-core length is
   estimated at 22 to 28 minutes, under its 30-minute limit. Neither length was measured by a run of ``.ci/run`` on
   these commits (the build page, run time section).
+* With cocotb attached, the simulator never leaves its event-driven form, which costs about 0.2 ms a cycle on the
+  whole design, while its compiled forms run the same harness without cocotb about 40 times faster. It hands a run
+  over to a compiled form only while no library loaded beside the run has made a system call that it cannot
+  repeat, and the Python interpreter and cocotb's imports make several such calls at time 0 (``gettid``, ``getpid``,
+  ``epoll_create1`` and ``setfsuid``). No option of the simulator that we tried lifts this. The calls could only be
+  hidden from the simulator, which would go round its own rule for matching results, so the closed-loop suites keep
+  this cost. The tools page gives the measurements (section on the simulator with cocotb).
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
   ``lh_hist`` is laid out at ``CNT_W = 20``.
 
