@@ -303,8 +303,8 @@ Weaknesses
   count and no mark at all (see above). No top-level test keeps an entry for 4.19 ms, so the two forms differ only
   in the model's own tests.
 * ``ptp:test_engine.test_lowered_timeout_ends_outstanding_request`` finds the cycle in which the request is lost from
-  ``o_irq``. It takes bit 10 of ``IRQ_STATUS`` to be set by the engine's ``evt_dreq_lost`` with the latency that the
-  register block's section gives for its sources, although that section's table lists bits 0 to 7 only.
+  ``o_irq`` (bit 10 of ``IRQ_STATUS``), so it checks the engine's cycle through the register block's interrupt
+  latency.
 * The top-level full-time check follows a UTC change through the time model's bus history, which keeps 4,000
   cycles. A test that reads ``TIME_NS`` more than 4,000 cycles after a UTC write since the last reset fails with
   an error from the model, so the register tests keep their time reads within that.

@@ -207,6 +207,31 @@ handled and then re-reads ``IRQ_STATUS``.
    * - 7
      - ``TOD_SNAP``
      - a time-of-day snapshot (``tod_sts.evt_snap``)
+   * - 8
+     - ``PARSE_DROP``
+     - a PTP frame discarded by the parser (``parse_sts.evt_drop``)
+   * - 9
+     - ``PTP_DISCARD``
+     - a PTP message or measurement discarded by the engine (``engine_sts.evt_discard``)
+   * - 10
+     - ``DREQ_LOST``
+     - a Delay_Req that expired in the engine (``engine_sts.evt_dreq_lost``) or that the transmitter abandoned
+       (``tstx_sts.evt_abandon``)
+   * - 11
+     - ``SERVO_HOLDOVER``
+     - the servo entering holdover (``servo_sts.evt_holdover``)
+   * - 12
+     - ``SERVO_STEP``
+     - a step commanded by the servo (``servo_sts.evt_step``)
+   * - 13
+     - ``SERVO_LOCK``
+     - the servo reaching lock (``servo_sts.evt_lock``)
+   * - 14
+     - ``PPS_EVENT``
+     - an external event captured (``pps_sts.evt_event``)
+   * - 15
+     - ``PPS_OVERFLOW``
+     - an external event lost to a full event FIFO (``pps_sts.evt_overflow``)
 
 Reset
 -----
