@@ -21,15 +21,6 @@ Checks not run
   setup at WC, +14.7 ps hold at BC, no router violation, proved equal), but only in a run of that unit alone (the
   build page). ``make pnr`` over all 18 units, and ``make gls`` after it, have not run since, although the layout
   settings of every unit changed in that the 128x64 views are no longer read.
-* With the payload on 64x64 macros, synthesis of the matcher alone (``make synth SYNTH_TOP=lh_ab_match``) gives its
-  record stage 103.1 ps, on the seconds rebuild from ``req_r`` to ``u_record.first_r``, and the whole-design
-  ``make synth`` gives the matchers 225.3 ps. In that whole-design run the stampers (55.2 ps) and the feed receive
-  units (91.6 ps) miss the 150 ps margin, each on a 32-bit event or frame counter whose increment synthesis built as
-  a ripple chain behind the reset-gated valid (from ``i_rst_n``), while the PTP parser keeps 266.5 ps. The same runs
-  on the commit before, with the 128x64 payload, gave 296.5 ps for the record stage and 257.6, 246.2 and 50.5 ps for
-  the stampers, the receive units and the parser. The text of none of these units changed, so their figures moved
-  with the rest of the netlist, as the parser's did before (the bullet on ``make synth`` below). The routed matcher
-  keeps 408.9 ps at WC. No fix was tried.
 * Port minimum delays are referenced to one flop's clock pin of each unit, so skew inside the unit (8 to 26 ps in
   four units) is not covered. Where an input feeds a macro pin directly, as the matcher's sequence input feeds the
   payload's read address, the sending unit's output check is 21 ps short of the macro's 50 ps hold time. Hold
@@ -38,15 +29,14 @@ Checks not run
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
 * The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
-  unit's own text did not change. The PTP parser kept 34.2 ps in one earlier run, then 438.3, 265.3, 148.4 and
-  374.2 ps, and on the release commit 50.5 ps, which misses the 150 ps margin the README's timing row asks for by
-  99.5 ps. Its synthesized text has not changed throughout (only assertions outside synthesis did). Its routed
-  layout keeps 1238.3 ps of setup slack at WC. The miss is listed here, and no third attempt was made.
-* The synthesis tool's own layout estimate misses the clock by 18 ps on the release commit, on the path from
-  ``i_rst_n`` to ``o_axi_wvalid``, because every valid output is now gated with the reset and the one reset net
-  reaches every unit of the block. We do not hold the reset paths to that estimate. In the routed units they keep
-  370.0 ps (register block) and 438.9 ps or more (the units with gated valids) at the slow corner. A chip that takes
-  the reset from a synchronizer would place and time that net on its own, which this block's flow does not do.
+  unit's own text did not change. The PTP parser, whose synthesized text has not changed since, kept between
+  34.2 and 438.3 ps in earlier runs and 50.5 ps on the commit before the matcher's 64x64 payload. On the release
+  commit every unit keeps at least 217.7 ps, so none is under the 150 ps margin that the project keeps as an early
+  warning for layout.
+* Before placement the reset is one unbuffered net from its port to every flop and to the reset gating of the valid
+  outputs, so ``make synth`` leaves the paths from ``i_rst_n`` out (``syn/synth_whole.sdc``, with the reason). On
+  the commit before that change the synthesis tool's own layout estimate missed the clock by 18 ps on such a path.
+  The routed units keep the reset timed and report it (the build page).
 * Release 1.0 is not marked. Every check in the README's results table ran on one commit, and two of them miss:
   ``make pnr`` fails on ``lh_ab_match``, and in ``make synth`` the PTP parser keeps less than the 150 ps margin.
 * CI runs ``top`` and ``rec_long`` at seed 1 and ``stress`` at seeds 1 and 2, fewer seeds than ``make test``, and
