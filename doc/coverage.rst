@@ -200,10 +200,10 @@ package, the same-second arm of ``stamp_older`` in ``lh_ab_match.sv`` and the ei
 Results
 -------
 
-Measured by ``make coverage`` at seed 1 in the two-core ``.ci/run`` of the release commit named in the README, with
-the exclusions above and without the eight suites in ``dv/coverage/unsupported.txt``. 312 tests passed in
-Verilator and 2 failed, both known issues of the servo testbench. The Verilator builds took 692 s and the runs
-1,057 s of CPU, summed over the suites.
+Measured by ``make coverage`` at seed 1 in ``.ci/run`` on eight cores on the release commit named in the README,
+with the exclusions above and without the eight suites in ``dv/coverage/unsupported.txt``. 325 tests passed in
+Verilator and none failed. The Verilator builds took 596 s and the runs 770 s of CPU, summed over the suites. The
+two-core run of the same commit gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -226,17 +226,17 @@ Verilator and 2 failed, both known issues of the servo testbench. The Verilator 
    * - dma
      - 564 / 565
      - 99.8%
-     - 244 / 248
-     - 98.4%
+     - 245 / 248
+     - 98.8%
    * - hist
      - 241 / 241
      - 100.0%
      - 84 / 86
      - 97.7%
    * - match
-     - 431 / 431
+     - 430 / 430
      - 100.0%
-     - 117 / 117
+     - 119 / 119
      - 100.0%
    * - pkg
      - 19 / 19
@@ -249,15 +249,15 @@ Verilator and 2 failed, both known issues of the servo testbench. The Verilator 
      - 39 / 39
      - 100.0%
    * - ptp
-     - 996 / 1,006
+     - 1,000 / 1,010
      - 99.0%
-     - 331 / 333
+     - 334 / 336
      - 99.4%
    * - servo
-     - 662 / 665
-     - 99.5%
-     - 299 / 301
-     - 99.3%
+     - 669 / 670
+     - 99.9%
+     - 302 / 303
+     - 99.7%
    * - tod
      - 391 / 391
      - 100.0%
@@ -266,13 +266,13 @@ Verilator and 2 failed, both known issues of the servo testbench. The Verilator 
    * - ts
      - 192 / 192
      - 100.0%
-     - 77 / 77
+     - 81 / 81
      - 100.0%
    * - total
-     - 4,650 / 4,664
+     - 4,660 / 4,672
      - 99.7%
-     - 1,884 / 1,894
-     - 99.5%
+     - 1,897 / 1,905
+     - 99.6%
 
 The total meets the 90% target.
 
@@ -280,27 +280,27 @@ Which suites are left out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On the same commit, ``make coverage`` was also run with an empty list of left-out suites, so that every one of the
-25 suites ran in Verilator at seed 1 (45.8 minutes of wall time at ``-j2``, 4,092 s of CPU in the runs). Then
-``coverage_gain.py`` compared the merges. The 17 suites that ``make coverage`` keeps hit 4,650 lines and 1,884
+25 suites ran in Verilator at seed 1 (13.4 minutes of wall time at ``-j6``, 3,351 s of CPU in the runs). Then
+``coverage_gain.py`` compared the merges. The 17 suites that ``make coverage`` keeps hit 4,660 lines and 1,897
 branch arms, exactly the lines and arms that all 25 hit, so the eight left out (``sync``, ``sync_var``, ``system``,
-``system_steps``, ``stress``, ``stress_short``, ``rec`` and ``sync_reset``) add nothing at seed 1. They took 3,125 s
-of the 4,092 s of run CPU. Among the top-level suites alone, ``rec`` and ``system_steps`` do hit lines that no
-other top-level suite reaches (the record writer's completion interrupt and ring-size paths, and a servo sequencer
-step), and the unit testbenches reach those lines too.
+``system_steps``, ``stress``, ``stress_short``, ``rec`` and ``sync_reset``) add nothing at seed 1. They took 2,594 s
+of the 3,351 s of run CPU. Among the top-level suites alone, ``stress``, ``system``, ``rec`` and ``sync_reset`` do hit
+lines that no other of the eight reaches, and the suites that stay reach those lines too.
 
 Not yet hit
 -----------
 
-The run above left these lines and arms:
+The run above left these lines and arms. The lines were read from its annotated sources. The arms were listed on
+the earlier release commit and not read again, except that the servo's sample dropped for its epoch and discarded in
+the same cycle (which adds 2 to ``CNT_DROP_EPOCH``) is now reached by
+``servo:test_lh_servo_bounds.test_step_in_measurement_cycle``.
+
 
 - record writer: the saturation of the open-buffer and flush timers in the burst unit, and an interrupt count of 0
   in the completion unit;
 - histograms: the saturation of a merged count and of the 40-bit total;
 - PTP parser: the beat index at its maximum (a frame longer than the index counts), and the lines of
   ``used_bytes``, a constant function that runs at elaboration only;
-- servo: a sample dropped for its epoch and discarded in the same cycle, which adds 2 to ``CNT_DROP_EPOCH``
-  (since the release commit ``servo:test_lh_servo_bounds.test_step_in_measurement_cycle`` reaches it, as a
-  Verilator run of the servo suite alone at seed 1 showed);
 - the ``default`` arms of the state machines of the record writer, the Delay_Req transmitter and the servo core.
 
 The ``default`` arm of the record writer's state machine has no way in from reset, because its four states fill
