@@ -255,6 +255,18 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
      - 5,307 s (88.5 min)
      - 10,510 s (175.2 core-min)
      - test 5,272 s, 6,837 s; coverage 1,838 s, 1,833 s; mutants-ci 227 s, 222 s; formal-ci 1,594 s, 1,584 s
+   * - the release commit named in the README, with the fast random start, the bench reads, the longest suites first
+       and the counter and histogram proofs on Yices, alone on the machine
+     - 8
+     - 1,232 s (20.5 min)
+     - 8,674 s (144.6 core-min)
+     - test 1,210 s, 5,977 s; coverage 1,112 s, 1,379 s; mutants-ci 138 s, 137 s; formal-ci 1,047 s, 1,160 s
+   * - the same commit, beside the release's layouts, proofs, mutant runs, extra seeds and coverage run on the other
+       six cores
+     - 2
+     - 4,387 s (73.1 min)
+     - 8,639 s (144.0 core-min)
+     - test 4,362 s, 5,925 s; coverage 1,479 s, 1,437 s; mutants-ci 149 s, 148 s; formal-ci 1,112 s, 1,104 s
 
 The first of those runs failed on the stress suite, which the record writer change had broken. The second and
 third passed. The eight-core run failed only in ``make mutants-ci``, on three mutant rows whose lines a proof-size
@@ -379,7 +391,15 @@ s on the counter and histogram proofs and comes to about 1,545 s. Mutants-ci com
 the system suite now starts at once and sets the floor. It took 1,081 s of CPU alone in an earlier run, and a
 loaded machine can add up to half as much again, less the 5.5% that the side-by-side pair above saved. The whole
 run's CPU spread over eight cores is about 21 minutes, so we estimate 22 to 28 minutes, under the 30-minute limit.
-Both figures are estimates, and neither length was measured on these commits.
+Both figures were estimates, made before the release runs below.
+
+Both lengths were then measured on the release commit, in clean clones with an empty home folder (the table
+above). On eight cores, alone on the machine, ``.ci/run`` took 20.5 minutes, with the system suite's lock case
+starting first. Held to two cores with taskset, beside the release's layouts, proofs, mutant runs, extra seeds and
+coverage run on the other six cores, it took 73.1 minutes, 1.9 minutes under the limit. Both runs spent about 144
+core-minutes, against 175 in the last two-core run before these changes, so the estimate above was pessimistic: the
+new tests and rules of the release add little, and the CPU of the same runs changes by up to about 14% between
+days.
 
 Layout
 ------
@@ -502,15 +522,10 @@ Results
 ~~~~~~~
 
 The figures below come from ``make pnr`` on the release commit named in the README, in a clean clone, every unit
-laid out again, three at a time with two cores each (``PNR_JOBS=3 PNR_CORES=2``). ``lh_ab_match`` was laid out in
-the same run, after its two attempts on 128x64 macros (see The matcher below). Seventeen of the 18 layouts meet
-every check, and ``lh_ab_match`` does not route there, so ``make pnr`` failed on that commit. The matcher has since
-been moved to 64x64 macros and meets every check on its own, and ``make pnr`` has not been run for all units since.
-Cells and area count every cell of the routed layout except fill and tap cells, so they include the clock tree, the
-buffers and the hold buffers that the flow adds. Against the earlier 50 ps minimum delays, 16 of the 17 units have
-3% to 30% fewer cells (8,666 fewer in ``lh_rec_dma_intake``), because hold repair no longer buffers their input
-paths. ``lh_ptp_parse`` has 534 more, with 1,759 hold buffers added at clock tree synthesis, which has not been
-looked into.
+laid out again, two at a time with two cores each (``PNR_JOBS=2 PNR_CORES=2``), beside the two-core CI run and the
+release's proofs and mutant runs. All 18 layouts meet every check. Cells and area count every cell of the routed
+layout except fill and tap cells, so they include the clock tree, the buffers and the hold buffers that the flow
+adds. ``lh_ptp_parse`` has 1,759 hold buffers added at clock tree synthesis, which has not been looked into.
 
 .. list-table::
    :header-rows: 1
@@ -528,6 +543,19 @@ looked into.
      - DRC
      - equivalent
      - result
+   * - ``lh_ab_match``
+     - 74,329
+     - 128
+     - 38,693
+     - 37.3
+     - 414.0
+     - 15.1
+     - 486.2
+     - 23.3
+     - 0
+     - 0
+     - yes
+     - met
    * - ``lh_rec_dma_intake``
      - 36,895
      - 0
@@ -542,27 +570,27 @@ looked into.
      - yes
      - met
    * - ``lh_servo``
-     - 17,445
+     - 17,289
      - 0
-     - 2,263
-     - 47.6
-     - 663.9
-     - 16.5
-     - 1218.0
-     - 32.7
+     - 2,261
+     - 47.5
+     - 502.5
+     - 16.7
+     - 1141.7
+     - 33.0
      - 0
      - 0
      - yes
      - met
    * - ``lh_ptp_engine``
-     - 29,123
+     - 29,492
      - 0
-     - 3,976
-     - 49.7
-     - 393.1
-     - 16.0
-     - 474.1
-     - 44.2
+     - 4,030
+     - 49.8
+     - 408.3
+     - 16.8
+     - 481.5
+     - 40.4
      - 0
      - 0
      - yes
@@ -581,14 +609,14 @@ looked into.
      - yes
      - met
    * - ``lh_rec_dma_cpl``
-     - 22,852
+     - 22,612
      - 0
-     - 3,179
-     - 43.8
-     - 109.1
-     - 18.2
-     - 330.9
-     - 32.9
+     - 3,172
+     - 43.7
+     - 95.2
+     - 19.7
+     - 330.1
+     - 32.8
      - 0
      - 0
      - yes
@@ -607,27 +635,27 @@ looked into.
      - yes
      - met
    * - ``lh_msg_stamp``
-     - 18,545
+     - 18,534
      - 0
-     - 2,654
+     - 2,653
      - 45.0
-     - 373.9
-     - 16.5
-     - 466.6
-     - 37.8
+     - 380.9
+     - 17.2
+     - 469.9
+     - 36.9
      - 0
      - 0
      - yes
      - met
    * - ``lh_ts_tx``
-     - 16,667
+     - 15,879
      - 0
-     - 2,407
-     - 48.4
-     - 449.1
-     - 14.4
-     - 502.7
-     - 24.6
+     - 2,292
+     - 47.8
+     - 441.8
+     - 15.5
+     - 497.4
+     - 24.8
      - 0
      - 0
      - yes
@@ -757,8 +785,9 @@ gated by the reset as well, so that they are low in every reset cycle. That path
 slow corner of ``lh_rec_dma_fetch`` (441.6 ps, to ``o_axi_arvalid``), ``lh_ts_tx`` (449.1 ps, to ``o_tx_tvalid``)
 and ``lh_ts_rx_feed`` (438.9 ps, to ``o_tag_valid``). Before the gating these three units kept 766.0, 902.8 and
 955.2 ps at that corner, so the gating cost them 324 to 516 ps, and each still keeps over 400 ps.
-The whole-design synthesis estimate misses the clock by 18 ps on the same kind of path (``i_rst_n`` to
-``o_axi_wvalid``), where one reset net reaches every unit.
+Before placement the reset is one unbuffered net that reaches every unit, so the whole-design synthesis
+(``make synth``) leaves the paths from ``i_rst_n`` out, through ``syn/synth_whole.sdc``. Before that constraint its
+layout estimate missed the clock by 18 ps on such a path (``i_rst_n`` to ``o_axi_wvalid``).
 
 The matcher
 ~~~~~~~~~~~
@@ -774,7 +803,9 @@ that ``make pnr`` uses for the unit, and its table line by ``syn/pnr_table.py``:
    make build/pnr/lh_ab_match/unit.done PNR_CORES=3
    python3 syn/pnr_table.py --out build/pnr lh_ab_match:lh_ab_match
 
-The first attempt on 64x64 macros, on commit ``80c862d``, met every check:
+The first attempt on 64x64 macros, on commit ``80c862d``, met every check, and the ``make pnr`` run of the release
+commit gave the figures in the results table above (74,329 cells, +414.0 ps setup at WC, +15.1 ps hold at BC). The
+first attempt's figures:
 
 .. list-table::
    :header-rows: 1

@@ -14,13 +14,8 @@ egress correction, dual timing ports, best-master selection, 100GbE ports) is ou
 Checks not run
 --------------
 
-* ``make pnr`` lays out 18 units and proves each routed netlist equal to its RTL. Seventeen met every check on the
-  release commit, where ``lh_ab_match`` did not route on 128x64 register file macros (8,150 router violations at
-  best, at the macro pins, whose LEF view puts the M4 supply bars 0.024 um past the signal pins). The payload now
-  uses 64x64 macros, and the matcher's layout meets every check at full size (73,534 cells, 128 macros, +408.9 ps
-  setup at WC, +14.7 ps hold at BC, no router violation, proved equal), but only in a run of that unit alone (the
-  build page). ``make pnr`` over all 18 units, and ``make gls`` after it, have not run since, although the layout
-  settings of every unit changed in that the 128x64 views are no longer read.
+* ``make pnr`` lays out the block unit by unit (18 layouts), with two units past 40,000 cells at a smaller size or
+  as their sub-units (the build page). The matcher is laid out whole at full size.
 * Port minimum delays are referenced to one flop's clock pin of each unit, so skew inside the unit (8 to 26 ps in
   four units) is not covered. Where an input feeds a macro pin directly, as the matcher's sequence input feeds the
   payload's read address, the sending unit's output check is 21 ps short of the macro's 50 ps hold time. Hold
@@ -37,17 +32,13 @@ Checks not run
   outputs, so ``make synth`` leaves the paths from ``i_rst_n`` out (``syn/synth_whole.sdc``, with the reason). On
   the commit before that change the synthesis tool's own layout estimate missed the clock by 18 ps on such a path.
   The routed units keep the reset timed and report it (the build page).
-* Release 1.0 is not marked. Every check in the README's results table ran on one commit, and two of them miss:
-  ``make pnr`` fails on ``lh_ab_match``, and in ``make synth`` the PTP parser keeps less than the 150 ps margin.
 * CI runs ``top`` and ``rec_long`` at seed 1 and ``stress`` at seeds 1 and 2, fewer seeds than ``make test``, and
   leaves ten proof tasks to ``make formal``, to keep its length within its limits. The release commit ran every
   seed and every task.
-* CI misses its two-core limit of 75 minutes. Its last two-core run took 88.5 minutes, with both cores busy for
-  99% of it. The fast two-state form of the random start, the cheaper net reads of the benches, Yices for the
-  counter and histogram proofs and the earlier start of the system suite's lock case are estimated to bring it to
-  81 to 84 minutes. The eight-core length is
-  estimated at 22 to 28 minutes, under its 30-minute limit. Neither length was measured by a run of ``.ci/run`` on
-  these commits (the build page, run time section).
+* CI held to two cores took 73.1 minutes on the release commit, 1.9 minutes under its 75-minute limit, beside the
+  release's other runs on the remaining cores, and 20.5 minutes on eight cores (the build page). The same runs have
+  taken up to about 14% more CPU on other days, so the two-core margin is thin, and the peer delay suites still to
+  come need CPU of their own. The simulator's slow form under cocotb (below) is most of the cost.
 * With cocotb attached, the simulator never leaves its event-driven form, which costs about 0.2 ms a cycle on the
   whole design, while its compiled forms run the same harness without cocotb about 40 times faster. It hands a run
   over to a compiled form only while no library loaded beside the run has made a system call that it cannot
@@ -55,8 +46,7 @@ Checks not run
   ``epoll_create1`` and ``setfsuid``). No option of the simulator that we tried lifts this. The calls could only be
   hidden from the simulator, which would go round its own rule for matching results, so the closed-loop suites keep
   this cost. The tools page gives the measurements (section on the simulator with cocotb).
-* The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours, and
-  ``lh_hist`` is laid out at ``CNT_W = 20``.
+* The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours.
 
 Weaknesses
 ----------
