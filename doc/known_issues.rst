@@ -166,10 +166,9 @@ Weaknesses
 * To let a bus step in an update's commit cycle win, the servo reads ``stepped`` of the time bus, ``enable`` and
   the restart pulse straight from its ports in that cycle, one cycle before its own registered copies. All three
   come from flops in the counter and the registers, and the path runs on into the enables of the servo's state.
-  In the servo's own layout after this change (``make pnr``, the ``lh_servo`` unit alone) it is the worst setup
-  path, from ``enable`` into a counter, with +502.5 ps at WC against +663.9 ps on the release commit, and every
-  other check is still met. In ``make synth`` of the whole design, run with two threads instead of eight, the
-  servo's worst path is in its multiplier (+266.6 ps), not on this one.
+  In the servo's layout on the release commit (``make pnr``) it is the worst setup path, from ``enable`` into a
+  counter, with +502.5 ps at WC against +663.9 ps before this change, and every other check is met. In ``make
+  synth`` of the whole design the servo's worst path is in its multiplier (+371.4 ps), not on this one.
 * The servo models of the closed-loop and system benches now follow the servo section's order of a cycle's
   events: they read ``stepped`` on the bus, the counter's answers to a servo step, the servo's ``enable`` and the
   PTP restart in every cycle, end a step wait at a refusal or at the ``stepped`` cycle after the step was taken,
