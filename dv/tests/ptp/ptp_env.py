@@ -396,6 +396,10 @@ class PtpBench:
         if frame.data != expected:
             self.error(f"Delay_Req seq {seq}: bytes differ from the specified layout\n  seen     {frame.data.hex()}"
                        f"\n  expected {expected.hex()}")
+        self._check_sent(frame, seq)
+
+    def _check_sent(self, frame, seq):
+        """The frame's own problems, and the report it must give once sent."""
         for problem in frame.problems:
             self.error(f"Delay_Req seq {seq}: {problem}")
         if frame.tuser:

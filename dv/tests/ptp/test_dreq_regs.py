@@ -5,12 +5,12 @@ from collections import deque
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from env import Levels
 from ptp_env import OWN_CLOCK, OWN_PORT_NUMBER, TSTX, TX_FIRST_BEAT, PtpBench, TxConfig, _bits, bring_up
 from test_engine import GM_DEFAULTS, syncs
 
 from lh_model.grandmaster import capture_path, tshark_check
 from lh_model.ptp import EngineConfig
-from lh_model.tod import BYTE_TIME_DEFAULT, bytes_to_ival
 
 # A frame carries the registers on the transmitter's input in its request cycle
 FIELDS_FROM = 0
@@ -99,7 +99,7 @@ class RegisterHistory:
     def __init__(self):
         self.force = dict(RESET)
         self.staged = {name: RESET[name] for name in STAGED}
-        self.levels = [(-(1 << 40), dict(self.force))]
+        self.levels = Levels(dict(self.force))
         self.changes = []  # cycles in which some frame register changed on the input
         self.writes = []  # handshake cycles of the frame register writes
         by_addr = {TSTX[name]: name for name in FRAME_REGS}
@@ -123,15 +123,10 @@ class RegisterHistory:
         if any((new[k] ^ self.force[k]) & ~UPPER.get(k, 0) for k in new):
             self.changes.append(cycle)
         self.force = new
-        self.levels.append((cycle, new))
+        self.levels.set(cycle, new)
 
     def at(self, cycle):
-        words = self.levels[0][1]
-        for start, level in self.levels:
-            if start > cycle:
-                break
-            words = level
-        return words
+        return self.levels.at(cycle)
 
 
 # Field decode of a Delay_Req by the transmitter's layout
@@ -233,21 +228,7 @@ class ChurnBench(PtpBench):
         if frame.data != expected:
             self.error(f"Delay_Req seq {seq} requested in cycle {request}, first beat in {offered}: "
                        + self.explain(frame.data, expected, request, offered, seq, origin))
-        for problem in frame.problems:
-            self.error(f"Delay_Req seq {seq}: {problem}")
-        if frame.tuser:
-            self.error(f"Delay_Req seq {seq}: tuser set")
-        if frame.sideband_cycle is None:
-            done = frame.last_cycle + self.tx_cfg.timeout + 2
-            self._push(done, "done", (seq, None, None, False))
-            self.expected_done.append((done, seq, None, None, False))
-        else:
-            s = frame.sideband_cycle
-            time, epoch = self.env.tod.bus(s)
-            t3 = time + bytes_to_ival(frame.lane, BYTE_TIME_DEFAULT) + self.tx_cfg.tx_latency
-            done = max(s + 8, frame.last_cycle + 2)
-            self._push(done, "done", (seq, t3, epoch, True))
-            self.expected_done.append((done, seq, t3, epoch, True))
+        self._check_sent(frame, seq)
 
     def explain(self, seen, expected, request, offered, seq, origin):
         """The fields that differ, and the cycles near the request and the first beat whose registers give the

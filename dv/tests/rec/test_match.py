@@ -199,31 +199,38 @@ async def test_reset_mid_traffic(dut):
     bench.finish()
 
 
-@cocotb.test()
-async def test_set_while_pending(dut):
-    """A time set while line A's copies are pending: the pairs keep their records, with the stamp and the skew
-    marked invalid, and entries retired after the set are marked too (DR-12). The scrubber is held off while B
-    arrives, so that every pending copy of A meets its partner."""
-    bench = RecBench(dut, SEED + 5)
+async def pairs_across_set(bench, sequence_base, frames_a, frames_b, sec, ns):
+    """Line A's copies left pending with the scrubber off, the time set to sec s ns, then line B's copies and
+    the scrubber on again. Returns the records the model expects, by feed."""
     await bench.start(400_000)
     await bench.setup_ring(log2=6)
     bench.line_rate()
     for feed in range(2):
         await bench.write(bench.match_reg(feed, "CTRL"), 0)
     for feed in range(2):
-        for chunk in frames_of(0x4000 + feed, 4):
+        for chunk in frames_of(sequence_base + feed, frames_a):
             bench.send(feed, LINE_A, chunk, lanes=LANES)
     await bench.wait_traffic()
     await bench.wait_cycles(40)
-    await bench.set_time(7, 999_000_000)
+    await bench.set_time(sec, ns)
     await bench.wait_cycles(40)
     for feed in range(2):
-        for chunk in frames_of(0x4000 + feed, 3):
+        for chunk in frames_of(sequence_base + feed, frames_b):
             bench.send(feed, LINE_B, chunk, lanes=LANES)
     await bench.wait_traffic()
     for feed in range(2):
         await bench.write(bench.match_reg(feed, "CTRL"), 0x100)
     out, _ = await conclude(bench, age_check=False)
+    return out
+
+
+@cocotb.test()
+async def test_set_while_pending(dut):
+    """A time set while line A's copies are pending: the pairs keep their records, with the stamp and the skew
+    marked invalid, and entries retired after the set are marked too (DR-12). The scrubber is held off while B
+    arrives, so that every pending copy of A meets its partner."""
+    bench = RecBench(dut, SEED + 5)
+    out = await pairs_across_set(bench, 0x4000, 4, 3, 7, 999_000_000)
     for feed in range(2):
         expected = out[feed][0]
         pairs = [e for e in expected if e.rtype == 1]
@@ -240,25 +247,7 @@ async def test_far_set_rebuilds_pending_seconds(dut):
     rebuilt on the bus, 256 (the latest second at or before 300 whose low 8 bits are A's 0), not A's own 0, and
     a skew saturated positive, since B's seconds are the later by more than one."""
     bench = RecBench(dut, SEED + 7)
-    await bench.start(400_000)
-    await bench.setup_ring(log2=6)
-    bench.line_rate()
-    for feed in range(2):
-        await bench.write(bench.match_reg(feed, "CTRL"), 0)
-    for feed in range(2):
-        for chunk in frames_of(0x5000 + feed, 2):
-            bench.send(feed, LINE_A, chunk, lanes=LANES)
-    await bench.wait_traffic()
-    await bench.wait_cycles(40)
-    await bench.set_time(300, 500_000_000)
-    await bench.wait_cycles(40)
-    for feed in range(2):
-        for chunk in frames_of(0x5000 + feed, 2):
-            bench.send(feed, LINE_B, chunk, lanes=LANES)
-    await bench.wait_traffic()
-    for feed in range(2):
-        await bench.write(bench.match_reg(feed, "CTRL"), 0x100)
-    out, _ = await conclude(bench, age_check=False)
+    out = await pairs_across_set(bench, 0x5000, 2, 2, 300, 500_000_000)
     for feed in range(2):
         expected = out[feed][0]
         pairs = [e for e in expected if e.rtype == 1]
