@@ -188,6 +188,39 @@ package lh_pkg;
     logic                 ok;
   } dreq_done_t;
 
+  // Frame kinds of the timing transmitter
+  typedef enum logic [1:0] {
+    TX_DELAY_REQ   = 2'd0,
+    TX_PDELAY_REQ  = 2'd1,
+    TX_PDELAY_RESP = 2'd2,
+    TX_PDELAY_FUP  = 2'd3
+  } tx_kind_e;
+
+  // Fields of an answer frame, responder to transmitter. body is t2 for a Pdelay_Resp and t3 for a
+  // Pdelay_Resp_Follow_Up, seconds and ns only.
+  typedef struct packed {
+    logic [PTP_SEQ_W-1:0] seq_id;
+    logic [PORT_ID_W-1:0] req_port;
+    logic [47:0]          body_sec;
+    logic [31:0]          body_ns;
+    ival_t                correction;
+  } tx_answer_t;
+
+  // Outcome of one peer delay frame, transmitter to engine. ok is 0 when the frame was abandoned.
+  typedef struct packed {
+    tx_kind_e             kind;
+    logic [PTP_SEQ_W-1:0] seq_id;
+    ts_t                  egress;
+    logic [3:0]           epoch;
+    logic                 ok;
+  } tx_done_t;
+
+  // Link delay sample, engine to servo
+  typedef struct packed {
+    ival_t                delay;
+    logic [PTP_SEQ_W-1:0] seq_id;
+  } link_sample_t;
+
   // Measurement, engine to servo. A coarse measurement carries t2 - t1 as a normalized
   // (seconds, ns, subns) amount and nothing else.
   typedef struct packed {

@@ -140,4 +140,69 @@ package lh_engine_pkg;
     logic                         evt_dreq_lost;
   } engine_sts_t;
 
+  // The peer delay unit and its register group each read only some of these
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Peer delay counters, in register order. Requester first, then responder, then the mode's discards.
+  localparam int PCNT_REQ_SENT = 0;
+  localparam int PCNT_REQ_ABANDONED = 1;
+  localparam int PCNT_RESP = 2;
+  localparam int PCNT_FUP = 3;
+  localparam int PCNT_SAMPLE = 4;
+  localparam int PCNT_LOST = 5;
+  localparam int PCNT_STALE = 6;
+  localparam int PCNT_DUPLICATE = 7;
+  localparam int PCNT_MULTI = 8;
+  localparam int PCNT_REQ_PORT = 9;
+  localparam int PCNT_DOMAIN = 10;
+  localparam int PCNT_FUP_NO_RESP = 11;
+  localparam int PCNT_EPOCH = 12;
+  localparam int PCNT_SOF_BAD = 13;
+  localparam int PCNT_RQ_ANSWER = 14;
+  localparam int PCNT_RQ_FULL = 15;
+  localparam int PCNT_RQ_SOF_BAD = 16;
+  localparam int PCNT_RQ_LOOP = 17;
+  localparam int PCNT_RESP_SENT = 18;
+  localparam int PCNT_FUP_SENT = 19;
+  localparam int PCNT_NO_FUP = 20;
+  localparam int PCNT_FUP_ABANDONED = 21;
+  localparam int PCNT_E2E_IGNORED = 22;
+  localparam int PCNT_P2P_DELAY_RESP = 23;
+  localparam int N_PCNT = 24;
+
+  // Delay mechanism
+  localparam logic MECH_E2E = 1'b0;
+  localparam logic MECH_P2P = 1'b1;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef struct packed {
+    logic              mech;
+    logic signed [7:0] log_interval;
+    logic [31:0]       timeout;
+  } pdelay_cfg_t;
+
+  // Last released exchange, updated in one cycle with the sample
+  typedef struct packed {
+    ts_t                  t1;
+    ts_t                  t2;
+    ts_t                  t3;
+    ts_t                  t4;
+    ival_t                corr;
+    ival_t                link;
+    logic [PTP_SEQ_W-1:0] seq_id;
+    logic [PORT_ID_W-1:0] responder;
+  } pdelay_last_t;
+
+  typedef struct packed {
+    logic                         mech_cur;
+    logic                         req_outstanding;
+    logic                         sample_seen;
+    logic [1:0]                   resp_waiting;
+    pdelay_last_t                 last;
+    logic [N_PCNT-1:0][CNT_W-1:0] cnt;
+    logic                         evt_sample;
+    logic                         evt_discard;
+  } pdelay_sts_t;
+
 endpackage
