@@ -13,7 +13,9 @@ What is built
 
 Every unit of the plan is built: the time-of-day counter, the five receive timestamp units, the four message
 stampers, the lane router, the two A/B matchers, the two histogram units, the record writer, the PTP parser, the PTP
-engine, the Delay_Req transmitter, the servo, the pulse-per-second and event capture unit, and the register block.
+engine, the Delay_Req transmitter, the servo, the pulse-per-second and event capture unit, and the register block. The
+peer delay mechanism has its own section below, and it is built only as far as the README's feature list and the
+known issues say.
 
 Time formats
 ------------
@@ -303,6 +305,7 @@ while the counter keeps running at its current addend.
 .. include:: spec/rec_dma.rst
 .. include:: spec/ptp_parse.rst
 .. include:: spec/ptp_engine.rst
+.. include:: spec/ptp_pdelay.rst
 .. include:: spec/ts_tx.rst
 .. include:: spec/servo.rst
 .. include:: spec/pps.rst
