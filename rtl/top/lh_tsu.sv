@@ -189,6 +189,8 @@ module lh_tsu (
   tstx_sts_t tstx_sts;
   engine_cfg_t engine_cfg;
   engine_sts_t engine_sts;
+  pdelay_cfg_t pdelay_cfg;
+  pdelay_sts_t pdelay_sts;
   servo_cfg_t servo_cfg;
   servo_sts_t servo_sts;
   servo_cmd_t servo_cmd;
@@ -202,6 +204,24 @@ module lh_tsu (
   logic [PTP_SEQ_W-1:0] dreq_sent_seq;
   logic dreq_done_valid;
   dreq_done_t dreq_done;
+
+  // Peer delay between the engine, the transmitter and the servo
+  logic preq_valid;
+  logic preq_ready;
+  logic resp_valid;
+  tx_answer_t resp;
+  logic resp_ready;
+  logic fup_valid;
+  tx_answer_t fup;
+  logic fup_ready;
+  logic pd_sent_valid;
+  tx_kind_e pd_sent_kind;
+  logic [PTP_SEQ_W-1:0] pd_sent_seq;
+  logic pd_done_valid;
+  tx_done_t pd_done;
+  logic p2p;
+  logic link_valid;
+  link_sample_t link;
   logic meas_valid;
   ptp_meas_t meas;
 
@@ -453,6 +473,8 @@ module lh_tsu (
       .i_tstx_sts   (tstx_sts),
       .o_engine_cfg (engine_cfg),
       .i_engine_sts (engine_sts),
+      .o_pdelay_cfg (pdelay_cfg),
+      .i_pdelay_sts (pdelay_sts),
       .o_servo_cfg  (servo_cfg),
       .i_servo_sts  (servo_sts),
       .o_pps_cfg    (pps_cfg),
@@ -492,6 +514,24 @@ module lh_tsu (
       .i_dreq_sent_seq  (dreq_sent_seq),
       .i_dreq_done_valid(dreq_done_valid),
       .i_dreq_done      (dreq_done),
+      .i_pd_cfg         (pdelay_cfg),
+      .o_pd_sts         (pdelay_sts),
+      .o_preq_valid     (preq_valid),
+      .i_preq_ready     (preq_ready),
+      .o_resp_valid     (resp_valid),
+      .o_resp           (resp),
+      .i_resp_ready     (resp_ready),
+      .o_fup_valid      (fup_valid),
+      .o_fup            (fup),
+      .i_fup_ready      (fup_ready),
+      .i_pd_sent_valid  (pd_sent_valid),
+      .i_pd_sent_kind   (pd_sent_kind),
+      .i_pd_sent_seq    (pd_sent_seq),
+      .i_pd_done_valid  (pd_done_valid),
+      .i_pd_done        (pd_done),
+      .o_p2p            (p2p),
+      .o_link_valid     (link_valid),
+      .o_link           (link),
       .o_meas_valid     (meas_valid),
       .o_meas           (meas),
       .o_sts            (engine_sts)
@@ -510,6 +550,20 @@ module lh_tsu (
       .o_dreq_sent_seq  (dreq_sent_seq),
       .o_dreq_done_valid(dreq_done_valid),
       .o_dreq_done      (dreq_done),
+      .i_pd_log_interval(pdelay_cfg.log_interval),
+      .i_preq_valid     (preq_valid),
+      .o_preq_ready     (preq_ready),
+      .i_resp_valid     (resp_valid),
+      .i_resp           (resp),
+      .o_resp_ready     (resp_ready),
+      .i_fup_valid      (fup_valid),
+      .i_fup            (fup),
+      .o_fup_ready      (fup_ready),
+      .o_pd_sent_valid  (pd_sent_valid),
+      .o_pd_sent_kind   (pd_sent_kind),
+      .o_pd_sent_seq    (pd_sent_seq),
+      .o_pd_done_valid  (pd_done_valid),
+      .o_pd_done        (pd_done),
       .o_tx_tvalid      (o_tim_tx_tvalid),
       .i_tx_tready      (i_tim_tx_tready),
       .o_tx_tdata       (o_tim_tx_tdata),
@@ -529,6 +583,9 @@ module lh_tsu (
       .i_tod_sts   (tod_sts),
       .i_cfg       (servo_cfg),
       .i_restart   (engine_cfg.restart),
+      .i_p2p       (p2p),
+      .i_link_valid(link_valid),
+      .i_link      (link),
       .i_meas_valid(meas_valid),
       .i_meas      (meas),
       .o_cmd       (servo_cmd),
