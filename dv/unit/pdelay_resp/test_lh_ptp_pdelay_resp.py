@@ -17,9 +17,10 @@ DOMAIN = 24
 OWN = 0x00AA_BBFF_FECC_DDEE_0001
 PEER = 0x0011_22FF_FE33_4455_0002
 
-# Cycles the responder may take to ask for a frame once it is due
-RESP_BOUND = 4
-FUP_BOUND = 6
+# Cycles from a taken request, or the end of the answer before it, to the Pdelay_Resp request, and from the
+# report of t3 to the Follow_Up request
+RESP_LATENCY = 2
+FUP_LATENCY = 3
 
 
 class Transmitter:
@@ -80,6 +81,7 @@ class Env:
         self.resp_due_for = 0
         self.fup_due_for = 0
         self.max_waiting = 0
+        self.last_out = {}
         self.reports_after_clear = 0
         self.in_reset = False
 
@@ -122,10 +124,18 @@ class Env:
         if out["fup_valid"]:
             assert model.fup_due(), f"cycle {cycle}: Follow_Up asked for in phase {model.phase}"
             assert out["fup"] == model.expected_fup(), f"cycle {cycle}: Follow_Up fields {out['fup']}"
+        # A request is asked for exactly its latency after it became due
+        if out["resp_valid"] and not self.last_out.get("resp_valid"):
+            assert self.resp_due_for == RESP_LATENCY - 1, \
+                f"cycle {cycle}: Pdelay_Resp asked for {self.resp_due_for + 1} cycles after it was due"
+        if out["fup_valid"] and not self.last_out.get("fup_valid"):
+            assert self.fup_due_for == FUP_LATENCY - 1, \
+                f"cycle {cycle}: Follow_Up asked for {self.fup_due_for + 1} cycles after it was due"
         self.resp_due_for = self.resp_due_for + 1 if model.resp_due() and not out["resp_valid"] else 0
         self.fup_due_for = self.fup_due_for + 1 if model.fup_due() and not out["fup_valid"] else 0
-        assert self.resp_due_for <= RESP_BOUND, f"cycle {cycle}: no Pdelay_Resp asked for a due request"
-        assert self.fup_due_for <= FUP_BOUND, f"cycle {cycle}: no Follow_Up asked for after an ok report"
+        assert self.resp_due_for < RESP_LATENCY, f"cycle {cycle}: no Pdelay_Resp asked for a due request"
+        assert self.fup_due_for < FUP_LATENCY, f"cycle {cycle}: no Follow_Up asked for after an ok report"
+        self.last_out = out
 
     def transmitter(self, out):
         """Decides this cycle's take and report. Returns (resp_ready, fup_ready, done)."""
@@ -239,6 +249,7 @@ class Env:
         self.counts = Counter()
         self.resp_due_for = 0
         self.fup_due_for = 0
+        self.last_out = {}
         await self.tick(msg)
 
     async def drain(self, limit=4000):
