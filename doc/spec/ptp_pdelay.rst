@@ -195,6 +195,27 @@ counts ``CNT_NO_FUP``, so the peer times out rather than taking a wrong turnarou
 waiting request answered. A request therefore waits from the cycle it is taken until its answer ends, and at most two
 wait.
 
+The responder keeps the waiting requests in two slots and works on one answer at a time. A request counts in
+``o_waiting`` from the cycle after its descriptor through the cycle of the report that ends its answer. The full
+check uses the count of the descriptor's own cycle, so a request whose answer ends in that cycle does not make room
+for it. The Pdelay_Resp is asked for two cycles after its request is taken, or two cycles after the report that
+ended the answer before it, whichever is later. The Follow_Up is asked for three cycles after the report of t3,
+because the correction is added in two 32-bit halves. For example, a Pdelay_Req in cycle 0 with nothing waiting
+raises ``o_resp_valid`` in cycle 2, and an ok report of t3 in cycle 40 raises ``o_fup_valid`` in cycle 43. Each
+counter pulse comes in the cycle after its event.
+
+The responder recognises a report by its kind alone, because the transmitter holds one frame at a time. A report of
+kind ``TX_PDELAY_RESP`` is taken only while a Pdelay_Resp of ours is out, and one of kind ``TX_PDELAY_FUP`` only
+while a Follow_Up of ours is out. Every other report is ignored, which includes those of our own Pdelay_Req.
+
+A clear (``i_clear``) empties both slots at the end of its cycle, and a descriptor, a take or a report in that cycle
+is ignored. A frame that the transmitter takes in the clear cycle therefore counts as taken before the clear, so its
+report is ignored and it never gets a Follow_Up. A pending ``o_resp_valid`` or ``o_fup_valid`` falls in the cycle
+after a clear even though it was not taken, which is the only case in which a valid falls without its ready. The
+pulse of an event in the cycle before a clear still comes, in the clear cycle. A hard reset empties the slots in
+the same way. A valid can still be high in the first cycle of a reset, and the transmitter, held in reset too, does
+not take it.
+
 Transmitter order
 -----------------
 
