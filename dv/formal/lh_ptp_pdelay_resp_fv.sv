@@ -5,23 +5,23 @@ module lh_ptp_pdelay_resp_fv
 #(
     parameter int SLOT_W = 260
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_clear,
-    input logic [          7:0] i_domain,
-    input logic [PORT_ID_W-1:0] i_own_port,
-    input logic                 i_req_valid,
-    input ptp_msg_t             i_req,
-    input logic                 o_resp_valid,
-    input tx_answer_t           o_resp,
-    input logic                 i_resp_ready,
-    input logic                 o_fup_valid,
-    input tx_answer_t           o_fup,
-    input logic                 i_fup_ready,
-    input logic                 i_done_valid,
-    input tx_done_t             i_done,
-    input logic [          1:0] o_waiting,
-    input logic [   N_PCNT-1:0] o_cnt_pulse,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_clear,
+    input logic       [          7:0] i_domain,
+    input logic       [PORT_ID_W-1:0] i_own_port,
+    input logic                       i_req_valid,
+    input ptp_msg_t                   i_req,
+    input logic                       o_resp_valid,
+    input tx_answer_t                 o_resp,
+    input logic                       i_resp_ready,
+    input logic                       o_fup_valid,
+    input tx_answer_t                 o_fup,
+    input logic                       i_fup_ready,
+    input logic                       i_done_valid,
+    input tx_done_t                   i_done,
+    input logic       [          1:0] o_waiting,
+    input logic       [   N_PCNT-1:0] o_cnt_pulse,
 
     // Internal state that the induction needs
     input logic              in_idle,
@@ -104,9 +104,9 @@ module lh_ptp_pdelay_resp_fv
     end
   end
 
-  assign checking = started_r && i_rst_n;
+  assign checking  = started_r && i_rst_n;
   assign resp_take = o_resp_valid && i_resp_ready;
-  assign fup_take = o_fup_valid && i_fup_ready;
+  assign fup_take  = o_fup_valid && i_fup_ready;
 
   // The transmitter takes only while it holds no frame, reports the frame it holds with its kind and sequenceId,
   // and keeps a frame across a clear. Reports of other kinds come at any time.
@@ -132,7 +132,7 @@ module lh_ptp_pdelay_resp_fv
       tx_hold_r <= 1'b1;
       tx_ours_r <= !i_clear;
       tx_kind_r <= resp_take ? TX_PDELAY_RESP : TX_PDELAY_FUP;
-      tx_seq_r <= resp_take ? o_resp.seq_id : o_fup.seq_id;
+      tx_seq_r  <= resp_take ? o_resp.seq_id : o_fup.seq_id;
     end else if (report_ours) begin
       tx_hold_r <= 1'b0;
       tx_ours_r <= 1'b0;
@@ -217,7 +217,7 @@ module lh_ptp_pdelay_resp_fv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       wait_age_r <= '0;
-      fup_age_r <= '0;
+      fup_age_r  <= '0;
     end else begin
       if (phase_r == M_WAIT && count_r != '0 && !resp_take && !finish) begin
         wait_age_r <= wait_age_r + 3'(wait_age_r != '1);
@@ -283,7 +283,8 @@ module lh_ptp_pdelay_resp_fv
       a_valid_bits : assert (slot_valid_r == ((count_r == '0) ? 2'b00 : (count_r == 2'd1) ? 2'b01 : 2'b11));
       a_slot0 : assert (count_r == '0 || slot0 == SLOT_W'(model_r[0]));
       a_slot1 : assert (count_r != 2'd2 || slot1 == SLOT_W'(model_r[1]));
-      a_state_one : assert (3'(in_idle) + 3'(in_resp) + 3'(in_resp_out) + 3'(in_sum_low) + 3'(in_sum_high)
+      a_state_one :
+      assert (3'(in_idle) + 3'(in_resp) + 3'(in_resp_out) + 3'(in_sum_low) + 3'(in_sum_high)
           + 3'(in_fup) + 3'(in_fup_out) == 3'd1);
       a_state_wait : assert ((phase_r == M_WAIT) == (in_idle || in_resp));
       a_state_idle : assert (count_r != '0 || in_idle);
@@ -296,7 +297,8 @@ module lh_ptp_pdelay_resp_fv
       a_fup_age_low : assert (!in_sum_low || fup_age_r == '0);
       a_fup_age_high : assert (!in_sum_high || fup_age_r == 3'd1);
       a_t3 : assert (phase_r == M_WAIT || phase_r == M_RESP || t3_r == model_t3_r);
-      a_low_sum : assert (!in_sum_high || ({low_carry_r, low_sum_r} == low_expect && diff_negative_r == subns_diff[16]));
+      a_low_sum :
+      assert (!in_sum_high || ({low_carry_r, low_sum_r} == low_expect && diff_negative_r == subns_diff[16]));
     end
   end
 

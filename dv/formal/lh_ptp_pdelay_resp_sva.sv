@@ -5,23 +5,23 @@ module lh_ptp_pdelay_resp_sva
 #(
     parameter int SLOT_W = 260
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_clear,
-    input logic [          7:0] i_domain,
-    input logic [PORT_ID_W-1:0] i_own_port,
-    input logic                 i_req_valid,
-    input ptp_msg_t             i_req,
-    input logic                 o_resp_valid,
-    input tx_answer_t           o_resp,
-    input logic                 i_resp_ready,
-    input logic                 o_fup_valid,
-    input tx_answer_t           o_fup,
-    input logic                 i_fup_ready,
-    input logic                 i_done_valid,
-    input tx_done_t             i_done,
-    input logic [          1:0] o_waiting,
-    input logic [   N_PCNT-1:0] o_cnt_pulse,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_clear,
+    input logic       [          7:0] i_domain,
+    input logic       [PORT_ID_W-1:0] i_own_port,
+    input logic                       i_req_valid,
+    input ptp_msg_t                   i_req,
+    input logic                       o_resp_valid,
+    input tx_answer_t                 o_resp,
+    input logic                       i_resp_ready,
+    input logic                       o_fup_valid,
+    input tx_answer_t                 o_fup,
+    input logic                       i_fup_ready,
+    input logic                       i_done_valid,
+    input tx_done_t                   i_done,
+    input logic       [          1:0] o_waiting,
+    input logic       [   N_PCNT-1:0] o_cnt_pulse,
 
     input logic              in_idle,
     input logic              in_resp,
@@ -54,40 +54,40 @@ module lh_ptp_pdelay_resp_sva
     M_FUP     = 2'd3
   } phase_e;
 
-  logic                 tx_hold_r;
-  logic                 tx_ours_r;
-  tx_kind_e             tx_kind_r;
-  logic [PTP_SEQ_W-1:0] tx_seq_r;
-  logic                 resp_take;
-  logic                 fup_take;
-  logic                 report_ours;
-  logic                 report_kind_ours;
+  logic                        tx_hold_r;
+  logic                        tx_ours_r;
+  tx_kind_e                    tx_kind_r;
+  logic        [PTP_SEQ_W-1:0] tx_seq_r;
+  logic                        resp_take;
+  logic                        fup_take;
+  logic                        report_ours;
+  logic                        report_kind_ours;
 
-  shadow_t              model_r           [2];
-  logic [          1:0] count_r;
-  phase_e               phase_r;
-  ts_t                  model_t3_r;
-  shadow_t              head;
-  shadow_t              incoming;
-  logic                 own_domain;
-  logic                 looped;
-  logic                 accept;
-  logic                 resp_report;
-  logic                 fup_report;
-  logic                 finish;
-  logic [   N_PCNT-1:0] pulse_expect;
-  logic [   N_PCNT-1:0] pulse_expect_r;
-  logic [         16:0] subns_diff;
-  ival_t                correction_expect;
-  logic [         32:0] low_expect;
-  logic [          2:0] wait_age_r;
-  logic [          2:0] fup_age_r;
+  shadow_t                     model_r           [2];
+  logic        [          1:0] count_r;
+  phase_e                      phase_r;
+  ts_t                         model_t3_r;
+  shadow_t                     head;
+  shadow_t                     incoming;
+  logic                        own_domain;
+  logic                        looped;
+  logic                        accept;
+  logic                        resp_report;
+  logic                        fup_report;
+  logic                        finish;
+  logic        [   N_PCNT-1:0] pulse_expect;
+  logic        [   N_PCNT-1:0] pulse_expect_r;
+  logic        [         16:0] subns_diff;
+  ival_t                       correction_expect;
+  logic        [         32:0] low_expect;
+  logic        [          2:0] wait_age_r;
+  logic        [          2:0] fup_age_r;
 
   // Outcomes seen, for the testbench
-  int unsigned          fup_sent_seen;
-  int unsigned          no_fup_seen;
-  int unsigned          full_seen;
-  int unsigned          stale_seen;
+  int unsigned                 fup_sent_seen;
+  int unsigned                 no_fup_seen;
+  int unsigned                 full_seen;
+  int unsigned                 stale_seen;
 
   assign resp_take = o_resp_valid && i_resp_ready;
   assign fup_take = o_fup_valid && i_fup_ready;
@@ -103,7 +103,7 @@ module lh_ptp_pdelay_resp_sva
       tx_hold_r <= 1'b1;
       tx_ours_r <= !i_clear;
       tx_kind_r <= resp_take ? TX_PDELAY_RESP : TX_PDELAY_FUP;
-      tx_seq_r <= resp_take ? o_resp.seq_id : o_fup.seq_id;
+      tx_seq_r  <= resp_take ? o_resp.seq_id : o_fup.seq_id;
     end else if (report_ours) begin
       tx_hold_r <= 1'b0;
       tx_ours_r <= 1'b0;
@@ -185,7 +185,7 @@ module lh_ptp_pdelay_resp_sva
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       wait_age_r <= '0;
-      fup_age_r <= '0;
+      fup_age_r  <= '0;
     end else begin
       if (phase_r == M_WAIT && count_r != '0 && !resp_take && !finish) begin
         wait_age_r <= wait_age_r + 3'(wait_age_r != '1);
@@ -225,14 +225,18 @@ module lh_ptp_pdelay_resp_sva
       i_done_valid && report_kind_ours |-> tx_hold_r && i_done.kind == tx_kind_r && i_done.seq_id == tx_seq_r);
 
   // Never more than two waiting, and the status shows them
-  a_count_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
-  a_waiting : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_waiting == count_r);
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
+  a_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_waiting == count_r);
 
   // A Pdelay_Resp for the head, asked for only while it has none, with t2 and a zero correction
   a_resp_when :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> count_r != '0 && phase_r == M_WAIT);
-  a_resp_seq : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.seq_id == head.seq_id);
-  a_resp_port : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.req_port == head.port);
+  a_resp_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.seq_id == head.seq_id);
+  a_resp_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.req_port == head.port);
   a_resp_body :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_resp_valid |-> o_resp.body_sec == head.t2.sec && o_resp.body_ns == head.t2.ns);
@@ -240,7 +244,8 @@ module lh_ptp_pdelay_resp_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.correction == '0);
 
   // A Follow_Up only after an ok report of its Pdelay_Resp in the same epoch, and only once
-  a_fup_when : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid |-> phase_r == M_FUP_DUE);
+  a_fup_when :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid |-> phase_r == M_FUP_DUE);
   a_fup_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fup_valid |-> o_fup.seq_id == head.seq_id && o_fup.req_port == head.port);
@@ -249,28 +254,37 @@ module lh_ptp_pdelay_resp_sva
       o_fup_valid |-> o_fup.body_sec == model_t3_r.sec && o_fup.body_ns == model_t3_r.ns);
   a_fup_correction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid |-> o_fup.correction == correction_expect);
-  a_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_resp_valid && o_fup_valid));
+  a_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_resp_valid && o_fup_valid));
 
   // Held until taken
   a_resp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_resp_valid && !i_resp_ready && !i_clear |=> o_resp_valid && $stable(o_resp));
+      o_resp_valid && !i_resp_ready && !i_clear |=> o_resp_valid && $stable(
+      o_resp
+  ));
   a_fup_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fup_valid && !i_fup_ready && !i_clear |=> o_fup_valid && $stable(o_fup));
+      o_fup_valid && !i_fup_ready && !i_clear |=> o_fup_valid && $stable(
+      o_fup
+  ));
 
   // Progress bounds
-  a_resp_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_age_r >= 3'd1 |-> o_resp_valid);
-  a_fup_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n) fup_age_r >= 3'd2 |-> o_fup_valid);
+  a_resp_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_age_r >= 3'd1 |-> o_resp_valid);
+  a_fup_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fup_age_r >= 3'd2 |-> o_fup_valid);
 
   // Counter pulses
-  a_pulses : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt_pulse == pulse_expect_r);
+  a_pulses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt_pulse == pulse_expect_r);
 
   // Transmitter and phase agree
   a_tx_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tx_hold_r |-> tx_kind_r == TX_PDELAY_RESP || tx_kind_r == TX_PDELAY_FUP);
-  a_tx_ours : assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_ours_r |-> tx_hold_r);
+  a_tx_ours :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_ours_r |-> tx_hold_r);
   a_tx_resp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (phase_r == M_RESP) == (tx_hold_r && tx_ours_r && tx_kind_r == TX_PDELAY_RESP));
@@ -296,17 +310,25 @@ module lh_ptp_pdelay_resp_sva
       == 3'd1);
   a_state_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_WAIT) == (in_idle || in_resp));
-  a_state_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == '0 |-> in_idle);
-  a_state_resp : assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_RESP) == in_resp_out);
+  a_state_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == '0 |-> in_idle);
+  a_state_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_RESP) == in_resp_out);
   a_state_fup_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (phase_r == M_FUP_DUE) == (in_sum_low || in_sum_high || in_fup));
-  a_state_fup : assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_FUP) == in_fup_out);
-  a_resp_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid == in_resp);
-  a_fup_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid == in_fup);
-  a_wait_age : assert property (@(posedge i_clk) disable iff (!i_rst_n) in_idle |-> wait_age_r == '0);
-  a_fup_age_low : assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sum_low |-> fup_age_r == '0);
-  a_fup_age_high : assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sum_high |-> fup_age_r == 3'd1);
+  a_state_fup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_FUP) == in_fup_out);
+  a_resp_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid == in_resp);
+  a_fup_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid == in_fup);
+  a_wait_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_idle |-> wait_age_r == '0);
+  a_fup_age_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sum_low |-> fup_age_r == '0);
+  a_fup_age_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sum_high |-> fup_age_r == 3'd1);
   a_t3 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       phase_r == M_FUP_DUE || phase_r == M_FUP |-> t3_r == model_t3_r);

@@ -16,7 +16,7 @@ module lh_ptp_pdelay_resp
     input logic [PORT_ID_W-1:0] i_own_port,
 
     input logic     i_req_valid,
-    // Only the header, the receive time and its flags of a Pdelay_Req are read
+    // Only some header fields and the receive time of a Pdelay_Req are read
     /* verilator lint_off UNUSEDSIGNAL */
     input ptp_msg_t i_req,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -128,7 +128,7 @@ module lh_ptp_pdelay_resp
   assign fup_report = (state_r == ANS_FUP_OUT) && i_done_valid && (i_done.kind == TX_PDELAY_FUP);
   assign finish = no_fup || fup_report;
 
-  // Queue: pop the finished head, then push behind whatever stays
+  // Queue, popped before the push
   always_comb begin
     slot_nxt = slot_r;
     slot_valid_nxt = slot_valid_r;
@@ -217,7 +217,7 @@ module lh_ptp_pdelay_resp
     end
   end
 
-  // Correction: request's correction + t3.subns - t2.subns, sign-extended difference
+  // Follow_Up correction, with the subns difference sign-extended
   assign subns_diff = {1'b0, t3_r.subns} - {1'b0, head.t2.subns};
   assign low_sum = {1'b0, head.correction[HALF_W-1:0]} + {1'b0, {(HALF_W - DIFF_W) {subns_diff[DIFF_W-1]}}, subns_diff};
   assign high_sum = head.correction[2*HALF_W-1:HALF_W] + {HALF_W{diff_negative_r}} + HALF_W'(low_carry_r);
@@ -308,7 +308,7 @@ module lh_ptp_pdelay_resp
   a_answer_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != ANS_IDLE |-> slot_valid_r[0]);
 
-  // Requests to the transmitter: held with their fields until taken, and never both at once
+  // Requests to the transmitter are held with their fields until taken, and never both at once
   a_resp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_resp_valid && !i_resp_ready && !i_clear |=> o_resp_valid && $stable(

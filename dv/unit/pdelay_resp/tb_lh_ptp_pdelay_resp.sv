@@ -8,43 +8,43 @@ module tb_lh_ptp_pdelay_resp;
   localparam int ANSWER_W = $bits(tx_answer_t);
   localparam int DONE_W = $bits(tx_done_t);
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   clear;
-  logic [            7:0] domain;
-  logic [  PORT_ID_W-1:0] own_port;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        clear;
+  logic        [          7:0] domain;
+  logic        [PORT_ID_W-1:0] own_port;
 
   // Flat ports, packed and unpacked by the test
-  logic                   req_valid;
-  logic [      MSG_W-1:0] req_flat;
-  logic                   resp_valid;
-  logic [   ANSWER_W-1:0] resp_flat;
-  logic                   resp_ready;
-  logic                   fup_valid;
-  logic [   ANSWER_W-1:0] fup_flat;
-  logic                   fup_ready;
-  logic                   done_valid;
-  logic [     DONE_W-1:0] done_flat;
-  logic [            1:0] waiting;
-  logic [     N_PCNT-1:0] cnt_pulse;
+  logic                        req_valid;
+  logic        [    MSG_W-1:0] req_flat;
+  logic                        resp_valid;
+  logic        [ ANSWER_W-1:0] resp_flat;
+  logic                        resp_ready;
+  logic                        fup_valid;
+  logic        [ ANSWER_W-1:0] fup_flat;
+  logic                        fup_ready;
+  logic                        done_valid;
+  logic        [   DONE_W-1:0] done_flat;
+  logic        [          1:0] waiting;
+  logic        [   N_PCNT-1:0] cnt_pulse;
 
-  tx_answer_t             resp;
-  tx_answer_t             fup;
+  tx_answer_t                  resp;
+  tx_answer_t                  fup;
 
   // Counter pulses by name, and any pulse of a counter that is not the responder's
-  logic                   cnt_domain;
-  logic                   cnt_rq_answer;
-  logic                   cnt_rq_full;
-  logic                   cnt_rq_sof_bad;
-  logic                   cnt_rq_loop;
-  logic                   cnt_resp_sent;
-  logic                   cnt_fup_sent;
-  logic                   cnt_no_fup;
-  logic                   cnt_fup_abandoned;
-  logic                   cnt_foreign;
-  logic [     N_PCNT-1:0] own_counters;
+  logic                        cnt_domain;
+  logic                        cnt_rq_answer;
+  logic                        cnt_rq_full;
+  logic                        cnt_rq_sof_bad;
+  logic                        cnt_rq_loop;
+  logic                        cnt_resp_sent;
+  logic                        cnt_fup_sent;
+  logic                        cnt_no_fup;
+  logic                        cnt_fup_abandoned;
+  logic                        cnt_foreign;
+  logic        [   N_PCNT-1:0] own_counters;
 
-  int unsigned            cycles;
+  int unsigned                 cycles;
 
   initial begin
     clk = 1'b0;
@@ -72,7 +72,7 @@ module tb_lh_ptp_pdelay_resp;
   );
 
   assign resp_flat = resp;
-  assign fup_flat = fup;
+  assign fup_flat  = fup;
 
   always_comb begin
     own_counters = '0;
