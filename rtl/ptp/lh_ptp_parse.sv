@@ -2,8 +2,9 @@
 // We hold each beat back by one beat, so that when the first beat is written out the second is at hand and the
 // header walk knows where the PTP header starts. That offset is always 2 modulo 4, so each beat is rotated by one
 // of four lane amounts and written into a 64-byte window that starts 8 bytes ahead of the PTP header. The frame is
-// judged three cycles after its last beat from the window, its length and its headers, and a Sync, Follow_Up or
-// Delay_Resp goes out as a descriptor with the SOF report that the timing receive unit gave for the frame.
+// judged three cycles after its last beat from the window, its length and its headers, and a Sync, Follow_Up,
+// Delay_Resp or peer delay message goes out as a descriptor with the SOF report that the timing receive unit gave
+// for the frame.
 module lh_ptp_parse
   import lh_pkg::*;
   import lh_parse_pkg::*;
@@ -73,7 +74,7 @@ module lh_ptp_parse
   // Message lengths and UDP ports
   localparam int PTP_HDR_BYTES = 34;
   localparam logic [15:0] LEN_SYNC = 16'd44;
-  localparam logic [15:0] LEN_DELAY_RESP = 16'd54;
+  localparam logic [15:0] LEN_LONG = 16'd54;
   localparam logic [15:0] PORT_EVENT = 16'd319;
   localparam logic [15:0] PORT_GENERAL = 16'd320;
   localparam logic [3:0] VERSION_2 = 4'd2;
@@ -150,6 +151,10 @@ module lh_ptp_parse
   logic     [            15:0]            udp_port;
   logic     [            31:0]            body_ns;
   logic     [            15:0]            type_len;
+  logic                                   long_type;
+  logic                                   pdelay_type;
+  logic                                   req_port_type;
+  logic                                   ns_checked;
   logic                                   short_headers;
   logic                                   short_ptp_header;
   logic                                   short_message;
@@ -342,7 +347,18 @@ module lh_ptp_parse
   assign body_ns = {
     window_r[W_BODY_NS], window_r[W_BODY_NS+1], window_r[W_BODY_NS+2], window_r[W_BODY_NS+3]
   };
-  assign type_len = (msg_type == PTP_DELAY_RESP) ? LEN_DELAY_RESP : LEN_SYNC;
+
+  // Message kinds
+  assign pdelay_type = msg_type == PTP_PDELAY_REQ || msg_type == PTP_PDELAY_RESP ||
+      msg_type == PTP_PDELAY_RESP_FU;
+  assign long_type = msg_type == PTP_DELAY_RESP || pdelay_type;
+  assign req_port_type = msg_type == PTP_DELAY_RESP || msg_type == PTP_PDELAY_RESP ||
+      msg_type == PTP_PDELAY_RESP_FU;
+  assign type_len = long_type ? LEN_LONG : LEN_SYNC;
+
+  // A Pdelay_Req's ns are passed unchecked, because nothing uses its originTimestamp and 802.1AS peers send
+  // those bytes as reserved
+  assign ns_checked = msg_type != PTP_PDELAY_REQ;
 
   // Lengths against the frame
   assign ptp_start = LEN_W'(hdr_r.base) + LEN_W'(PTP_AT);
@@ -381,12 +397,13 @@ module lh_ptp_parse
         PTP_ANNOUNCE: outcome = OUT_ANNOUNCE;
         PTP_SIGNALING: outcome = OUT_SIGNALING;
         PTP_MANAGEMENT: outcome = OUT_MANAGEMENT;
-        PTP_PDELAY_REQ, PTP_PDELAY_RESP, PTP_PDELAY_RESP_FU: outcome = OUT_PDELAY;
-        PTP_SYNC, PTP_FOLLOW_UP, PTP_DELAY_RESP: begin
+        PTP_SYNC, PTP_FOLLOW_UP, PTP_DELAY_RESP, PTP_PDELAY_REQ, PTP_PDELAY_RESP, PTP_PDELAY_RESP_FU: begin
           if (short_message) begin
             outcome = OUT_TRUNCATED;
-          end else if (body_ns >= NS_PER_SEC) begin
+          end else if (ns_checked && body_ns >= NS_PER_SEC) begin
             outcome = OUT_BAD_NS;
+          end else if (pdelay_type) begin
+            outcome = OUT_PDELAY;
           end else if (msg_type == PTP_SYNC) begin
             outcome = OUT_SYNC;
           end else if (msg_type == PTP_FOLLOW_UP) begin
@@ -400,7 +417,8 @@ module lh_ptp_parse
     end
   end
 
-  assign accept = outcome == OUT_SYNC || outcome == OUT_FOLLOW_UP || outcome == OUT_DELAY_RESP;
+  assign accept = outcome == OUT_SYNC || outcome == OUT_FOLLOW_UP || outcome == OUT_DELAY_RESP ||
+      outcome == OUT_PDELAY;
 
   always_comb begin
     case (outcome)
@@ -437,7 +455,7 @@ module lh_ptp_parse
       for (int index = 0; index < 10; index++) begin
         msg_r.src_port[PORT_ID_W-1-8*index-:8] <= window_r[W_SRC_PORT+index];
         msg_r.req_port[PORT_ID_W-1-8*index-:8] <=
-            (msg_type == PTP_DELAY_RESP) ? window_r[W_REQ_PORT+index] : 8'h00;
+            req_port_type ? window_r[W_REQ_PORT+index] : 8'h00;
       end
       msg_r.seq_id <= {window_r[W_SEQ_ID], window_r[W_SEQ_ID+1]};
       msg_r.log_interval <= window_r[W_LOG_INTERVAL];
@@ -513,9 +531,31 @@ module lh_ptp_parse
   // Descriptors carry only supported, well-formed messages
   a_msg_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_msg_valid |-> o_msg.version == VERSION_2 && o_msg.body_ns < NS_PER_SEC &&
+      o_msg_valid |-> o_msg.version == VERSION_2 &&
       (o_msg.msg_type == PTP_SYNC || o_msg.msg_type == PTP_FOLLOW_UP ||
-       o_msg.msg_type == PTP_DELAY_RESP) && o_msg.msg_len >= LEN_SYNC);
+       o_msg.msg_type == PTP_DELAY_RESP || o_msg.msg_type == PTP_PDELAY_REQ ||
+       o_msg.msg_type == PTP_PDELAY_RESP || o_msg.msg_type == PTP_PDELAY_RESP_FU) &&
+      o_msg.msg_len >= LEN_SYNC);
+  a_msg_ns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_msg_valid && o_msg.msg_type != PTP_PDELAY_REQ |-> o_msg.body_ns < NS_PER_SEC);
+
+  // Delay_Resp and peer delay messages are 54 bytes or more, and only the answers carry a requesting port
+  a_msg_long :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_msg_valid && o_msg.msg_type != PTP_SYNC && o_msg.msg_type != PTP_FOLLOW_UP |->
+      o_msg.msg_len >= LEN_LONG);
+  a_req_port_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_msg_valid && (o_msg.msg_type == PTP_SYNC || o_msg.msg_type == PTP_FOLLOW_UP ||
+      o_msg.msg_type == PTP_PDELAY_REQ) |-> o_msg.req_port == '0);
+
+  // Every peer delay descriptor is counted as one, and nothing else is
+  a_pdelay_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      outcome_valid_r |-> (o_msg_valid && (o_msg.msg_type == PTP_PDELAY_REQ ||
+      o_msg.msg_type == PTP_PDELAY_RESP || o_msg.msg_type == PTP_PDELAY_RESP_FU)) ==
+      (outcome_r == OUT_PDELAY));
 
   // One outcome per judged frame, and a drop pulse only with a drop outcome
   a_outcome_once :

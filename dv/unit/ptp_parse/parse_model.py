@@ -22,13 +22,17 @@ IPV6_EXT = {0, 43, 44, 50, 51, 60, 135, 139, 140, 253, 254}
 BUILD_LEN = {SYNC: 44, DELAY_REQ: 44, FOLLOW_UP: 44, DELAY_RESP: 54, PDELAY_REQ: 54, PDELAY_RESP: 54,
              PDELAY_RESP_FU: 54, ANNOUNCE: 64, SIGNALING: 44, MANAGEMENT: 48}
 # Length the parser asks of a passed type
-TYPE_LEN = {SYNC: 44, FOLLOW_UP: 44, DELAY_RESP: 54}
+TYPE_LEN = {SYNC: 44, FOLLOW_UP: 44, DELAY_RESP: 54, PDELAY_REQ: 54, PDELAY_RESP: 54, PDELAY_RESP_FU: 54}
+# Types whose descriptor carries requestingPortIdentity, and the type whose body nanoseconds go unchecked
+REQ_PORT_TYPES = {DELAY_RESP, PDELAY_RESP, PDELAY_RESP_FU}
+NS_UNCHECKED = {PDELAY_REQ}
 
 # Outcomes, named as the counters
 OUTCOMES = ["sync", "follow_up", "delay_resp", "mac_err", "truncated", "version", "bad_ns", "fragment",
             "ipv6_ext", "non_ptp", "announce", "signaling", "management", "pdelay", "other_type"]
 DROPS = {"mac_err", "fragment", "ipv6_ext", "truncated", "version", "bad_ns"}
-ACCEPT = {SYNC: "sync", FOLLOW_UP: "follow_up", DELAY_RESP: "delay_resp"}
+ACCEPT = {SYNC: "sync", FOLLOW_UP: "follow_up", DELAY_RESP: "delay_resp", PDELAY_REQ: "pdelay",
+          PDELAY_RESP: "pdelay", PDELAY_RESP_FU: "pdelay"}
 
 # Byte offsets of the PTP fields, for cuts at every field boundary
 FIELD_STARTS = [0, 1, 2, 4, 5, 6, 8, 16, 20, 28, 30, 32, 33, 34, 40, 44, 54]
@@ -183,15 +187,13 @@ def classify(frame, user=False, cfg=(1, 1, 1)):
         return Outcome("signaling")
     if msg_type == MANAGEMENT:
         return Outcome("management")
-    if msg_type in (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU):
-        return Outcome("pdelay")
     if msg_type not in ACCEPT:
         return Outcome("other_type")
     msg_len = be(start + 2, 2)
     if msg_len < TYPE_LEN[msg_type] or avail < msg_len:
         return Outcome("truncated")
     body_ns = be(start + 40, 4)
-    if body_ns >= NS_PER_SEC:
+    if body_ns >= NS_PER_SEC and msg_type not in NS_UNCHECKED:
         return Outcome("bad_ns")
     correction = be(start + 8, 8)
     if correction >= 1 << 63:
@@ -201,7 +203,7 @@ def classify(frame, user=False, cfg=(1, 1, 1)):
         "flags": be(start + 6, 2), "correction": correction, "src_port": be(start + 20, 10),
         "seq_id": be(start + 30, 2), "log_interval": b(start + 33) - (256 if b(start + 33) >= 128 else 0),
         "body_sec": be(start + 34, 6), "body_ns": body_ns,
-        "req_port": be(start + 44, 10) if msg_type == DELAY_RESP else 0,
+        "req_port": be(start + 44, 10) if msg_type in REQ_PORT_TYPES else 0,
     }
     return Outcome(ACCEPT[msg_type], fields)
 
@@ -213,5 +215,28 @@ def intended_fields(f):
         BUILD_LEN[f.msg_type] + len(f.extra), "domain": f.domain, "flags": f.flags,
         "correction": f.correction, "src_port": f.src_port, "seq_id": f.seq_id,
         "log_interval": f.log_interval, "body_sec": f.body_sec, "body_ns": f.body_ns,
-        "req_port": f.req_port if f.msg_type == DELAY_RESP else 0,
+        "req_port": f.req_port if f.msg_type in REQ_PORT_TYPES else 0,
     }
+
+
+# Peer delay messages through scapy's own PTP layer, which has no requestingPortIdentity, so that field (or the
+# Pdelay_Req's reserved bytes) follows as raw bytes
+BODY_FIELDS = {PDELAY_REQ: "originTimestamp", PDELAY_RESP: "requestReceiptTimestamp",
+               PDELAY_RESP_FU: "responseOriginTimestamp"}
+
+
+def scapy_pdelay(f, tail=None):
+    """Message bytes of a peer delay message built field by field with scapy. tail replaces bytes 44 to 53."""
+    from scapy.contrib.ptp_v2 import PTP
+    stamp = BODY_FIELDS[f.msg_type]
+    layer = PTP(transportSpecific=f.sdo, messageType=f.msg_type, reserved1=f.minor, version=f.version,
+                messageLength=BUILD_LEN[f.msg_type] + len(f.extra) if f.msg_len is None else f.msg_len,
+                domainNumber=f.domain, flags=f.flags, correctionField=f.correction & (1 << 64) - 1,
+                clockIdentity=f.src_port >> 16, portNumber=f.src_port & 0xFFFF, sequenceId=f.seq_id,
+                controlField=f.control, logMessageInterval=f.log_interval & 0xFF,
+                **{stamp + "_seconds": f.body_sec, stamp + "_nanoseconds": f.body_ns})
+    if tail is None:
+        tail = f.req_port.to_bytes(10, "big")
+    data = bytes(layer / Raw(tail + f.extra))
+    assert len(data) == 54 + len(f.extra)
+    return data

@@ -8,10 +8,10 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from parse_model import (ANNOUNCE, DELAY_REQ, DELAY_RESP, DROPS, FIELD_STARTS, FOLLOW_UP, IPV6_EXT, MANAGEMENT,
-                         NS_PER_SEC, OUTCOMES, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, SIGNALING, SYNC, TPID_CTAG,
-                         TPID_STAG, TYPE_LEN, PtpFields, Transport, classify, frame_bytes, intended_fields, ipv4_layer,
-                         l2_head, ptp_bytes, random_fields)
+from parse_model import (ACCEPT, ANNOUNCE, DELAY_REQ, DELAY_RESP, DROPS, FIELD_STARTS, FOLLOW_UP, IPV6_EXT,
+                         MANAGEMENT, NS_PER_SEC, OUTCOMES, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, SIGNALING, SYNC,
+                         TPID_CTAG, TPID_STAG, TYPE_LEN, PtpFields, Transport, classify, frame_bytes, intended_fields,
+                         ipv4_layer, l2_head, ptp_bytes, random_fields, scapy_pdelay)
 from scapy.layers.inet import TCP, UDP, fragment
 from scapy.layers.inet6 import (IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrFragment, IPv6ExtHdrHopByHop,
                                 IPv6ExtHdrRouting)
@@ -27,6 +27,7 @@ TAG_SETS = [(), (TPID_CTAG,), (TPID_STAG,), (TPID_CTAG, TPID_CTAG), (TPID_CTAG, 
 FORMATS = [Transport("l2"), Transport("ipv4", ihl=5), Transport("ipv4", ihl=6), Transport("ipv4", ihl=15),
            Transport("ipv6")]
 PASSED = [SYNC, FOLLOW_UP, DELAY_RESP]
+PDELAY = [PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU]
 
 REGS = RegisterMap()
 
@@ -323,8 +324,7 @@ def message(rng, transport, msg_type, **overrides):
     for key, value in overrides.items():
         setattr(fields, key, value)
     data, _ = frame_bytes(transport, ptp_bytes(fields))
-    return Frame(data, intent={SYNC: "sync", FOLLOW_UP: "follow_up", DELAY_RESP: "delay_resp"}[msg_type],
-                 fields=intended_fields(fields))
+    return Frame(data, intent=ACCEPT[msg_type], fields=intended_fields(fields))
 
 
 def all_formats():
@@ -563,7 +563,7 @@ async def test_random(dut):
     rng = bench.rng
     bench.stray_sof = 0.05
     frames = []
-    types = PASSED * 4 + [ANNOUNCE, SIGNALING, MANAGEMENT, PDELAY_REQ, DELAY_REQ, 0x5]
+    types = PASSED * 4 + PDELAY * 2 + [ANNOUNCE, SIGNALING, MANAGEMENT, DELAY_REQ, 0x5]
     for _ in range(1500):
         transport = rng.choice(list(all_formats()))
         if transport.kind != "l2":
@@ -644,3 +644,95 @@ async def test_long_message(dut):
     await bench.send(frames)
     await bench.drain()
     assert bench.descriptors == 2
+
+
+def pdelay_frame(rng, transport, msg_type, tail=None, **overrides):
+    """A peer delay message built by scapy's PTP layer under the given transport, with the descriptor fields that
+    the message was built from."""
+    fields = random_fields(rng, msg_type)
+    for key, value in overrides.items():
+        setattr(fields, key, value)
+    data, _ = frame_bytes(transport, scapy_pdelay(fields, tail))
+    return Frame(data, intent="pdelay", fields=intended_fields(fields)), fields
+
+
+@cocotb.test()
+async def test_pdelay_formats(dut):
+    """Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up in every format, IHL and tag combination, each a descriptor
+    with its body timestamp and, for the two answers, its requestingPortIdentity."""
+    bench = await start(dut, 11)
+    rng = bench.rng
+    frames = []
+    for transport in all_formats():
+        if transport.kind != "l2":
+            transport = Transport(transport.kind, transport.tags, transport.ihl, rng.choice([319, 320]))
+        for msg_type in PDELAY:
+            # The Pdelay_Req's reserved bytes 44 to 53 carry junk that must not reach req_port
+            tail = rng.randbytes(10) if msg_type == PDELAY_REQ else None
+            frame, _ = pdelay_frame(rng, transport, msg_type, tail)
+            frames.append(frame)
+    # Extreme body values and port identities
+    for msg_type in PDELAY:
+        for body_sec, body_ns, req_port in [(0, 0, 0), ((1 << 48) - 1, NS_PER_SEC - 1, (1 << 80) - 1),
+                                            (0x8000_0000_0001, 1, 0x8000_0000_0000_0000_0001)]:
+            frame, _ = pdelay_frame(rng, Transport(rng.choice(["l2", "ipv4", "ipv6"]), (TPID_CTAG,)), msg_type,
+                                    body_sec=body_sec, body_ns=body_ns, req_port=req_port)
+            frames.append(frame)
+    await bench.send(frames)
+    await bench.send(frames, gap=0.5, inner_gap=0.3)
+    await bench.drain()
+    assert bench.descriptors == 2 * len(frames)
+    assert bench.tally["pdelay"] == 2 * len(frames)
+
+
+@cocotb.test()
+async def test_pdelay_length(dut):
+    """A messageLength of 53, frames cut short of 54 message bytes or of messageLength, and the shortest frames
+    that pass, over Ethernet, IPv4 and IPv6 with and without tags."""
+    bench = await start(dut, 12)
+    rng = bench.rng
+    frames = []
+    transports = [Transport("l2"), Transport("l2", (TPID_STAG, TPID_CTAG)), Transport("ipv4", (), 5),
+                  Transport("ipv4", (TPID_CTAG,), 8, 320), Transport("ipv6"), Transport("ipv6", (TPID_STAG,))]
+    for transport in transports:
+        for msg_type in PDELAY:
+            frame, fields = pdelay_frame(rng, transport, msg_type)
+            frames.append(frame)
+            data, start_at = frame_bytes(transport, scapy_pdelay(fields))
+            # Cut at every field boundary and one byte short of the message
+            for cut in [k for k in FIELD_STARTS if k < 54] + [53]:
+                frames.append(Frame(data[:start_at + cut], intent="truncated"))
+            # messageLength below 54, with the whole 54 bytes in the frame
+            for length in (53, 44, 34, 0):
+                short = PtpFields(**{**fields.__dict__, "msg_len": length})
+                frames.append(Frame(frame_bytes(transport, scapy_pdelay(short))[0], intent="truncated"))
+            # messageLength past 54: the frame must hold all of it
+            longer = PtpFields(**{**fields.__dict__, "extra": rng.randbytes(rng.randint(1, 30))})
+            whole, _ = frame_bytes(transport, scapy_pdelay(longer))
+            frames.append(Frame(whole, intent="pdelay", fields=intended_fields(longer)))
+            frames.append(Frame(whole[:-1], intent="truncated"))
+    rng.shuffle(frames)
+    await bench.send(frames, gap=0.3, inner_gap=0.1)
+    await bench.drain()
+    assert bench.tally["pdelay"] == 2 * len(transports) * len(PDELAY)
+    assert bench.tally["truncated"] == len(frames) - bench.tally["pdelay"]
+
+
+@cocotb.test()
+async def test_pdelay_body_ns(dut):
+    """Nanoseconds of 10^9 or more drop a Pdelay_Resp or Pdelay_Resp_Follow_Up as a bad timestamp, while a
+    Pdelay_Req passes with its originTimestamp as sent."""
+    bench = await start(dut, 13)
+    rng = bench.rng
+    frames = []
+    for transport in [Transport("l2"), Transport("ipv4", (TPID_STAG,), 6), Transport("ipv6", (TPID_CTAG,))]:
+        for body_ns in (NS_PER_SEC, NS_PER_SEC + 1, 0xFFFF_FFFF, NS_PER_SEC - 1):
+            for msg_type in PDELAY:
+                frame, _ = pdelay_frame(rng, transport, msg_type, body_ns=body_ns)
+                if body_ns >= NS_PER_SEC and msg_type != PDELAY_REQ:
+                    frame.intent, frame.fields = "bad_ns", None
+                frames.append(frame)
+    await bench.send(frames, gap=0.3)
+    await bench.drain()
+    assert bench.tally["bad_ns"] == 3 * 3 * 2
+    assert bench.tally["pdelay"] == 3 * 4 + 3 * 2
