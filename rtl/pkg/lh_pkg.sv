@@ -396,7 +396,9 @@ package lh_pkg;
   localparam int IRQ_SERVO_LOCK = 13;
   localparam int IRQ_PPS_EVENT = 14;
   localparam int IRQ_PPS_OVERFLOW = 15;
-  localparam int N_IRQ = 16;
+  localparam int IRQ_PDELAY_DISCARD = 16;
+  localparam int IRQ_PDELAY_SAMPLE = 17;
+  localparam int N_IRQ = 18;
 
   // Unit configuration and status
 
@@ -579,9 +581,10 @@ package lh_pkg;
   localparam logic [15:0] CSR_ENGINE_BASE = 16'h0800;
   localparam logic [15:0] CSR_SERVO_BASE = 16'h0A00;
   localparam logic [15:0] CSR_PPS_BASE = 16'h0B00;
+  localparam logic [15:0] CSR_PDELAY_BASE = 16'h0C00;
 
   localparam logic [31:0] LH_ID_VALUE = 32'h4C48_5453;
-  localparam logic [31:0] LH_VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] LH_VERSION_VALUE = 32'h0001_0100;
   localparam logic [N_FEED_PORTS-1:0] LINE_SEL_DEFAULT = 4'b1010;
 
   // Interval helpers
