@@ -10,4 +10,5 @@ rtl/csr/lh_csr_tstx.sv
 rtl/csr/lh_csr_engine.sv
 rtl/csr/lh_csr_servo.sv
 rtl/csr/lh_csr_pps.sv
+rtl/csr/lh_csr_pdelay.sv
 rtl/csr/lh_csr.sv

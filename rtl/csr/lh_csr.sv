@@ -36,30 +36,32 @@ module lh_csr
     output logic [             1:0] o_csr_rresp,
 
     // Units
-    input  tod_bus_t                      i_tod,
-    output tod_cfg_t                      o_tod_cfg,
-    input  tod_sts_t                      i_tod_sts,
-    output logic       [            31:0] o_byte_time,
-    output tsrx_cfg_t  [     N_PORTS-1:0] o_tsrx_cfg,
-    input  tsrx_sts_t  [     N_PORTS-1:0] i_tsrx_sts,
-    output stamp_cfg_t [N_FEED_PORTS-1:0] o_stamp_cfg,
-    input  stamp_sts_t [N_FEED_PORTS-1:0] i_stamp_sts,
-    output match_cfg_t [     N_FEEDS-1:0] o_match_cfg,
-    input  match_sts_t [     N_FEEDS-1:0] i_match_sts,
-    output hist_cfg_t  [     N_FEEDS-1:0] o_hist_cfg,
-    input  hist_sts_t  [     N_FEEDS-1:0] i_hist_sts,
-    output dma_cfg_t                      o_dma_cfg,
-    input  dma_sts_t                      i_dma_sts,
-    output parse_cfg_t                    o_parse_cfg,
-    input  parse_sts_t                    i_parse_sts,
-    output tstx_cfg_t                     o_tstx_cfg,
-    input  tstx_sts_t                     i_tstx_sts,
-    output engine_cfg_t                   o_engine_cfg,
-    input  engine_sts_t                   i_engine_sts,
-    output servo_cfg_t                    o_servo_cfg,
-    input  servo_sts_t                    i_servo_sts,
-    output pps_cfg_t                      o_pps_cfg,
-    input  pps_sts_t                      i_pps_sts,
+    input  tod_bus_t                       i_tod,
+    output tod_cfg_t                       o_tod_cfg,
+    input  tod_sts_t                       i_tod_sts,
+    output logic        [            31:0] o_byte_time,
+    output tsrx_cfg_t   [     N_PORTS-1:0] o_tsrx_cfg,
+    input  tsrx_sts_t   [     N_PORTS-1:0] i_tsrx_sts,
+    output stamp_cfg_t  [N_FEED_PORTS-1:0] o_stamp_cfg,
+    input  stamp_sts_t  [N_FEED_PORTS-1:0] i_stamp_sts,
+    output match_cfg_t  [     N_FEEDS-1:0] o_match_cfg,
+    input  match_sts_t  [     N_FEEDS-1:0] i_match_sts,
+    output hist_cfg_t   [     N_FEEDS-1:0] o_hist_cfg,
+    input  hist_sts_t   [     N_FEEDS-1:0] i_hist_sts,
+    output dma_cfg_t                       o_dma_cfg,
+    input  dma_sts_t                       i_dma_sts,
+    output parse_cfg_t                     o_parse_cfg,
+    input  parse_sts_t                     i_parse_sts,
+    output tstx_cfg_t                      o_tstx_cfg,
+    input  tstx_sts_t                      i_tstx_sts,
+    output engine_cfg_t                    o_engine_cfg,
+    input  engine_sts_t                    i_engine_sts,
+    output servo_cfg_t                     o_servo_cfg,
+    input  servo_sts_t                     i_servo_sts,
+    output pps_cfg_t                       o_pps_cfg,
+    input  pps_sts_t                       i_pps_sts,
+    output pdelay_cfg_t                    o_pdelay_cfg,
+    input  pdelay_sts_t                    i_pdelay_sts,
 
     output logic o_irq
 );
@@ -77,6 +79,7 @@ module lh_csr
   csr_word_t engine_rd_data;
   csr_word_t servo_rd_data;
   csr_word_t pps_rd_data;
+  csr_word_t pdelay_rd_data;
 
   // Bus front end
   lh_csr_axil u_axil (
@@ -125,6 +128,8 @@ module lh_csr
     irq_events[IRQ_SERVO_LOCK] = i_servo_sts.evt_lock;
     irq_events[IRQ_PPS_EVENT] = i_pps_sts.evt_event;
     irq_events[IRQ_PPS_OVERFLOW] = i_pps_sts.evt_overflow;
+    irq_events[IRQ_PDELAY_DISCARD] = i_pdelay_sts.evt_discard;
+    irq_events[IRQ_PDELAY_SAMPLE] = i_pdelay_sts.evt_sample;
     for (int feed = 0; feed < N_FEEDS; feed++) begin
       irq_events[IRQ_HIST_DONE] |= i_hist_sts[feed].evt_done;
     end
@@ -243,9 +248,32 @@ module lh_csr
       .i_sts    (i_pps_sts)
   );
 
+  logic [TX_PD_CNT_WORDS-1:0][CNT_W-1:0] tx_pd_cnt;
+
+  assign tx_pd_cnt = {
+    i_tstx_sts.cnt_pd_abandoned,
+    i_tstx_sts.cnt_pd_fup_frames,
+    i_tstx_sts.cnt_pd_resp_frames,
+    i_tstx_sts.cnt_pd_req_frames
+  };
+
+  lh_csr_pdelay u_pdelay (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_wr                 (wr),
+      .i_rd                 (rd),
+      .o_rd_data            (pdelay_rd_data),
+      .o_cfg                (o_pdelay_cfg),
+      .i_sts                (i_pdelay_sts),
+      .i_tx_cnt             (tx_pd_cnt),
+      .i_tx_next_seq        (i_tstx_sts.next_pd_seq),
+      .i_servo_cnt_link     (i_servo_sts.cnt_link),
+      .i_servo_cnt_link_drop(i_servo_sts.cnt_link_drop)
+  );
+
   // Every group returns zero outside its own addresses
   assign rd_data = global_rd_data | tod_rd_data | port_rd_data | feed_rd_data | dma_rd_data | parse_rd_data |
-      tstx_rd_data | engine_rd_data | servo_rd_data | pps_rd_data;
+      tstx_rd_data | engine_rd_data | servo_rd_data | pps_rd_data | pdelay_rd_data;
 
   always_comb begin
     for (int lane = 0; lane < N_FEED_PORTS; lane++) begin

@@ -22,6 +22,10 @@ package lh_csr_pkg;
 
   typedef logic [CSR_DATA_W-1:0] csr_word_t;
 
+  // Peer delay frame counters of the transmitter shown in the peer delay group: Pdelay_Req, Pdelay_Resp and
+  // Pdelay_Resp_Follow_Up frames sent, and peer delay frames abandoned
+  localparam int TX_PD_CNT_WORDS = 4;
+
   // Byte lanes with strobe low keep their old value
   function automatic csr_word_t merge_bytes(input csr_word_t old_value, input csr_word_t new_value,
                                             input logic [STRB_W-1:0] strb);

@@ -230,7 +230,8 @@ module lh_csr_servo
 
   assign o_rd_data = rd_data_r;
 
-  // Status the registers do not show: event pulses go to the interrupt logic, the rest to the testbench
+  // Status the registers do not show: event pulses go to the interrupt logic, the link delay counts to the peer
+  // delay group, the rest to the testbench
   // verilator lint_off UNUSEDSIGNAL
   logic unused_status;
   // verilator lint_on UNUSEDSIGNAL
@@ -243,6 +244,9 @@ module lh_csr_servo
       i_sts.upd_valid,
       i_sts.upd_offset,
       i_sts.upd_freq,
+      i_sts.link_wait,
+      i_sts.cnt_link,
+      i_sts.cnt_link_drop,
       new_ctrl[31:1],
       new_kp_acq[31:16],
       new_ki_acq[31:16],
