@@ -20,7 +20,7 @@
 #define LH_GLOBAL_LINE_SEL               0x0024u
 
 #define LH_GLOBAL_ID_RESET               0x4C485453u
-#define LH_GLOBAL_VERSION_RESET          0x00010000u
+#define LH_GLOBAL_VERSION_RESET          0x00010100u
 #define LH_GLOBAL_SCRATCH_RESET          0x00000000u
 #define LH_GLOBAL_IRQ_STATUS_RESET       0x00000000u
 #define LH_GLOBAL_IRQ_ENABLE_RESET       0x00000000u
@@ -61,7 +61,11 @@
 #define LH_IRQ_PPS_EVENT_MASK            0x00004000u
 #define LH_IRQ_PPS_OVERFLOW_SHIFT        15
 #define LH_IRQ_PPS_OVERFLOW_MASK         0x00008000u
-#define LH_IRQ_ALL_MASK                  0x0000FFFFu
+#define LH_IRQ_PDELAY_DISCARD_SHIFT      16
+#define LH_IRQ_PDELAY_DISCARD_MASK       0x00010000u
+#define LH_IRQ_PDELAY_SAMPLE_SHIFT       17
+#define LH_IRQ_PDELAY_SAMPLE_MASK        0x00020000u
+#define LH_IRQ_ALL_MASK                  0x0003FFFFu
 
 /* Time of day: full-time read, latched by reading TIME_NS */
 #define LH_TOD_TIME_NS                   0x0100u
@@ -644,5 +648,95 @@
 #define LH_PPS_CNT_EVENTS                0x0B34u
 #define LH_PPS_CNT_OVERFLOW              0x0B38u
 /* end Pulse per second and event capture */
+
+/* Peer delay registers */
+/* Peer delay: settings and state */
+#define LH_PDELAY_DELAY_MECH             0x0C00u
+#define LH_PDELAY_DELAY_MECH_CUR         0x0C04u
+#define LH_PDELAY_INTERVAL               0x0C08u
+#define LH_PDELAY_TIMEOUT                0x0C0Cu
+#define LH_PDELAY_STATUS                 0x0C10u
+#define LH_PDELAY_DELAY_MECH_RESET       0x00000000u
+#define LH_PDELAY_DELAY_MECH_P2P_SHIFT   0
+#define LH_PDELAY_DELAY_MECH_P2P_MASK    0x00000001u
+#define LH_PDELAY_MECH_E2E               0
+#define LH_PDELAY_MECH_P2P               1
+#define LH_PDELAY_INTERVAL_RESET         0x00000000u
+#define LH_PDELAY_INTERVAL_MASK          0x000000FFu
+#define LH_PDELAY_TIMEOUT_RESET          0x00000000u
+#define LH_PDELAY_STATUS_REQ_OUTSTANDING_SHIFT 0
+#define LH_PDELAY_STATUS_REQ_OUTSTANDING_MASK 0x00000001u
+#define LH_PDELAY_STATUS_SAMPLE_SEEN_SHIFT 1
+#define LH_PDELAY_STATUS_SAMPLE_SEEN_MASK 0x00000002u
+#define LH_PDELAY_STATUS_RESP_WAITING_SHIFT 4
+#define LH_PDELAY_STATUS_RESP_WAITING_MASK 0x00000030u
+
+/* Peer delay: last released exchange, latched by reading LAST_SEQ */
+#define LH_PDELAY_LAST_SEQ               0x0C14u
+#define LH_PDELAY_LINK_LO                0x0C18u
+#define LH_PDELAY_LINK_HI                0x0C1Cu
+#define LH_PDELAY_T1_NS                  0x0C20u
+#define LH_PDELAY_T1_SEC_LO              0x0C24u
+#define LH_PDELAY_T1_SEC_HI              0x0C28u
+#define LH_PDELAY_T1_SUBNS               0x0C2Cu
+#define LH_PDELAY_T2_NS                  0x0C30u
+#define LH_PDELAY_T2_SEC_LO              0x0C34u
+#define LH_PDELAY_T2_SEC_HI              0x0C38u
+#define LH_PDELAY_T2_SUBNS               0x0C3Cu
+#define LH_PDELAY_T3_NS                  0x0C40u
+#define LH_PDELAY_T3_SEC_LO              0x0C44u
+#define LH_PDELAY_T3_SEC_HI              0x0C48u
+#define LH_PDELAY_T3_SUBNS               0x0C4Cu
+#define LH_PDELAY_T4_NS                  0x0C50u
+#define LH_PDELAY_T4_SEC_LO              0x0C54u
+#define LH_PDELAY_T4_SEC_HI              0x0C58u
+#define LH_PDELAY_T4_SUBNS               0x0C5Cu
+#define LH_PDELAY_CORR_LO                0x0C60u
+#define LH_PDELAY_CORR_HI                0x0C64u
+#define LH_PDELAY_RESP_CLOCK_LO          0x0C68u
+#define LH_PDELAY_RESP_CLOCK_HI          0x0C6Cu
+#define LH_PDELAY_RESP_PORT              0x0C70u
+#define LH_PDELAY_LAST_SEQ_MASK          0x0000FFFFu
+#define LH_PDELAY_SEC_HI_MASK            0x0000FFFFu
+#define LH_PDELAY_SUBNS_MASK             0x0000FFFFu
+#define LH_PDELAY_RESP_PORT_MASK         0x0000FFFFu
+
+/* Peer delay: counters of the engine, in index order, then of the transmitter and the servo */
+#define LH_PDELAY_CNT_BASE               0x0C80u
+#define LH_PDELAY_CNT_COUNT              24
+#define LH_PDELAY_CNT(index)             (LH_PDELAY_CNT_BASE + 4u * (index))
+#define LH_PDELAY_CNT_REQ_SENT           0x0C80u
+#define LH_PDELAY_CNT_REQ_ABANDONED      0x0C84u
+#define LH_PDELAY_CNT_RESP               0x0C88u
+#define LH_PDELAY_CNT_FUP                0x0C8Cu
+#define LH_PDELAY_CNT_SAMPLE             0x0C90u
+#define LH_PDELAY_CNT_LOST               0x0C94u
+#define LH_PDELAY_CNT_STALE              0x0C98u
+#define LH_PDELAY_CNT_DUPLICATE          0x0C9Cu
+#define LH_PDELAY_CNT_MULTI              0x0CA0u
+#define LH_PDELAY_CNT_REQ_PORT           0x0CA4u
+#define LH_PDELAY_CNT_DOMAIN             0x0CA8u
+#define LH_PDELAY_CNT_FUP_NO_RESP        0x0CACu
+#define LH_PDELAY_CNT_EPOCH              0x0CB0u
+#define LH_PDELAY_CNT_SOF_BAD            0x0CB4u
+#define LH_PDELAY_CNT_RQ_ANSWER          0x0CB8u
+#define LH_PDELAY_CNT_RQ_FULL            0x0CBCu
+#define LH_PDELAY_CNT_RQ_SOF_BAD         0x0CC0u
+#define LH_PDELAY_CNT_RQ_LOOP            0x0CC4u
+#define LH_PDELAY_CNT_RESP_SENT          0x0CC8u
+#define LH_PDELAY_CNT_FUP_SENT           0x0CCCu
+#define LH_PDELAY_CNT_NO_FUP             0x0CD0u
+#define LH_PDELAY_CNT_FUP_ABANDONED      0x0CD4u
+#define LH_PDELAY_CNT_E2E_IGNORED        0x0CD8u
+#define LH_PDELAY_CNT_P2P_DELAY_RESP     0x0CDCu
+#define LH_PDELAY_TSTX_CNT_PD_REQ_FRAMES 0x0CE0u
+#define LH_PDELAY_TSTX_CNT_PD_RESP_FRAMES 0x0CE4u
+#define LH_PDELAY_TSTX_CNT_PD_FUP_FRAMES 0x0CE8u
+#define LH_PDELAY_TSTX_CNT_PD_ABANDONED  0x0CECu
+#define LH_PDELAY_TSTX_NEXT_PD_SEQ       0x0CF0u
+#define LH_PDELAY_SERVO_CNT_LINK         0x0CF4u
+#define LH_PDELAY_SERVO_CNT_LINK_DROP    0x0CF8u
+#define LH_PDELAY_TSTX_NEXT_PD_SEQ_MASK  0x0000FFFFu
+/* end Peer delay */
 
 #endif /* LH_TSU_REGS_H */
