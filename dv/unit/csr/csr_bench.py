@@ -60,6 +60,20 @@ DMA_STS = [
     ("cnt_bresp_err", 32), ("cnt_rresp_err", 32), ("evt_done", 1), ("evt_err", 1), ("evt_drop", 1),
 ]
 
+PDELAY_CFG = [("mech", 1), ("log_interval", 8), ("timeout", 32)]
+PDELAY_LAST = [("t1", TS), ("t2", TS), ("t3", TS), ("t4", TS), ("corr", 64), ("link", 64), ("seq_id", 16),
+               ("responder", 80)]
+N_PCNT = 24
+PDELAY_STS = [("mech_cur", 1), ("req_outstanding", 1), ("sample_seen", 1), ("resp_waiting", 2),
+              ("last", PDELAY_LAST)] + [(f"cnt{index}", 32) for index in reversed(range(N_PCNT))] + [
+              ("evt_sample", 1), ("evt_discard", 1)]
+# Transmitter and servo values that the peer delay group shows, driven on their own harness signals
+TX_PD = [("next_pd_seq", 16), ("cnt_pd_abandoned", 32), ("cnt_pd_fup_frames", 32), ("cnt_pd_resp_frames", 32),
+         ("cnt_pd_req_frames", 32), ("cnt_link", 32), ("cnt_link_drop", 32)]
+PCNT_NAMES = ["REQ_SENT", "REQ_ABANDONED", "RESP", "FUP", "SAMPLE", "LOST", "STALE", "DUPLICATE", "MULTI",
+              "REQ_PORT", "DOMAIN", "FUP_NO_RESP", "EPOCH", "SOF_BAD", "RQ_ANSWER", "RQ_FULL", "RQ_SOF_BAD",
+              "RQ_LOOP", "RESP_SENT", "FUP_SENT", "NO_FUP", "FUP_ABANDONED", "E2E_IGNORED", "P2P_DELAY_RESP"]
+
 N_PORTS = 5
 N_FEED_PORTS = 4
 N_FEEDS = 2
@@ -127,6 +141,26 @@ def ones(data, strb):
         if (strb >> lane) & 1:
             out |= data & (0xFF << (8 * lane))
     return out
+
+
+def ts_words(value):
+    """A timestamp as its four register words: ns, seconds 31:0, seconds 47:32, subns."""
+    return [value["ns"], value["sec"] & 0xFFFF_FFFF, value["sec"] >> 32, value["subns"]]
+
+
+def exchange_words(last):
+    """The latched words of one peer delay exchange, by header name."""
+    words = {"LINK_LO": last["link"] & 0xFFFF_FFFF, "LINK_HI": last["link"] >> 32,
+             "CORR_LO": last["corr"] & 0xFFFF_FFFF, "CORR_HI": last["corr"] >> 32,
+             "RESP_CLOCK_LO": last["responder"] >> 16 & 0xFFFF_FFFF, "RESP_CLOCK_HI": last["responder"] >> 48,
+             "RESP_PORT": last["responder"] & 0xFFFF}
+    for index in range(4):
+        for name, value in zip(("NS", "SEC_LO", "SEC_HI", "SUBNS"), ts_words(last[f"t{index + 1}"])):
+            words[f"T{index + 1}_{name}"] = value
+    return {"LH_PDELAY_" + name: value for name, value in words.items()}
+
+
+EXCHANGE_WORDS = list(exchange_words(unpack(PDELAY_LAST, 0)))
 
 
 def sext16(value):
@@ -268,6 +302,32 @@ class RegModel:
             ("CNT_RRESP_ERR", lambda s: s["dma"]["cnt_rresp_err"]),
         ):
             add(h["LH_DMA_" + reg], "ro", source=source)
+
+        # Peer delay
+        add(h["LH_PDELAY_DELAY_MECH"], "rw", mask=h["LH_PDELAY_DELAY_MECH_P2P_MASK"],
+            reset=h["LH_PDELAY_DELAY_MECH_RESET"])
+        add(h["LH_PDELAY_INTERVAL"], "rw", mask=h["LH_PDELAY_INTERVAL_MASK"], reset=h["LH_PDELAY_INTERVAL_RESET"])
+        add(h["LH_PDELAY_TIMEOUT"], "rw", reset=h["LH_PDELAY_TIMEOUT_RESET"])
+        for reg, source in (
+            ("DELAY_MECH_CUR", lambda s: s["pdelay"]["mech_cur"]),
+            ("STATUS", lambda s: s["pdelay"]["req_outstanding"] << h["LH_PDELAY_STATUS_REQ_OUTSTANDING_SHIFT"]
+             | s["pdelay"]["sample_seen"] << h["LH_PDELAY_STATUS_SAMPLE_SEEN_SHIFT"]
+             | s["pdelay"]["resp_waiting"] << h["LH_PDELAY_STATUS_RESP_WAITING_SHIFT"]),
+            ("LAST_SEQ", lambda s: s["pdelay"]["last"]["seq_id"]),
+            ("TSTX_CNT_PD_REQ_FRAMES", lambda s: s["tx_pd"]["cnt_pd_req_frames"]),
+            ("TSTX_CNT_PD_RESP_FRAMES", lambda s: s["tx_pd"]["cnt_pd_resp_frames"]),
+            ("TSTX_CNT_PD_FUP_FRAMES", lambda s: s["tx_pd"]["cnt_pd_fup_frames"]),
+            ("TSTX_CNT_PD_ABANDONED", lambda s: s["tx_pd"]["cnt_pd_abandoned"]),
+            ("TSTX_NEXT_PD_SEQ", lambda s: s["tx_pd"]["next_pd_seq"]),
+            ("SERVO_CNT_LINK", lambda s: s["tx_pd"]["cnt_link"]),
+            ("SERVO_CNT_LINK_DROP", lambda s: s["tx_pd"]["cnt_link_drop"]),
+        ):
+            add(h["LH_PDELAY_" + reg], "ro", source=source)
+        for index, name in enumerate(PCNT_NAMES):
+            assert h["LH_PDELAY_CNT_" + name] == h["LH_PDELAY_CNT_BASE"] + 4 * index
+            add(h["LH_PDELAY_CNT_" + name], "ro", source=lambda s, i=index: s["pdelay"][f"cnt{i}"])
+        for name in EXCHANGE_WORDS:
+            add(h[name], "exchange", word=name)
         self.reset()
 
     def _group(self, name, staged, commit, pulse, prefix="LH_TOD_"):
@@ -334,6 +394,8 @@ class RegModel:
             return reg["source"](status) & 0xFFFFFFFF
         if kind == "time":
             return latch[reg["word"]]
+        if kind == "exchange":
+            return exchange_words(latch["PDELAY"])[reg["word"]]
         if addr == self.h["LH_TOD_UTC_PENDING"]:
             return sext16(values[addr])
         return values[addr]
@@ -381,8 +443,10 @@ class RegModel:
             ring_log2=w("LH_DMA_RING_LOG2"), tail=w("LH_DMA_RING_TAIL"), flush_time=w("LH_DMA_FLUSH_TIME"),
             buf_timeout=w("LH_DMA_BUF_TIMEOUT"), irq_count=w("LH_DMA_IRQ_COUNT"), irq_time=w("LH_DMA_IRQ_TIME"),
         )
+        pdelay = dict(mech=w("LH_PDELAY_DELAY_MECH"), log_interval=w("LH_PDELAY_INTERVAL"),
+                      timeout=w("LH_PDELAY_TIMEOUT"))
         return dict(tod=tod, byte_time=w("LH_GLOBAL_BYTE_TIME"), tsrx=tsrx, stamp=stamp, match=match, hist=hist,
-                    dma=dma)
+                    dma=dma, pdelay=pdelay)
 
 
 TOD_PULSES = ("addend_wr", "clamp_wr", "step_wr", "set_wr", "slew_wr", "utc_wr", "snap_req")
@@ -489,6 +553,8 @@ class Bench:
         self.write_queue = []
         self.read_queue = []
         self.irq_plan = {}
+        self.cfg_log = {}
+        self.exchange_log = []
         self.pulses = []
         self.irq_log = {}
         self.cfg = None
@@ -529,8 +595,10 @@ class Bench:
             match=[fill(MATCH_STS) for _ in range(N_FEEDS)],
             hist=[fill(HIST_STS) for _ in range(N_FEEDS)],
             dma=fill(DMA_STS),
+            pdelay=fill(PDELAY_STS),
+            tx_pd=fill(TX_PD),
         )
-        for unit in ("tod", "dma"):
+        for unit in ("tod", "dma", "pdelay"):
             for name in list(status[unit]):
                 if name.startswith("evt_"):
                     status[unit][name] = 0
@@ -556,10 +624,10 @@ class Bench:
         dut.csr_wstrb.value = 0
         dut.csr_awprot.value = 0
         dut.csr_arprot.value = 0
-        self.drive_status(0, 0)
+        self.drive_status(0, 0, force=True)
         cocotb.start_soon(self.run())
 
-    def drive_status(self, cycle, irq_bits):
+    def drive_status(self, cycle, irq_bits, force=False):
         """Status vectors for one cycle; irq_bits are one-cycle event pulses by interrupt source."""
         dut = self.dut
         tod_sts = dict(self.status["tod"])
@@ -568,7 +636,7 @@ class Bench:
         tod_sts["evt_snap"] = (irq_bits >> self.header["LH_IRQ_TOD_SNAP_SHIFT"]) & 1
         dut.tod.value = pack(TOD_BUS, self.tod_at(cycle))
         dut.tod_sts.value = pack(TOD_STS, tod_sts)
-        if self.status_dirty or irq_bits or self.last_irq_bits:
+        if self.status_dirty or irq_bits or self.last_irq_bits or force:
             h = self.header
             dma = dict(self.status["dma"])
             dma["evt_done"] = (irq_bits >> h["LH_IRQ_DMA_DONE_SHIFT"]) & 1
@@ -585,6 +653,19 @@ class Bench:
             dut.tsrx_sts.value = pack_array(TSRX_STS, tsrx)
             dut.stamp_sts.value = pack_array(STAMP_STS, stamp)
             dut.match_sts.value = pack_array(MATCH_STS, self.status["match"])
+            pdelay = dict(self.status["pdelay"])
+            pdelay["evt_discard"] = (irq_bits >> h["LH_IRQ_PDELAY_DISCARD_SHIFT"]) & 1
+            pdelay["evt_sample"] = (irq_bits >> h["LH_IRQ_PDELAY_SAMPLE_SHIFT"]) & 1
+            dut.pdelay_sts.value = pack(PDELAY_STS, pdelay)
+            tx_pd = self.status["tx_pd"]
+            dut.tstx_next_pd_seq.value = tx_pd["next_pd_seq"]
+            dut.tstx_pd_cnt.value = (tx_pd["cnt_pd_abandoned"] << 96 | tx_pd["cnt_pd_fup_frames"] << 64
+                                     | tx_pd["cnt_pd_resp_frames"] << 32 | tx_pd["cnt_pd_req_frames"])
+            dut.servo_cnt_link.value = tx_pd["cnt_link"]
+            dut.servo_cnt_link_drop.value = tx_pd["cnt_link_drop"]
+            # Exchanges by the cycle from which they are driven
+            if not self.exchange_log or self.exchange_log[-1][1] != self.status["pdelay"]["last"]:
+                self.exchange_log.append((cycle, self.status["pdelay"]["last"]))
             self.status_dirty = False
         self.last_irq_bits = irq_bits
 
@@ -608,6 +689,7 @@ class Bench:
             match=unpack_array(MATCH_CFG, int(dut.match_cfg.value), N_FEEDS),
             hist=unpack_array(HIST_CFG, int(dut.hist_cfg.value), N_FEEDS),
             dma=unpack(DMA_CFG, int(dut.dma_cfg.value)),
+            pdelay=unpack(PDELAY_CFG, int(dut.pdelay_cfg.value)),
         )
 
     def pulses_of(self, cfg):
@@ -640,6 +722,7 @@ class Bench:
             if self.rst_n:
                 cfg = self.sample_cfg()
                 self.cfg = cfg
+                self.cfg_log[cycle] = cfg["pdelay"]
                 for pulse in self.pulses_of(cfg):
                     self.pulses.append((cycle, pulse))
             else:

@@ -57,14 +57,38 @@ module tb_lh_csr;
   logic [             $bits(lh_servo_pkg::servo_sts_t)-1:0] servo_sts;
   logic [             $bits(lh_pps_pkg::pps_cfg_t)-1:0] pps_cfg;
   logic [             $bits(lh_pps_pkg::pps_sts_t)-1:0] pps_sts;
+  logic [             $bits(lh_engine_pkg::pdelay_cfg_t)-1:0] pdelay_cfg;
+  logic [             $bits(lh_engine_pkg::pdelay_sts_t)-1:0] pdelay_sts;
   logic                                       irq;
 
-  // The timing-path units stay quiet here; their groups are tested at the top level
+  // Transmitter and servo fields that the peer delay group shows. The frame counters are packed from bit 0 up in
+  // register order: Pdelay_Req, Pdelay_Resp, Follow_Up, abandoned.
+  logic [                               15:0] tstx_next_pd_seq;
+  logic [                             4*32-1:0] tstx_pd_cnt;
+  logic [                               31:0] servo_cnt_link;
+  logic [                               31:0] servo_cnt_link_drop;
+  lh_tstx_pkg::tstx_sts_t                     tstx_sts_fields;
+  lh_servo_pkg::servo_sts_t                   servo_sts_fields;
+
+  // The other timing-path status stays quiet here; those groups are tested at the top level
   assign parse_sts = '0;
-  assign tstx_sts = '0;
   assign engine_sts = '0;
-  assign servo_sts = '0;
   assign pps_sts = '0;
+
+  always_comb begin
+    tstx_sts_fields = '0;
+    tstx_sts_fields.next_pd_seq = tstx_next_pd_seq;
+    tstx_sts_fields.cnt_pd_req_frames = tstx_pd_cnt[31:0];
+    tstx_sts_fields.cnt_pd_resp_frames = tstx_pd_cnt[63:32];
+    tstx_sts_fields.cnt_pd_fup_frames = tstx_pd_cnt[95:64];
+    tstx_sts_fields.cnt_pd_abandoned = tstx_pd_cnt[127:96];
+    servo_sts_fields = '0;
+    servo_sts_fields.cnt_link = servo_cnt_link;
+    servo_sts_fields.cnt_link_drop = servo_cnt_link_drop;
+  end
+
+  assign tstx_sts = tstx_sts_fields;
+  assign servo_sts = servo_sts_fields;
 
   lh_csr dut (
       .i_clk        (clk),
@@ -112,6 +136,8 @@ module tb_lh_csr;
       .i_servo_sts  (servo_sts),
       .o_pps_cfg  (pps_cfg),
       .i_pps_sts  (pps_sts),
+      .o_pdelay_cfg (pdelay_cfg),
+      .i_pdelay_sts (pdelay_sts),
       .o_irq        (irq)
   );
 

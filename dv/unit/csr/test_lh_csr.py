@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from csr_bench import Bench
+from csr_bench import PDELAY_LAST, Bench, unpack
 
 SEED_SALT = 0x5C5
 
@@ -30,22 +30,29 @@ def latch_of(bench, cycle):
 
 
 class Checker:
-    """Keeps the full-time latch and compares reads with the register model."""
+    """Keeps the full-time latch and the peer delay exchange latch, and compares reads with the register model."""
 
     def __init__(self, bench):
         self.bench = bench
-        self.latch = dict(TIME_NS=0, TIME_SEC_LO=0, TIME_SEC_HI=0, TIME_SUBNS=0, TIME_UTC_SEC_LO=0, TIME_UTC_SEC_HI=0)
+        self.latch = {}
+        self.reset()
 
     def reset(self):
-        for name in self.latch:
-            self.latch[name] = 0
+        self.latch = dict(TIME_NS=0, TIME_SEC_LO=0, TIME_SEC_HI=0, TIME_SUBNS=0, TIME_UTC_SEC_LO=0, TIME_UTC_SEC_HI=0,
+                          PDELAY=unpack(PDELAY_LAST, 0))
+
+    def take(self, op, status):
+        """Latches that a read accepted in cycle op.ar_hs loads, with the unit status it samples."""
+        header = self.bench.header
+        if op.addr & ~3 == header["LH_TOD_TIME_NS"]:
+            self.latch.update(latch_of(self.bench, op.ar_hs))
+        if op.addr & ~3 == header["LH_PDELAY_LAST_SEQ"]:
+            self.latch["PDELAY"] = status["pdelay"]["last"]
 
     def expect(self, op):
         bench = self.bench
         decode = op.ar_hs + 1
-        header = bench.header
-        if op.addr & ~3 == header["LH_TOD_TIME_NS"]:
-            self.latch = latch_of(bench, op.ar_hs)
+        self.take(op, bench.status)
         status = dict(bench.status)
         status["epoch"] = bench.tod_at(decode - 1)["epoch"]
         return bench.model.read(op.addr, status, self.latch)
@@ -71,6 +78,8 @@ def check_cfg(bench):
                 assert seen == value, f"{unit}[{index}].{name}: {seen} expected {value}"
     for name, value in expected["dma"].items():
         assert cfg["dma"][name] == value, f"dma_cfg.{name}: {cfg['dma'][name]} expected {value}"
+    for name, value in expected["pdelay"].items():
+        assert cfg["pdelay"][name] == value, f"pdelay_cfg.{name}: {cfg['pdelay'][name]} expected {value}"
 
 
 def all_addresses(bench):
@@ -401,7 +410,7 @@ async def test_short_resets(dut):
         (["LH_DMA_RING_BASE_LO"], "LH_DMA_RING_BASE_HI"),
     ]
     plain = ["LH_GLOBAL_SCRATCH", "LH_GLOBAL_IRQ_ENABLE", "LH_GLOBAL_BYTE_TIME", "LH_GLOBAL_LINE_SEL",
-             "LH_TOD_SLEW_RATE"]
+             "LH_TOD_SLEW_RATE", "LH_PDELAY_DELAY_MECH", "LH_PDELAY_INTERVAL", "LH_PDELAY_TIMEOUT"]
     for round_index in range(8):
         reset_cycles = 1 + round_index % 2
         for staged, commit in groups:
@@ -418,6 +427,8 @@ async def test_short_resets(dut):
         bench.model.set_irq(h["LH_IRQ_ALL_MASK"] & 0xFF)
         await checker.check_read(h["LH_GLOBAL_IRQ_STATUS"])
         assert bench.irq_log[bench.cycle] == 1
+        # Load the peer delay exchange latch, which the reset must clear
+        await checker.check_read(h["LH_PDELAY_LAST_SEQ"])
 
         # The reset lands with a write and a read outstanding, or just after a commit
         if round_index % 4 < 2:
@@ -532,8 +543,7 @@ async def test_concurrent_traffic(dut):
         if index:
             assert op.ar_hs > reads[index - 1].r_hs, "a read was accepted before the previous one was answered"
         values = [snapshot for cycle, snapshot in history if cycle <= op.ar_hs - 1][-1]
-        if op.addr & ~3 == h["LH_TOD_TIME_NS"]:
-            checker.latch = latch_of(bench, op.ar_hs)
+        checker.take(op, bench.status)
         status = dict(bench.status)
         status["epoch"] = bench.tod_at(op.ar_hs)["epoch"]
         expected = bench.model.read(op.addr, status, checker.latch, values)
@@ -548,8 +558,9 @@ async def test_concurrent_traffic(dut):
 
 
 def timing_group_table(h):
-    """Writable registers of the parser, transmitter and engine groups as their sections give them: address ->
-    (implemented bits, reset value, kind), with the multi-word groups as commit address -> staged addresses."""
+    """Writable registers of the parser, transmitter, engine and peer delay groups as their sections give them:
+    address -> (implemented bits, reset value, kind), with the multi-word groups as commit address -> staged
+    addresses."""
     full = 0xFFFF_FFFF
     regs = {
         "LH_PARSE_CTRL": (0x7, 0x7, "rw"),
@@ -565,6 +576,8 @@ def timing_group_table(h):
         "LH_ENGINE_MASTER_CLOCK_LO": (full, 0, "staged"), "LH_ENGINE_MASTER_CLOCK_HI": (full, 0, "staged"),
         "LH_ENGINE_MASTER_PORT": (0xFFFF, 0, "commit"), "LH_ENGINE_DREQ_EVERY": (0xFF, 1, "rw"),
         "LH_ENGINE_DREQ_TIMEOUT": (full, 0, "rw"), "LH_ENGINE_DREQ_SEED": (full, 0x1F2E_3D4C, "rw"),
+        "LH_PDELAY_DELAY_MECH": (0x1, 0, "rw"), "LH_PDELAY_INTERVAL": (0xFF, 0, "rw"),
+        "LH_PDELAY_TIMEOUT": (full, 0, "rw"),
     }
     for side, resets in (("SRC", (0, 0, 0, 0)), ("DST", (0x181, 0, 0, 0xFF0E_0000))):
         for word in range(4):
@@ -582,9 +595,9 @@ def timing_group_table(h):
 
 @cocotb.test()
 async def test_timing_groups_byte_strobes(dut):
-    """Writes with random byte strobes to the parser, transmitter and engine groups: lanes with a low strobe keep
-    their value, staged words merge into their staged copy and read the value in force, and a commit word merges
-    into the value in force and takes the staged words with it."""
+    """Writes with random byte strobes to the parser, transmitter, engine and peer delay groups: lanes with a low
+    strobe keep their value, staged words merge into their staged copy and read the value in force, and a commit
+    word merges into the value in force and takes the staged words with it."""
     bench = make_bench(dut, watchdog=60000)
     await bench.reset()
     rng = bench.rng
