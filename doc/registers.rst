@@ -49,8 +49,8 @@ Global registers
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
-     - Register map version 1.0
+     - 0x00010100
+     - Register map version 1.1, the 1.0 map with the peer delay group and interrupt bits 16 and 17
    * - 0x008
      - ``SCRATCH``
      - RW
@@ -60,17 +60,17 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [15:0] interrupt status, one bit per source: 0 record writer completion, 1 record writer error, 2 matcher
+     - [17:0] interrupt status, one bit per source: 0 record writer completion, 1 record writer error, 2 matcher
        record dropped, 3 histogram dump done, 4 step or set refused, 5 receive sideband error, 6 flagged stamp,
        7 time-of-day snapshot taken, 8 PTP frame discarded by the parser, 9 PTP message or measurement discarded by
        the engine, 10 Delay_Req lost (expired in the engine or abandoned by the transmitter), 11 servo entered
        holdover, 12 servo commanded a step, 13 servo reached lock, 14 external event captured, 15 event FIFO
-       overflow
+       overflow, 16 peer delay message, request or exchange discarded, 17 link delay sample released
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [15:0] enables, bit for bit with ``IRQ_STATUS``. ``o_irq`` is high while an enabled status bit is set
+     - [17:0] enables, bit for bit with ``IRQ_STATUS``. ``o_irq`` is high while an enabled status bit is set
    * - 0x020
      - ``BYTE_TIME``
      - RW
@@ -702,9 +702,10 @@ The record writer section defines the ring, the descriptor status and each count
      - 0
      - Read error responses
 
-Timing path (0x700 to 0xBFF)
+Timing path (0x700 to 0xCFF)
 ----------------------------
 
-The registers of the PTP parser (0x700), the Delay_Req transmitter (0x780), the PTP engine (0x800), the servo (0xA00)
-and the pulse-per-second unit (0xB00) are listed with their fields, access types and reset values in the Registers
-part of each unit's section of the interface specification, next to the behaviour they control.
+The registers of the PTP parser (0x700), the Delay_Req transmitter (0x780), the PTP engine (0x800), the servo (0xA00),
+the pulse-per-second unit (0xB00) and the peer delay mechanism (0xC00) are listed with their fields, access types and
+reset values in the Registers part of each unit's section of the interface specification, next to the behaviour they
+control. The peer delay group also shows the transmitter's and the servo's peer delay counters.

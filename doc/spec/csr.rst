@@ -6,10 +6,11 @@ decodes every register address in full, and drives the configuration structures 
 The registers themselves are listed in the Loggerhead-TSU register reference. This section says when things
 happen, so that a test can predict every response and every configuration change to the cycle.
 
-Internally a front end (``lh_csr_axil``) takes the handshakes and hands each accepted write and read to five
-register groups: global, time of day, receive ports and stamp lanes, matchers and histograms, and the record
-writer. Each group decodes the address, registers its read word (zero for an address that is not its own), and
-the five words are ORed into the response.
+Internally a front end (``lh_csr_axil``) takes the handshakes and hands each accepted write and read to every
+register group: global, time of day, receive ports and stamp lanes, matchers and histograms, the record writer, and
+the timing-path groups of the PTP parser, the transmitter, the PTP engine, the servo, the pulse-per-second unit and
+the peer delay mechanism (``lh_csr_pdelay``). Each group decodes the address, registers its read word (zero for an
+address that is not its own), and the words of all groups are ORed into the response.
 
 Ports
 -----
@@ -47,6 +48,24 @@ Ports
    * - ``o_dma_cfg``, ``i_dma_sts``
      - ``dma_cfg_t``, ``dma_sts_t``
      - Record writer
+   * - ``o_parse_cfg``, ``i_parse_sts``
+     - ``parse_cfg_t``, ``parse_sts_t``
+     - PTP parser
+   * - ``o_tstx_cfg``, ``i_tstx_sts``
+     - ``tstx_cfg_t``, ``tstx_sts_t``
+     - Timing transmitter. Its peer delay counters and next peer delay sequenceId are shown in the peer delay group
+   * - ``o_engine_cfg``, ``i_engine_sts``
+     - ``engine_cfg_t``, ``engine_sts_t``
+     - PTP engine
+   * - ``o_servo_cfg``, ``i_servo_sts``
+     - ``servo_cfg_t``, ``servo_sts_t``
+     - Servo. Its link delay counters are shown in the peer delay group
+   * - ``o_pps_cfg``, ``i_pps_sts``
+     - ``pps_cfg_t``, ``pps_sts_t``
+     - Pulse-per-second and event capture unit
+   * - ``o_pdelay_cfg``, ``i_pdelay_sts``
+     - ``pdelay_cfg_t``, ``pdelay_sts_t``
+     - Peer delay part of the engine: the delay mechanism, interval and timeout, and its status
    * - ``o_irq``
      - logic
      - Interrupt level, registered
@@ -143,8 +162,10 @@ Reads
 ``ARREADY`` is a register (gated with the reset), high while no read is in progress. A read accepted in cycle a is decoded in cycle
 a + 1, which is when the register or the unit status is sampled. ``RVALID`` rises in cycle a + 3 with ``RDATA``,
 and both hold until the ``R`` handshake. ``RRESP`` is always OKAY. ``ARREADY`` rises again in the cycle after the
-``R`` handshake, so with ``RREADY`` held high a read takes four cycles. Apart from ``TIME_NS`` a read has no side
-effect.
+``R`` handshake, so with ``RREADY`` held high a read takes four cycles. A read has no side effect, apart from the
+latching reads (``TIME_NS`` here, the engine's ``LAST_T1_NS`` and ``MASTER_USE_CLOCK_LO``, the low words of the
+servo's pairs, the pulse-per-second unit's ``EVT_NS`` and ``LAST_SEC_LO``, and ``PDELAY_LAST_SEQ``) and the event
+FIFO pop of ``EVT_SUBNS``, each described with its group.
 
 Address bits 1:0 are ignored, and the other fourteen bits are decoded in full. An address that names no register
 reads as zero, and a write to it is ignored. Both answer OKAY. ``AWPROT`` and ``ARPROT`` are ignored.
@@ -163,6 +184,16 @@ in the same cycle, latches its seconds, subns and epoch and the UTC seconds of t
 ``TIME_NS`` read, whenever they are read. Software reads ``TIME_NS`` first and then the other words, and the six
 words always belong to one bus time. The UTC seconds come from the counter's status, which is aligned with the bus,
 so they are the TAI seconds of the same time minus the UTC offset in force. After reset the latch holds zero.
+
+Peer delay exchange read
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The peer delay group reads its last exchange the same way. A read of ``PDELAY_LAST_SEQ`` decoded in cycle a + 1
+returns the sequenceId that ``pdelay_sts.last`` holds in that cycle and copies the rest of ``pdelay_sts.last`` in the
+same cycle. ``PDELAY_LINK_*``, ``PDELAY_T1_*`` to ``PDELAY_T4_*``, ``PDELAY_CORR_*`` and ``PDELAY_RESP_*`` return
+that copy until the next ``PDELAY_LAST_SEQ`` read, whenever they are read, and zero before the first one after
+reset. So every word read after ``PDELAY_LAST_SEQ`` belongs to the exchange whose sequenceId it returned, even when
+the engine releases new samples between the reads.
 
 Interrupts
 ----------
@@ -232,6 +263,13 @@ handled and then re-reads ``IRQ_STATUS``.
    * - 15
      - ``PPS_OVERFLOW``
      - an external event lost to a full event FIFO (``pps_sts.evt_overflow``)
+   * - 16
+     - ``PDELAY_DISCARD``
+     - a peer delay message, request or exchange discarded, or a peer delay frame abandoned
+       (``pdelay_sts.evt_discard``)
+   * - 17
+     - ``PDELAY_SAMPLE``
+     - a link delay sample released to the servo (``pdelay_sts.evt_sample``)
 
 Reset
 -----
@@ -254,6 +292,8 @@ that every performed write gets ``BVALID`` in the next cycle and every read ``RV
 handshake, that the master holds its valid signals until ready, and that nothing is offered or accepted in any cycle
 of reset. The
 register groups check that status bits stay set until cleared and that a set wins over a clear, that command pulses
-last one cycle, and that a group's value in force changes only with its commit. A check that compares a value with the
+last one cycle, and that a group's value in force changes only with its commit. The peer delay group checks that its
+settings change only with a write to the group, that its exchange copy changes only with a ``PDELAY_LAST_SEQ`` read
+and then takes the exchange of that cycle, and that it reads zero outside its own addresses. A check that compares a value with the
 cycle before, or looks one cycle ahead, asks for ``i_rst_n`` high in the cycle whose edge makes the change, so the
 change that reset itself makes is left out and resets of any length are checked alike.
