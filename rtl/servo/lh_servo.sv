@@ -2,7 +2,8 @@
 // We register each measurement and the bus, decide whether to drop the measurement, and start an update
 // on the datapath in lh_servo_core, which commits its results 160 cycles after the measurement. Around it
 // sit the handshake of our own steps with the counter, the detection of steps we did not command, the
-// holdover timer, the counters and the registered command and status outputs.
+// holdover timer, the counters and the registered command and status outputs. In peer-to-peer mode each
+// link delay sample waits in a one-entry slot until the datapath is idle and then runs into the delay filter.
 module lh_servo
   import lh_pkg::*;
   import lh_servo_pkg::*;
@@ -16,6 +17,10 @@ module lh_servo
 
     input logic      i_meas_valid,
     input ptp_meas_t i_meas,
+
+    input logic         i_p2p,
+    input logic         i_link_valid,
+    input link_sample_t i_link,
 
     output servo_cmd_t o_cmd,
     output servo_sts_t o_sts
@@ -37,6 +42,9 @@ module lh_servo
   logic enable_r;
   logic enable_prev_r;
   logic restart_r;
+  logic p2p_in_r;
+  logic link_valid_r;
+  link_sample_t link_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -47,6 +55,8 @@ module lh_servo
       refused_r <= 1'b0;
       meas_valid_r <= 1'b0;
       restart_r <= 1'b0;
+      p2p_in_r <= 1'b0;
+      link_valid_r <= 1'b0;
     end else begin
       epoch_r <= i_tod.epoch;
       stepped_r <= i_tod.stepped;
@@ -55,6 +65,8 @@ module lh_servo
       refused_r <= i_tod_sts.evt_servo_refused;
       meas_valid_r <= i_meas_valid;
       restart_r <= i_restart;
+      p2p_in_r <= i_p2p;
+      link_valid_r <= i_link_valid;
     end
   end
 
@@ -69,6 +81,7 @@ module lh_servo
     addend_min_r <= i_tod_sts.addend_min;
     addend_max_r <= i_tod_sts.addend_max;
     meas_r <= i_meas;
+    link_r <= i_link;
   end
 
   // Control events
@@ -90,6 +103,17 @@ module lh_servo
   // because no update runs during a step wait. The counter and the registers drive these ports from flops.
   assign extern_next = i_tod.stepped && i_cfg.enable && enable_r && !i_restart;
 
+  // Delay mechanism in force, taken as the servo re-initializes
+  logic p2p_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2p_r <= 1'b0;
+    end else if (init) begin
+      p2p_r <= p2p_in_r;
+    end
+  end
+
   // Core status
   logic running;
   logic running_update;
@@ -104,6 +128,8 @@ module lh_servo
   logic [47:0] step_sec;
   logic [31:0] step_ns;
   logic [15:0] step_subns;
+  logic link_run;
+  logic link_commit;
   servo_state_e state;
   logic locked;
   logic holdover;
@@ -173,6 +199,50 @@ module lh_servo
       state inside {SERVO_FREQ, SERVO_DELAY, SERVO_TRACK};
   assign start_hold = enabled && !init && !extern_step && !accept && !busy && hold_due;
 
+  // Link delay samples: one waits, and one is in its run. An update or holdover entry that starts during the
+  // run ends it, and its sample waits again unless a newer one has come, which then takes its place.
+  logic link_seen;
+  logic link_arrive;
+  logic link_e2e;
+  logic link_clear;
+  logic start_link;
+  logic link_preempt;
+  logic wait_valid_r;
+  ival_t wait_delay_r;
+  ival_t run_delay_r;
+
+  assign link_seen = link_valid_r && enabled && !init;
+  assign link_arrive = link_seen && p2p_r;
+  assign link_e2e = link_seen && !p2p_r;
+  assign link_clear = init || !enabled;
+  assign start_link = enabled && !init && wait_valid_r && !running && !link_run && !accept && !start_hold;
+  assign link_preempt = link_run && !link_commit && (accept || start_hold);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_clear) begin
+      wait_valid_r <= 1'b0;
+    end else if (link_arrive) begin
+      wait_valid_r <= 1'b1;
+      wait_delay_r <= link_r.delay;
+    end else if (start_link) begin
+      wait_valid_r <= 1'b0;
+    end else if (link_preempt && !wait_valid_r) begin
+      wait_valid_r <= 1'b1;
+      wait_delay_r <= run_delay_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_link) run_delay_r <= wait_delay_r;
+  end
+
+  // Samples not taken: in end-to-end mode, replaced by a newer one, or cleared by a restart or enable low
+  logic [2:0] link_drops;
+
+  assign link_drops = 3'(link_e2e) + 3'(link_arrive && wait_valid_r && !start_link) +
+      3'(link_preempt && (wait_valid_r || link_arrive)) + 3'(link_clear && wait_valid_r) +
+      3'(link_clear && link_run);
+
   lh_servo_core u_core (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -187,6 +257,9 @@ module lh_servo
       .i_start_update  (accept),
       .i_meas          (meas_r),
       .i_start_hold    (start_hold),
+      .i_p2p           (p2p_r),
+      .i_start_link    (start_link),
+      .i_link_delay    (run_delay_r),
       .o_running       (running),
       .o_running_update(running_update),
       .o_commit_due    (commit_due),
@@ -200,6 +273,8 @@ module lh_servo
       .o_step_sec      (step_sec),
       .o_step_ns       (step_ns),
       .o_step_subns    (step_subns),
+      .o_link_run      (link_run),
+      .o_link_commit   (link_commit),
       .o_state         (state),
       .o_locked        (locked),
       .o_holdover      (holdover),
@@ -273,6 +348,8 @@ module lh_servo
   logic [CNT_W-1:0] cnt_step_refused_r;
   logic [CNT_W-1:0] cnt_extern_step_r;
   logic [CNT_W-1:0] cnt_holdover_r;
+  logic [CNT_W-1:0] cnt_link_r;
+  logic [CNT_W-1:0] cnt_link_drop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -287,6 +364,8 @@ module lh_servo
       cnt_step_refused_r <= '0;
       cnt_extern_step_r <= '0;
       cnt_holdover_r <= '0;
+      cnt_link_r <= '0;
+      cnt_link_drop_r <= '0;
     end else begin
       // Increments as enables, so the late commit decision only selects a sum made from the counter alone
       if (commit && outcome != OUTCOME_HOLD) cnt_update_r <= cnt_update_r + 1'b1;
@@ -304,6 +383,8 @@ module lh_servo
       if (step_refused) cnt_step_refused_r <= cnt_step_refused_r + 1'b1;
       if (extern_step) cnt_extern_step_r <= cnt_extern_step_r + 1'b1;
       if (commit && outcome == OUTCOME_HOLD) cnt_holdover_r <= cnt_holdover_r + 1'b1;
+      if (link_commit) cnt_link_r <= cnt_link_r + 1'b1;
+      if (link_drops != '0) cnt_link_drop_r <= cnt_link_drop_r + CNT_W'(link_drops);
     end
   end
 
@@ -386,6 +467,9 @@ module lh_servo
     o_sts.cnt_step_refused = cnt_step_refused_r;
     o_sts.cnt_extern_step = cnt_extern_step_r;
     o_sts.cnt_holdover = cnt_holdover_r;
+    o_sts.link_wait = p2p_r && !delay_valid;
+    o_sts.cnt_link = cnt_link_r;
+    o_sts.cnt_link_drop = cnt_link_drop_r;
     o_sts.evt_holdover = evt_holdover_r;
     o_sts.evt_step = evt_step_r;
     o_sts.evt_lock = evt_lock_r;
@@ -398,7 +482,7 @@ module lh_servo
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_inputs = ^{i_tod.now, i_tod.sec_edge, i_tod_sts};
+  assign unused_inputs = ^{i_tod.now, i_tod.sec_edge, i_tod_sts, link_r.seq_id};
 
 `ifndef SYNTHESIS
   a_cmd_pulses_single :
@@ -442,6 +526,17 @@ module lh_servo
 
   a_no_wait_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !enabled |=> !step_wait_r);
+
+  // The mode changes only as the servo re-initializes, and end-to-end mode runs no link sample
+  a_mode_at_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init |=> $stable(p2p_r));
+
+  a_link_only_p2p :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_valid_r || link_run) |-> p2p_r);
+
+  // Every sample seen is taken, waits, runs or is counted: at most two leave in one cycle
+  a_link_drops_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_drops <= 3'd2);
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 // A run is either an update for one accepted measurement or the entry into holdover. lh_servo_seq steps
 // through it, lh_servo_operands selects the operands of each step, and here sit the shared 68-bit adder, the
 // multiplier, the run's temporaries and the servo state. The state takes the temporaries in one commit cycle
-// at a fixed distance from the start, whatever path the run took.
+// at a fixed distance from the start, whatever path the run took. In peer-to-peer mode short link runs in
+// between feed each link delay sample to the delay filter.
 module lh_servo_core
   import lh_pkg::*;
   import lh_servo_pkg::*;
@@ -24,6 +25,9 @@ module lh_servo_core
     input logic                     i_start_update,
     input ptp_meas_t                i_meas,
     input logic                     i_start_hold,
+    input logic                     i_p2p,
+    input logic                     i_start_link,
+    input ival_t                    i_link_delay,
 
     // Run status and results, valid with o_commit
     output logic                            o_running,
@@ -39,6 +43,8 @@ module lh_servo_core
     output logic           [STEP_SEC_W-1:0] o_step_sec,
     output logic           [          31:0] o_step_ns,
     output logic           [          15:0] o_step_subns,
+    output logic                            o_link_run,
+    output logic                            o_link_commit,
 
     // Servo state
     output servo_state_e                o_state,
@@ -64,6 +70,8 @@ module lh_servo_core
   logic commit_due;
   logic commit;
   servo_outcome_e outcome;
+  logic link_run;
+  logic link_commit;
 
   // Run inputs
   ptp_meas_t meas_r;
@@ -121,6 +129,11 @@ module lh_servo_core
   ival_t offset_r;
   logic [ADDEND_W-1:0] freq_r;
 
+  // Link samples taken since the first frequency estimate: one, and the one that started the filter again
+  logic link_seen_r;
+  logic link_clean_r;
+  logic link_fresh;
+
   // Multiplier
   logic mul_start;
   logic signed [47:0] mul_a;
@@ -159,6 +172,10 @@ module lh_servo_core
   assign outlier = locked_r && i_cfg.outlier_mult != '0 && above_floor_r && above_dev_r &&
       out_cnt_r < i_cfg.outlier_max;
 
+  // A link sample starts the filter when there is none yet, and again at the second sample after the first
+  // frequency estimate, the first that can have been measured entirely on the corrected frequency
+  assign link_fresh = !delay_valid_r || (trig_valid_r && link_seen_r && !link_clean_r);
+
   // Operands
   wide_t alu_a;
   wide_t alu_b;
@@ -196,6 +213,8 @@ module lh_servo_core
       .i_below          (below_r),
       .i_above          (above_r),
       .i_product        (product),
+      .i_link_delay     (i_link_delay),
+      .i_link_fresh     (link_fresh),
       .o_alu_a          (alu_a),
       .o_alu_b          (alu_b),
       .o_alu_cin        (alu_cin),
@@ -244,6 +263,7 @@ module lh_servo_core
       .i_abandon     (i_abandon),
       .i_start_update(i_start_update),
       .i_start_hold  (i_start_hold),
+      .i_start_link  (i_start_link),
       .i_coarse      (i_meas.coarse),
       .i_state       (state_r),
       .i_above_step  (above_step_r),
@@ -262,7 +282,9 @@ module lh_servo_core
       .o_discard     (discard),
       .o_commit_due  (commit_due),
       .o_commit      (commit),
-      .o_outcome     (outcome)
+      .o_outcome     (outcome),
+      .o_link_run    (link_run),
+      .o_link_commit (link_commit)
   );
 
   // Run inputs
@@ -275,7 +297,8 @@ module lh_servo_core
   always_ff @(posedge i_clk) begin
     if (i_start_update) begin
       meas_r <= i_meas;
-      delay_update_r <= i_meas.sm_fresh && trig_valid_r && trig_distance != '0 && !trig_distance[15];
+      delay_update_r <= !i_p2p && i_meas.sm_fresh && trig_valid_r && trig_distance != '0 &&
+          !trig_distance[15];
       anchor_skip_r <= anchor_distance == '0 || anchor_distance > PTP_SEQ_W'(SPACING_MAX);
       spacing_r <= anchor_distance[SPACING_W-1:0];
       shift_r <= SHIFT_W'(8'sd24 + i_meas.log_interval);
@@ -288,10 +311,10 @@ module lh_servo_core
       clamped_r   <= 1'b0;
       sec_index_r <= '0;
     end
-    if (running && alu_last) begin
+    if ((running || link_run) && alu_last) begin
       case (step)
         S_SUM: t0_r <= result;
-        S_DIFF: t1_r <= result;
+        S_DIFF, S_LINK_DIFF: t1_r <= result;
         S_DELAY_NEW: begin
           delay_new_r <= result[63:0];
           delay_valid_new_r <= delay_valid_r || delay_update_r;
@@ -368,6 +391,8 @@ module lh_servo_core
       holdover_r <= 1'b0;
       after_step_r <= 1'b0;
       offset_r <= '0;
+      link_seen_r <= 1'b0;
+      link_clean_r <= 1'b0;
     end else if (i_extern) begin
       state_r <= SERVO_START;
       integ_r <= '0;
@@ -444,6 +469,14 @@ module lh_servo_core
         default: ;
       endcase
     end
+
+    // A link run never meets an update's commit, but it can meet a bus step
+    if (i_rst_n && link_commit) begin
+      delay_r <= result[63:0];
+      delay_valid_r <= 1'b1;
+      if (trig_valid_r) link_seen_r <= 1'b1;
+      if (trig_valid_r && link_seen_r) link_clean_r <= 1'b1;
+    end
   end
 
   // Outputs
@@ -460,6 +493,8 @@ module lh_servo_core
   assign o_step_sec = step_sec_r;
   assign o_step_ns = step_ns_r;
   assign o_step_subns = step_subns_r;
+  assign o_link_run = link_run;
+  assign o_link_commit = link_commit;
 
   assign o_state = state_r;
   assign o_locked = locked_r;
@@ -487,6 +522,14 @@ module lh_servo_core
       commit && outcome inside {OUTCOME_FREQ, OUTCOME_STEP, OUTCOME_TRACK, OUTCOME_HOLD} &&
       i_addend_min <= i_addend_max |-> o_addend >= i_addend_min && o_addend <= i_addend_max);
 
+  // An update in peer-to-peer mode leaves the filtered delay as it found it
+  a_p2p_delay_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit && i_p2p && !hold_run && !meas_r.coarse |-> delay_new_r == delay_r && delay_valid_new_r == delay_valid_r);
+
+  a_link_commit_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_commit |-> !commit && !running);
+
   a_locked_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> state_r == SERVO_TRACK);
 
@@ -496,7 +539,7 @@ module lh_servo_core
 
   // An exact 68-bit sum: the operands never carry past the top
   a_sum_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && alu_last |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (running || link_run) && alu_last |->
       result == op_a_r + op_b_r + WIDE_W'(op_cin_r));
 `endif
 

@@ -66,7 +66,9 @@ package lh_servo_dp_pkg;
     S_CLAMP_LO,
     S_CLAMP_HI,
     S_CLAMP_SEL,
-    S_WAIT
+    S_WAIT,
+    S_LINK_DIFF,
+    S_LINK_NEW
   } step_e;
 
   function automatic wide_t widen(input logic signed [63:0] value);

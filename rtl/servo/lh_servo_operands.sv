@@ -42,6 +42,10 @@ module lh_servo_operands
     input logic                          i_above,
     input logic signed [           79:0] i_product,
 
+    // Link delay sample of a link run, and whether it starts the filter
+    input ival_t i_link_delay,
+    input logic  i_link_fresh,
+
     output wide_t              o_alu_a,
     output wide_t              o_alu_b,
     output logic               o_alu_cin,
@@ -275,6 +279,19 @@ module lh_servo_operands
       end
       S_CLAMP_SEL: begin
         o_alu_a = i_below ? bound_lo : (i_above ? bound_hi : i_t0);
+      end
+      S_LINK_DIFF: begin
+        o_alu_a   = widen(i_link_delay);
+        o_alu_b   = ~widen(i_delay);
+        o_alu_cin = 1'b1;
+      end
+      S_LINK_NEW: begin
+        if (i_link_fresh) begin
+          o_alu_a = widen(i_link_delay);
+        end else begin
+          o_alu_a = widen(i_delay);
+          o_alu_b = i_t1 >>> i_cfg.delay_shift;
+        end
       end
       default: ;
     endcase

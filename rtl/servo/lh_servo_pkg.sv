@@ -8,6 +8,8 @@ package lh_servo_pkg;
   localparam int SERVO_LATENCY = 160;
   // Cycles from the holdover timeout to the holdover status
   localparam int HOLD_LATENCY = 16;
+  // Cycles from the start of a link delay run to its commit
+  localparam int LINK_RUN_CYCLES = 6;
   localparam int HOLD_PRESCALE_W = 10;
 
   typedef enum logic [2:0] {
@@ -62,6 +64,9 @@ package lh_servo_pkg;
     logic [CNT_W-1:0] cnt_step_refused;
     logic [CNT_W-1:0] cnt_extern_step;
     logic [CNT_W-1:0] cnt_holdover;
+    logic             link_wait;
+    logic [CNT_W-1:0] cnt_link;
+    logic [CNT_W-1:0] cnt_link_drop;
     logic             evt_holdover;
     logic             evt_step;
     logic             evt_lock;

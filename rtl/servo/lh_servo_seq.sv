@@ -3,6 +3,8 @@
 // half), a product waits for the multiplier, and a branch takes one cycle. The run commits a fixed number
 // of cycles after its start, whatever path it took, unless a restart, enable going low or, for an update, a
 // bus step we did not command cancels it. A bus step in the commit cycle itself still cancels an update.
+// A link delay run is two adds that fill the idle datapath, and an update or holdover entry that starts
+// during one simply takes the datapath over.
 module lh_servo_seq
   import lh_servo_pkg::*;
   import lh_servo_dp_pkg::*;
@@ -17,6 +19,7 @@ module lh_servo_seq
     input logic i_abandon,
     input logic i_start_update,
     input logic i_start_hold,
+    input logic i_start_link,
     input logic i_coarse,
 
     // Branch conditions
@@ -38,7 +41,9 @@ module lh_servo_seq
     output logic                 o_discard,
     output logic                 o_commit_due,
     output logic                 o_commit,
-    output servo_outcome_e       o_outcome
+    output servo_outcome_e       o_outcome,
+    output logic                 o_link_run,
+    output logic                 o_link_commit
 );
 
   localparam int LAT_W = 8;
@@ -48,6 +53,7 @@ module lh_servo_seq
   logic [1:0] phase_r;
   logic running_r;
   logic hold_run_r;
+  logic link_run_r;
   logic [LAT_W-1:0] latency_r;
   servo_outcome_e outcome_r;
   logic commit_due;
@@ -178,6 +184,9 @@ module lh_servo_seq
       S_CLAMP_LO:   step_next = S_CLAMP_HI;
       S_CLAMP_HI:   step_next = S_CLAMP_SEL;
       S_CLAMP_SEL:  step_next = return_r;
+      // Link delay sample
+      S_LINK_DIFF:  step_next = S_LINK_NEW;
+      S_LINK_NEW:   step_next = S_IDLE;
       default:      step_next = step_r;
     endcase
   end
@@ -206,6 +215,7 @@ module lh_servo_seq
     if (!i_rst_n) begin
       running_r <= 1'b0;
       hold_run_r <= 1'b0;
+      link_run_r <= 1'b0;
       step_r <= S_IDLE;
       return_r <= S_WAIT;
       phase_r <= '0;
@@ -214,6 +224,7 @@ module lh_servo_seq
     end else if (i_start_update || i_start_hold) begin
       running_r <= 1'b1;
       hold_run_r <= i_start_hold;
+      link_run_r <= 1'b0;
       latency_r <= '0;
       phase_r <= '0;
       if (i_start_hold) begin
@@ -225,8 +236,21 @@ module lh_servo_seq
       end
     end else if (i_init || i_abandon || commit_due) begin
       running_r <= 1'b0;
+      link_run_r <= 1'b0;
       step_r <= S_IDLE;
       phase_r <= '0;
+    end else if (i_start_link) begin
+      link_run_r <= 1'b1;
+      step_r <= S_LINK_DIFF;
+      phase_r <= '0;
+    end else if (link_run_r) begin
+      if (step_done) begin
+        link_run_r <= step_next != S_IDLE;
+        step_r <= step_next;
+        phase_r <= '0;
+      end else begin
+        phase_r <= phase_r + 2'd1;
+      end
     end else if (running_r) begin
       latency_r <= latency_r + LAT_W'(1);
       if (step_done) begin
@@ -250,6 +274,8 @@ module lh_servo_seq
   assign o_commit_due = commit_due;
   assign o_commit = commit;
   assign o_outcome = outcome_r;
+  assign o_link_run = link_run_r;
+  assign o_link_commit = link_run_r && step_r == S_LINK_NEW && alu_last && !i_init && !i_abandon;
 
 `ifndef SYNTHESIS
   // Every run reaches its wait step before the commit cycle
@@ -259,6 +285,19 @@ module lh_servo_seq
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_start_update || i_start_hold) |-> !running_r && !(i_start_update && i_start_hold));
+
+  // A link run only fills an idle datapath, and its steps are adds alone
+  a_link_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_link |-> !running_r && !link_run_r && !i_start_update && !i_start_hold);
+
+  a_link_run_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_run_r |-> !running_r && !o_mul_start);
+
+  a_link_run_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_link ##1 (!i_start_update && !i_start_hold && !i_init && !i_abandon)[*(LINK_RUN_CYCLES - 1)]
+      ##1 (!i_init && !i_abandon) |-> o_link_commit);
 `endif
 
 endmodule
