@@ -52,10 +52,17 @@ module tb_lh_servo;
   logic        [31:0] meas_coarse_ns;
   logic        [15:0] meas_coarse_subns;
 
+  // Delay mechanism and link delay samples
+  logic               p2p;
+  logic               link_valid;
+  logic        [63:0] link_delay;
+  logic        [15:0] link_seq_id;
+
   servo_cfg_t         cfg;
   tod_bus_t           tod;
   tod_sts_t           tod_sts;
   ptp_meas_t          meas;
+  link_sample_t       link;
   servo_cmd_t         cmd;
   servo_sts_t         sts;
 
@@ -90,6 +97,9 @@ module tb_lh_servo;
   logic        [31:0] sts_cnt_step_refused;
   logic        [31:0] sts_cnt_extern_step;
   logic        [31:0] sts_cnt_holdover;
+  logic               sts_link_wait;
+  logic        [31:0] sts_cnt_link;
+  logic        [31:0] sts_cnt_link_drop;
   logic               sts_evt_holdover;
   logic               sts_evt_step;
   logic               sts_evt_lock;
@@ -153,6 +163,12 @@ module tb_lh_servo;
     meas.coarse_subns = meas_coarse_subns;
   end
 
+  always_comb begin
+    link        = '0;
+    link.delay  = link_delay;
+    link.seq_id = link_seq_id;
+  end
+
   lh_servo dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
@@ -162,6 +178,9 @@ module tb_lh_servo;
       .i_restart   (restart),
       .i_meas_valid(meas_valid),
       .i_meas      (meas),
+      .i_p2p       (p2p),
+      .i_link_valid(link_valid),
+      .i_link      (link),
       .o_cmd       (cmd),
       .o_sts       (sts)
   );
@@ -196,6 +215,9 @@ module tb_lh_servo;
   assign sts_cnt_step_refused = sts.cnt_step_refused;
   assign sts_cnt_extern_step = sts.cnt_extern_step;
   assign sts_cnt_holdover = sts.cnt_holdover;
+  assign sts_link_wait = sts.link_wait;
+  assign sts_cnt_link = sts.cnt_link;
+  assign sts_cnt_link_drop = sts.cnt_link_drop;
   assign sts_evt_holdover = sts.evt_holdover;
   assign sts_evt_step = sts.evt_step;
   assign sts_evt_lock = sts.evt_lock;

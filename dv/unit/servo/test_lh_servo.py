@@ -10,6 +10,7 @@ from cocotb.triggers import FallingEdge
 from lh_model.servo import (CYCLE_UNITS, DELAY, FREQ, HOLDOVER, START, TRACK, Meas, Plant, Servo, ServoCfg, clamp,
                             normalized_units, wrap_signed)
 from lh_model.tod import ADDEND_MIN_DEFAULT, ADDEND_MAX_DEFAULT, ADDEND_NOMINAL, IVAL_PER_SEC, NS_PER_SEC
+from servo_p2p import LinkSchedule, P2pServo
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -34,7 +35,8 @@ STATUS_SIGNALS = {
     "state": 0, "locked": 0, "holdover": 0, "step_wait": 0, "last_offset": 64, "delay": 64, "delay_valid": 0,
     "freq": 0, "fbase": 64, "favg": 64, "integ": 64, "dev": 0, "cnt_update": 0, "cnt_drop_epoch": 0,
     "cnt_drop_interval": 0, "cnt_drop_busy": 0, "cnt_freq_skip": 0, "cnt_outlier": 0, "cnt_clamp": 0,
-    "cnt_step": 0, "cnt_step_refused": 0, "cnt_extern_step": 0, "cnt_holdover": 0,
+    "cnt_step": 0, "cnt_step_refused": 0, "cnt_extern_step": 0, "cnt_holdover": 0, "link_wait": 0, "cnt_link": 0,
+    "cnt_link_drop": 0,
 }
 MEAS_SIGNALS = {
     "coarse": 1, "ms": 64, "sm": 64, "sm_fresh": 1, "seq_id": 16, "sm_seq_id": 16, "log_interval": 8, "epoch": 4,
@@ -61,7 +63,7 @@ class ServoBench:
         self.addend = ADDEND_NOMINAL
         self.addend_min = ADDEND_MIN_DEFAULT
         self.addend_max = ADDEND_MAX_DEFAULT
-        self.model = Servo(copy.copy(cfg), ADDEND_NOMINAL, self.addend_min, self.addend_max)
+        self.model = P2pServo(copy.copy(cfg), ADDEND_NOMINAL, self.addend_min, self.addend_max)
         self.enable_prev = None
         self.refuse = None
         self.actions = {}  # cycle -> list of stand-in actions
@@ -79,6 +81,9 @@ class ServoBench:
         self.outputs_checked = 0
         self.written = {}
         self.drop_log = []  # (cycle the counter moves, counter)
+        self.p2p = 0
+        self.link_sample = None
+        self.link = LinkSchedule(self)
 
     # Signal access
     def put(self, name, value, width=1):
@@ -116,6 +121,10 @@ class ServoBench:
         self.put("tod_sec", 0, 48)
         self.put("tod_ns", 0, 32)
         self.put("tod_subns", 0, 16)
+        self.put("p2p", self.p2p)
+        self.put("link_valid", 0)
+        self.put("link_delay", 0, 64)
+        self.put("link_seq_id", 0, 16)
         for _ in range(reset_cycles):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
@@ -171,6 +180,13 @@ class ServoBench:
             if name in expected:
                 expected[name] = getattr(self.model, name) - sum(1 for cycle, counter in self.drop_log
                                                                  if counter == name and cycle > c)
+        # the link sample fields, and the filtered delay in peer-to-peer mode, from their own schedule
+        if "delay" in expected:
+            link = self.link.expected(c)
+            expected.update(link_wait=int(bool(link["p2p"]) and not link["delay_valid"]), cnt_link=link["cnt_link"],
+                            cnt_link_drop=link["cnt_link_drop"])
+            if link["p2p"]:
+                expected.update(delay=link["delay"], delay_valid=link["delay_valid"])
         got = {name: self.get("sts_" + name, bits) for name, bits in STATUS_SIGNALS.items()}
         wrong = [(name, got[name], expected[name]) for name in expected
                  if (expected[name] % CNT_MOD if name.startswith("cnt_") else expected[name]) != got[name]]
@@ -258,6 +274,7 @@ class ServoBench:
         self.expect(c + HOLD_LATENCY, "evt_holdover")
         self.expect_status(c + HOLD_LATENCY)
         self.hold_busy = (c, c + HOLD_LATENCY)
+        self.link.hold_start(c)
 
     async def tick(self):
         c = self.cycle
@@ -265,6 +282,9 @@ class ServoBench:
         self._observe(c)
         self._act(c)
         self._holdover(c)
+        self.link.record_inputs(c, self.cfg.enable, self.enable_prev, self.restart_pulse, self.p2p, self.link_sample)
+        self.link.step(c)
+        self.put("p2p", self.p2p)
         if self.enable_prev and not self.cfg.enable:
             self.model.disable()
         self.enable_prev = self.cfg.enable
@@ -272,6 +292,8 @@ class ServoBench:
         self.restart_pulse = 0
         await FallingEdge(self.dut.clk)
         self.put("meas_valid", 0)
+        self.put("link_valid", 0)
+        self.link_sample = None
         self.cycle += 1
 
     async def idle(self, cycles):
@@ -302,8 +324,14 @@ class ServoBench:
             return None
         # the measurement meets the bus epoch of its own cycle, after a step in that cycle
         epoch = self.epoch + sum(1 for kind, _ in self.actions.get(a, []) if kind in ("stepped", "extern"))
+        busy = self.busy(a)
+        accepted = meas.epoch == epoch % 16 and not self.model.step_wait and not busy and \
+            -16 <= meas.log_interval <= 3
+        if accepted:
+            self.link.apply_early(a)
         before = copy.deepcopy(self.model)
-        result = self.model.measure(meas, epoch % 16, busy=self.busy(a))
+        result = self.model.measure(meas, epoch % 16, busy=busy)
+        assert accepted == (result.drop is None)
         if result.drop:
             self.drop_log.append((a + DROP_LATENCY, "cnt_drop_" + result.drop))
             # with an update in flight, or a step of this cycle still to act, only the drop counter can be
@@ -315,6 +343,7 @@ class ServoBench:
         else:
             self.last_accept = a
             self.undo = (a + LATENCY, before)
+            self.link.update_start(a + 1)
             commit = a + LATENCY
             for value in result.addends:
                 self.expect(commit, "addend", value)
@@ -374,10 +403,20 @@ class ServoBench:
         await self.settle()
         return records
 
+    async def send_link(self, delay, seq_id=0):
+        """One link delay sample in this cycle."""
+        self.put("link_delay", delay, 64)
+        self.put("link_seq_id", seq_id, 16)
+        self.put("link_valid", 1)
+        self.link_sample = delay
+        await self.tick()
+
     async def restart(self):
-        """A restart pulse in this cycle; the servo starts over with the addend in use."""
+        """A restart pulse in this cycle, with the delay mechanism of self.p2p; the servo starts over with the
+        addend in use."""
         self.restart_pulse = 1
         await self.tick()
+        self.model.p2p = bool(self.p2p)
         self.model.restart(self.addend)
         self.last_accept = None
         self.undo = None
