@@ -42,7 +42,6 @@ module lh_servo
   logic enable_r;
   logic enable_prev_r;
   logic restart_r;
-  logic p2p_in_r;
   logic link_valid_r;
   link_sample_t link_r;
 
@@ -55,7 +54,6 @@ module lh_servo
       refused_r <= 1'b0;
       meas_valid_r <= 1'b0;
       restart_r <= 1'b0;
-      p2p_in_r <= 1'b0;
       link_valid_r <= 1'b0;
     end else begin
       epoch_r <= i_tod.epoch;
@@ -65,7 +63,6 @@ module lh_servo
       refused_r <= i_tod_sts.evt_servo_refused;
       meas_valid_r <= i_meas_valid;
       restart_r <= i_restart;
-      p2p_in_r <= i_p2p;
       link_valid_r <= i_link_valid;
     end
   end
@@ -103,14 +100,15 @@ module lh_servo
   // because no update runs during a step wait. The counter and the registers drive these ports from flops.
   assign extern_next = i_tod.stepped && i_cfg.enable && enable_r && !i_restart;
 
-  // Delay mechanism in force, taken as the servo re-initializes
+  // Delay mechanism in force. We take it in the cycle after the restart pulse, as the servo re-initializes, so
+  // the engine may switch its registered mode with the pulse or one cycle later.
   logic p2p_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p2p_r <= 1'b0;
     end else if (init) begin
-      p2p_r <= p2p_in_r;
+      p2p_r <= i_p2p;
     end
   end
 
