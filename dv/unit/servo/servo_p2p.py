@@ -101,14 +101,14 @@ class LinkSchedule:
         return any(first <= c <= last for first, last in self.spans)
 
     def apply_early(self, a):
-        """An update starts in cycle a + 1: a run that commits in that same cycle is used by it, so the model
-        takes the sample now, before the update is computed."""
+        """A measurement of cycle a is accepted and its update starts in cycle a + 1. A run that commits in cycle a
+        or a + 1 is used by it, so the model takes the sample now, before the update is computed."""
         run = self.run
-        if run is not None and not run.applied and run.start + LINK_RUN == a + 1:
+        if run is not None and not run.applied and run.start + LINK_RUN in (a, a + 1):
             model = self.bench.model
             run.before = (model.d, int(model.d_valid))
             run.applied = True
-            self.taken.append((a + 1, run.value, model.take_link(run.value)))
+            self.taken.append((run.start + LINK_RUN, run.value, model.take_link(run.value)))
 
     def _drop(self, c, count):
         if count:
@@ -116,13 +116,14 @@ class LinkSchedule:
             self.dropped.append((c, count))
 
     def step(self, c):
-        enable, enable_prev, restart, p2p, sample = self.inputs.get(c - 1, (0, 0, 0, 0, None))
+        enable, enable_prev, restart, _, sample = self.inputs.get(c - 1, (0, 0, 0, 0, None))
         init = bool(restart) or (enable and not enable_prev)
         if init or not enable:
             self._drop(c, int(self.wait is not None) + int(self.run is not None))
             self.wait = self.run = None
             if init:
-                self.mode = p2p
+                # the mode of the cycle in which the servo acts on the restart pulse or the rising enable
+                self.mode = self.inputs[c][3]
             self.spans = [(first, min(last, c)) for first, last in self.spans if first <= c]
             self.history.append((c + 1, self.snapshot()))
             return

@@ -84,6 +84,8 @@ class ServoBench:
         self.p2p = 0
         self.link_sample = None
         self.link = LinkSchedule(self)
+        self.link_plan = {}  # cycle -> function that gives the link sample of that cycle, or None for none
+        self.link_trace = None  # cycle -> (cnt_link, cnt_link_drop, delay), when a test asks for it
 
     # Signal access
     def put(self, name, value, width=1):
@@ -172,6 +174,8 @@ class ServoBench:
 
         if c in self.status_checks:
             self.check_status(c, self.status_checks.pop(c))
+        if self.link_trace is not None:
+            self.link_trace[c] = (self.get("sts_cnt_link"), self.get("sts_cnt_link_drop"), self.get("sts_delay", 64))
 
     def check_status(self, c, expected):
         # drop counters move two cycles after their measurement, whenever the snapshot was taken
@@ -282,6 +286,12 @@ class ServoBench:
         self._observe(c)
         self._act(c)
         self._holdover(c)
+        plan = self.link_plan.pop(c, None)
+        value = plan() if plan is not None else None
+        if value is not None:
+            self.put("link_delay", value, 64)
+            self.put("link_valid", 1)
+            self.link_sample = value
         self.link.record_inputs(c, self.cfg.enable, self.enable_prev, self.restart_pulse, self.p2p, self.link_sample)
         self.link.step(c)
         self.put("p2p", self.p2p)
