@@ -203,6 +203,7 @@ module lh_servo
   logic link_arrive;
   logic link_e2e;
   logic link_clear;
+  logic link_can_start;
   logic start_link;
   logic link_preempt;
   logic wait_valid_r;
@@ -213,33 +214,49 @@ module lh_servo
   assign link_arrive = link_seen && p2p_r;
   assign link_e2e = link_seen && !p2p_r;
   assign link_clear = init || !enabled;
-  assign start_link = enabled && !init && wait_valid_r && !running && !link_run && !accept && !start_hold;
+  assign link_can_start = enabled && !init && wait_valid_r && !running && !link_run;
+  assign start_link = link_can_start && !accept && !start_hold;
   assign link_preempt = link_run && !link_commit && (accept || start_hold);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || link_clear) begin
       wait_valid_r <= 1'b0;
-    end else if (link_arrive) begin
+    end else if (link_arrive || link_preempt) begin
       wait_valid_r <= 1'b1;
-      wait_delay_r <= link_r.delay;
     end else if (start_link) begin
       wait_valid_r <= 1'b0;
-    end else if (link_preempt && !wait_valid_r) begin
-      wait_valid_r <= 1'b1;
-      wait_delay_r <= run_delay_r;
     end
   end
 
+  // The empty slot shadows the run's sample, so an ended run needs only the valid bit, which keeps the late
+  // update and holdover starts off the data. The run's copy may load in a cycle in which an update starts
+  // instead, and then holds the waiting sample.
   always_ff @(posedge i_clk) begin
-    if (start_link) run_delay_r <= wait_delay_r;
+    if (link_arrive) begin
+      wait_delay_r <= link_r.delay;
+    end else if (!wait_valid_r) begin
+      wait_delay_r <= run_delay_r;
+    end
+    if (link_can_start) run_delay_r <= wait_delay_r;
   end
 
-  // Samples not taken: in end-to-end mode, replaced by a newer one, or cleared by a restart or enable low
+  // Samples not taken: in end-to-end mode, replaced by a newer one, or cleared by a restart or enable low.
+  // The count is registered before it reaches the counter, because the holdover start behind a preemption
+  // comes late in the cycle.
   logic [2:0] link_drops;
+  logic [1:0] link_drops_r;
 
   assign link_drops = 3'(link_e2e) + 3'(link_arrive && wait_valid_r && !start_link) +
       3'(link_preempt && (wait_valid_r || link_arrive)) + 3'(link_clear && wait_valid_r) +
       3'(link_clear && link_run);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_drops_r <= '0;
+    end else begin
+      link_drops_r <= link_drops[1:0];
+    end
+  end
 
   lh_servo_core u_core (
       .i_clk           (i_clk),
@@ -256,7 +273,7 @@ module lh_servo
       .i_meas          (meas_r),
       .i_start_hold    (start_hold),
       .i_p2p           (p2p_r),
-      .i_start_link    (start_link),
+      .i_start_link    (link_can_start),
       .i_link_delay    (run_delay_r),
       .o_running       (running),
       .o_running_update(running_update),
@@ -382,7 +399,7 @@ module lh_servo
       if (extern_step) cnt_extern_step_r <= cnt_extern_step_r + 1'b1;
       if (commit && outcome == OUTCOME_HOLD) cnt_holdover_r <= cnt_holdover_r + 1'b1;
       if (link_commit) cnt_link_r <= cnt_link_r + 1'b1;
-      if (link_drops != '0) cnt_link_drop_r <= cnt_link_drop_r + CNT_W'(link_drops);
+      if (link_drops_r != '0) cnt_link_drop_r <= cnt_link_drop_r + CNT_W'(link_drops_r);
     end
   end
 

@@ -525,7 +525,8 @@ module lh_servo_core
   // An update in peer-to-peer mode leaves the filtered delay as it found it
   a_p2p_delay_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit && i_p2p && !hold_run && !meas_r.coarse |-> delay_new_r == delay_r && delay_valid_new_r == delay_valid_r);
+      commit && i_p2p && !hold_run && !meas_r.coarse |->
+      delay_new_r == delay_r && delay_valid_new_r == delay_valid_r);
 
   a_link_commit_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_commit |-> !commit && !running);

@@ -286,17 +286,18 @@ module lh_servo_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_start_update || i_start_hold) |-> !running_r && !(i_start_update && i_start_hold));
 
-  // A link run only fills an idle datapath, and its steps are adds alone
+  // A link run only fills an idle datapath, and its steps are adds alone. An update or holdover entry that
+  // starts in the same cycle takes the datapath instead.
   a_link_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start_link |-> !running_r && !link_run_r && !i_start_update && !i_start_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_link |-> !running_r && !link_run_r);
 
   a_link_run_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_run_r |-> !running_r && !o_mul_start);
 
   a_link_run_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start_link ##1 (!i_start_update && !i_start_hold && !i_init && !i_abandon)[*(LINK_RUN_CYCLES - 1)]
+      (i_start_link && !i_start_update && !i_start_hold)
+      ##1 (!i_start_update && !i_start_hold && !i_init && !i_abandon)[*(LINK_RUN_CYCLES - 1)]
       ##1 (!i_init && !i_abandon) |-> o_link_commit);
 `endif
 
