@@ -52,7 +52,7 @@ class LinkRun:
 class LinkSchedule:
     """Where each link sample goes, cycle by cycle, as the servo section gives it: the waiting slot, the run on
     the idle datapath, an update or holdover entry ending a run, and the drops. step(c) takes the decisions of
-    cycle c, which show from c + 1."""
+    cycle c, which show from c + 1, and drops from c + 2."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -64,6 +64,7 @@ class LinkSchedule:
         self.run = None
         self.cnt_link = 0
         self.cnt_link_drop = 0
+        self.drops_pending = 0
         self.inputs = {}  # cycle -> (enable, enable before, restart, p2p, sample or None)
         self.update_starts = set()
         self.hold_starts = set()
@@ -112,10 +113,12 @@ class LinkSchedule:
 
     def _drop(self, c, count):
         if count:
-            self.cnt_link_drop += count
+            self.drops_pending += count
             self.dropped.append((c, count))
 
     def step(self, c):
+        self.cnt_link_drop += self.drops_pending
+        self.drops_pending = 0
         enable, enable_prev, restart, _, sample = self.inputs.get(c - 1, (0, 0, 0, 0, None))
         init = bool(restart) or (enable and not enable_prev)
         if init or not enable:

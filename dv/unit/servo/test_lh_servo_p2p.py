@@ -16,6 +16,8 @@ LINK_SHOW = 9
 LINK_START = 2
 LINK_COMMIT = 6
 UPDATE_LAST = LATENCY - 1
+# a dropped sample shows in cnt_link_drop two cycles after the decision
+DROP_SHOW = 2
 WAIT_SHOW = LATENCY + LINK_COMMIT + 1
 
 
@@ -249,11 +251,11 @@ async def test_p2p_link_meets_update(dut):
     # pairs of samples: the offsets, the show cycles of the samples taken, the cycles in which a drop shows
     cases = [
         # the second replaces the first while the update runs
-        ((10, 50), [WAIT_SHOW], [52]),
+        ((10, 50), [WAIT_SHOW], [51 + DROP_SHOW]),
         # a run ended by the update's start while a newer sample waits
-        ((-5, -3), [WAIT_SHOW], [2]),
+        ((-5, -3), [WAIT_SHOW], [1 + DROP_SHOW]),
         # a run ended by the update's start as a newer sample arrives
-        ((-4, 0), [WAIT_SHOW], [2]),
+        ((-4, 0), [WAIT_SHOW], [1 + DROP_SHOW]),
         # a sample that arrives as the waiting one starts its run waits for that run
         ((157, 159), [WAIT_SHOW, WAIT_SHOW + LINK_COMMIT + 1], []),
     ]
