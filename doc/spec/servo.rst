@@ -378,14 +378,15 @@ waits again. An update uses ``d`` as the status shows it in cycle a + 2, which i
 the update's start cycle. Samples come at most once per peer delay interval and Syncs at least 5,086 cycles
 apart, so a sample normally waits for at most one update.
 
-Samples that are not taken are counted in ``cnt_link_drop``, one cycle after the cycle of the decision:
+Samples that are not taken are counted in ``cnt_link_drop``, which shows each count two cycles after the
+cycle of the decision:
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Sample counted
-   * - Seen in end-to-end mode (decided in x + 1)
+   * - Seen in end-to-end mode (decided in x + 1, shown in x + 3)
      - That sample
    * - Seen while another waits, and the waiting one does not start its run in that cycle
      - The waiting one, which the newer one replaces
@@ -395,7 +396,7 @@ Samples that are not taken are counted in ``cnt_link_drop``, one cycle after the
      - The waiting sample and the sample of a run in progress
 
 A restart pulse in cycle r empties the slot and ends the run in cycle r + 1, so a run that commits in cycle
-r is taken. The count can rise by two in one cycle.
+r is taken, and the samples lost show in cycle r + 3. The count can rise by two in one cycle.
 
 Timing
 ------
