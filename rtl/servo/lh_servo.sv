@@ -199,7 +199,7 @@ module lh_servo
 
   // Link delay samples: one waits, and one is in its run. An update or holdover entry that starts during the
   // run ends it, and its sample waits again unless a newer one has come, which then takes its place.
-  logic link_seen;
+  logic link_check;
   logic link_arrive;
   logic link_e2e;
   logic link_clear;
@@ -210,9 +210,9 @@ module lh_servo
   ival_t wait_delay_r;
   ival_t run_delay_r;
 
-  assign link_seen = link_valid_r && enabled && !init;
-  assign link_arrive = link_seen && p2p_r;
-  assign link_e2e = link_seen && !p2p_r;
+  assign link_check = link_valid_r && enabled && !init;
+  assign link_arrive = link_check && p2p_r;
+  assign link_e2e = link_check && !p2p_r;
   assign link_clear = init || !enabled;
   assign link_can_start = enabled && !init && wait_valid_r && !running && !link_run;
   assign start_link = link_can_start && !accept && !start_hold;
