@@ -374,7 +374,8 @@ cycle s + 6, so ``d``, ``d_valid``, ``link_wait`` and ``cnt_link`` show the samp
 datapath a sample of cycle x shows in cycle x + 9.
 
 An update or holdover entry that starts in cycles s + 1 to s + 5 ends the run without effect, and the sample
-waits again. An update uses ``d`` as the status shows it in cycle a + 2, which includes a run that commits in
+waits again. A link run therefore never delays an update or a holdover entry, nor makes a measurement busy, and
+the timing of both is the same in the two modes. An update uses ``d`` as the status shows it in cycle a + 2, which includes a run that commits in
 the update's start cycle. Samples come at most once per peer delay interval and Syncs at least 5,086 cycles
 apart, so a sample normally waits for at most one update.
 
