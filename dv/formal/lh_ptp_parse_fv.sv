@@ -98,7 +98,7 @@ module lh_ptp_parse_fv (
     end
   end
 
-  assign described = moved[OUT_SYNC] || moved[OUT_FOLLOW_UP] || moved[OUT_DELAY_RESP];
+  assign described = moved[OUT_SYNC] || moved[OUT_FOLLOW_UP] || moved[OUT_DELAY_RESP] || moved[OUT_PDELAY];
   assign dropped = moved[OUT_MAC_ERR] || moved[OUT_TRUNCATED] || moved[OUT_VERSION] || moved[OUT_BAD_NS] ||
       moved[OUT_FRAGMENT] || moved[OUT_IPV6_EXT];
 
@@ -141,6 +141,8 @@ module lh_ptp_parse_fv (
         a_count_sync : assert (moved[OUT_SYNC] == (msg_type_r == PTP_SYNC));
         a_count_follow_up : assert (moved[OUT_FOLLOW_UP] == (msg_type_r == PTP_FOLLOW_UP));
         a_count_delay_resp : assert (moved[OUT_DELAY_RESP] == (msg_type_r == PTP_DELAY_RESP));
+        a_count_pdelay : assert (moved[OUT_PDELAY] == (msg_type_r == PTP_PDELAY_REQ || msg_type_r == PTP_PDELAY_RESP ||
+            msg_type_r == PTP_PDELAY_RESP_FU));
       end
     end
 

@@ -77,7 +77,7 @@ module lh_ptp_parse_sva (
     end
   end
 
-  assign described = moved[OUT_SYNC] || moved[OUT_FOLLOW_UP] || moved[OUT_DELAY_RESP];
+  assign described = moved[OUT_SYNC] || moved[OUT_FOLLOW_UP] || moved[OUT_DELAY_RESP] || moved[OUT_PDELAY];
   assign dropped = moved[OUT_MAC_ERR] || moved[OUT_TRUNCATED] || moved[OUT_VERSION] || moved[OUT_BAD_NS] ||
       moved[OUT_FRAGMENT] || moved[OUT_IPV6_EXT];
 
@@ -149,7 +149,9 @@ module lh_ptp_parse_sva (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       live_r && msg_r |-> moved[OUT_SYNC] == (msg_type_r == PTP_SYNC) &&
       moved[OUT_FOLLOW_UP] == (msg_type_r == PTP_FOLLOW_UP) &&
-      moved[OUT_DELAY_RESP] == (msg_type_r == PTP_DELAY_RESP));
+      moved[OUT_DELAY_RESP] == (msg_type_r == PTP_DELAY_RESP) &&
+      moved[OUT_PDELAY] == (msg_type_r == PTP_PDELAY_REQ || msg_type_r == PTP_PDELAY_RESP ||
+          msg_type_r == PTP_PDELAY_RESP_FU));
 
   // Reset clears the counters
   a_reset_counts :
