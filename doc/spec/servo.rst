@@ -564,7 +564,8 @@ latches the high word. ``cnt_link`` and ``cnt_link_drop`` are read as ``SERVO_CN
      - ``SERVO_STATUS``
      - RO
      - 0
-     - [2:0] state, [4] locked, [5] holdover, [6] delay valid, [7] step wait
+     - [2:0] state, [4] locked, [5] holdover, [6] delay valid, [7] step wait, [8] waiting for the first link
+       delay sample (peer-to-peer mode)
    * - 0x44, 0x48
      - ``SERVO_OFFSET_LO``, ``_HI``
      - RO

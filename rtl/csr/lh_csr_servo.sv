@@ -192,7 +192,14 @@ module lh_csr_servo
       HOLDOVER_TIMEOUT[CSR_ADDR_W-1:2]: rd_word = cfg_r.holdover_timeout;
       STATUS[CSR_ADDR_W-1:2]: begin
         rd_word = {
-          24'h0, i_sts.step_wait, i_sts.delay_valid, i_sts.holdover, i_sts.locked, 1'b0, i_sts.state
+          23'h0,
+          i_sts.link_wait,
+          i_sts.step_wait,
+          i_sts.delay_valid,
+          i_sts.holdover,
+          i_sts.locked,
+          1'b0,
+          i_sts.state
         };
       end
       OFFSET_LO[CSR_ADDR_W-1:2]: rd_word = i_sts.last_offset[31:0];
@@ -244,7 +251,6 @@ module lh_csr_servo
       i_sts.upd_valid,
       i_sts.upd_offset,
       i_sts.upd_freq,
-      i_sts.link_wait,
       i_sts.cnt_link,
       i_sts.cnt_link_drop,
       new_ctrl[31:1],

@@ -24,7 +24,7 @@ STS_FIELDS = [
     ("state", 3), ("locked", 1), ("holdover", 1), ("step_wait", 1), ("last_offset", 64), ("delay", 64),
     ("delay_valid", 1), ("freq", 40), ("fbase", 64), ("favg", 64), ("integ", 64), ("dev", 32),
 ] + [(name, 32) for name in COUNTERS] + [
-    ("evt_holdover", 1), ("evt_step", 1), ("evt_lock", 1), ("upd_valid", 1), ("upd_offset", 64), ("upd_freq", 64),
+    ("link_wait", 1), ("cnt_link", 32), ("cnt_link_drop", 32), ("evt_holdover", 1), ("evt_step", 1), ("evt_lock", 1), ("upd_valid", 1), ("upd_offset", 64), ("upd_freq", 64),
 ]
 
 # Settings registers: (register, [(field, shift, width)])
@@ -170,7 +170,9 @@ async def test_status(dut):
             values["delay_valid"]
         assert (status & regs.LH_SERVO_STATUS_STEP_WAIT_MASK) >> regs.LH_SERVO_STATUS_STEP_WAIT_SHIFT == \
             values["step_wait"]
-        assert status >> 8 == 0
+        assert (status & regs.LH_SERVO_STATUS_LINK_WAIT_MASK) >> regs.LH_SERVO_STATUS_LINK_WAIT_SHIFT == \
+            values["link_wait"]
+        assert status >> 9 == 0
         for name in COUNTERS:
             assert await bench.read(reg(name.upper())) == values[name], name
         for low, high, field, width in PAIRS:
