@@ -176,6 +176,28 @@ package lh_engine_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // Peer delay counters whose increment is a discard, raising evt_discard. The mode's two counters are left
+  // out, because a link of the other mechanism moves them all the time.
+  localparam logic [N_PCNT-1:0] PCNT_DISCARDS = (N_PCNT'(1) << PCNT_REQ_ABANDONED) | (N_PCNT'(1) << PCNT_LOST)
+      | (N_PCNT'(1) << PCNT_STALE) | (N_PCNT'(1) << PCNT_DUPLICATE) | (N_PCNT'(1) << PCNT_MULTI)
+      | (N_PCNT'(1) << PCNT_REQ_PORT) | (N_PCNT'(1) << PCNT_DOMAIN) | (N_PCNT'(1) << PCNT_FUP_NO_RESP)
+      | (N_PCNT'(1) << PCNT_EPOCH) | (N_PCNT'(1) << PCNT_SOF_BAD) | (N_PCNT'(1) << PCNT_RQ_FULL)
+      | (N_PCNT'(1) << PCNT_RQ_SOF_BAD) | (N_PCNT'(1) << PCNT_RQ_LOOP) | (N_PCNT'(1) << PCNT_NO_FUP)
+      | (N_PCNT'(1) << PCNT_FUP_ABANDONED);
+
+  // Counters that the requester moves
+  localparam logic [N_PCNT-1:0] PCNT_REQUESTER = (N_PCNT'(1) << (PCNT_SOF_BAD + 1)) - N_PCNT'(1);
+
+  // Own Pdelay_Req exchange
+  typedef enum logic [2:0] {
+    PREQ_IDLE  = 3'd0,
+    PREQ_ASK   = 3'd1,
+    PREQ_TAKEN = 3'd2,
+    PREQ_OPEN  = 3'd3,
+    PREQ_CLOSE = 3'd4,
+    PREQ_CALC  = 3'd5
+  } preq_state_e;
+
   typedef struct packed {
     logic              mech;
     logic signed [7:0] log_interval;

@@ -1,8 +1,10 @@
-// End-to-end PTP slave engine.
-// Parsed messages go through a two-entry queue to the decision unit, which takes one every two cycles, so the
-// queue never fills at the parser's rate of one message per four cycles. Accepted messages that complete a time
-// run through the arithmetic pipeline to the measurement output, and the scheduler asks the transmitter for
-// Delay_Reqs. A restart, or enable low, clears everything except the counters and the last-measurement status.
+// PTP slave engine.
+// Sync, Follow_Up and Delay_Resp go through a two-entry queue to the decision unit, which takes one every two
+// cycles, so the queue never fills at the parser's rate of one message per four cycles. Accepted messages that
+// complete a time run through the arithmetic pipeline to the measurement output, and the scheduler asks the
+// transmitter for Delay_Reqs. Peer delay messages go to the peer delay unit, and the delay mechanism in force
+// changes only at a restart. A restart, or enable low, clears everything except the counters and the last
+// status.
 module lh_ptp_engine
   import lh_pkg::*;
   import lh_engine_pkg::*;
@@ -11,6 +13,8 @@ module lh_ptp_engine
     input logic        i_rst_n,
     input tod_bus_t    i_tod,
     input engine_cfg_t i_cfg,
+
+    input pdelay_cfg_t i_pd_cfg,
 
     input logic [PORT_ID_W-1:0] i_own_port,
 
@@ -24,9 +28,28 @@ module lh_ptp_engine
     input  logic                       i_dreq_done_valid,
     input  dreq_done_t                 i_dreq_done,
 
+    output logic                       o_preq_valid,
+    input  logic                       i_preq_ready,
+    output logic                       o_resp_valid,
+    output tx_answer_t                 o_resp,
+    input  logic                       i_resp_ready,
+    output logic                       o_fup_valid,
+    output tx_answer_t                 o_fup,
+    input  logic                       i_fup_ready,
+    input  logic                       i_pd_sent_valid,
+    input  tx_kind_e                   i_pd_sent_kind,
+    input  logic       [PTP_SEQ_W-1:0] i_pd_sent_seq,
+    input  logic                       i_pd_done_valid,
+    input  tx_done_t                   i_pd_done,
+
     output logic        o_meas_valid,
     output ptp_meas_t   o_meas,
-    output engine_sts_t o_sts
+    output engine_sts_t o_sts,
+
+    output logic         o_p2p,
+    output logic         o_link_valid,
+    output link_sample_t o_link,
+    output pdelay_sts_t  o_pd_sts
 );
 
   localparam int QUEUE_DEPTH = 2;
@@ -35,6 +58,15 @@ module lh_ptp_engine
 
   logic                                        clear;
   logic         [              3:0]            epoch_r;
+
+  // Delay mechanism in force and routing
+  logic                                        mech_r;
+  logic                                        p2p;
+  logic                                        peer_msg;
+  logic                                        resp_dropped;
+  logic                                        queue_push;
+  logic         [              7:0]            dreq_every;
+  logic                                        pd_range;
 
   // Queue
   eng_msg_t                                    entry;
@@ -85,6 +117,17 @@ module lh_ptp_engine
 
   assign clear = i_cfg.restart || !i_cfg.enable;
 
+  // Mechanism, loaded only by a restart so that no state ever mixes the two
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mech_r <= MECH_E2E;
+    end else if (i_cfg.restart) begin
+      mech_r <= i_pd_cfg.mech;
+    end
+  end
+
+  assign p2p = (mech_r == MECH_P2P);
+
   // Bus epoch copy
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,13 +156,19 @@ module lh_ptp_engine
 
   assign queue_rst_n = i_rst_n && !clear;
 
+  // Peer delay messages leave the queue to the peer delay unit, and in peer-to-peer mode so do Delay_Resps,
+  // which are only counted there
+  assign peer_msg = i_msg.msg_type inside {PTP_PDELAY_REQ, PTP_PDELAY_RESP, PTP_PDELAY_RESP_FU};
+  assign resp_dropped = p2p && (i_msg.msg_type == PTP_DELAY_RESP);
+  assign queue_push = i_msg_valid && !peer_msg && !resp_dropped;
+
   lh_fifo #(
       .WIDTH($bits(eng_msg_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(queue_rst_n),
-      .i_valid(i_msg_valid),
+      .i_valid(queue_push),
       .o_ready(queue_ready),
       .i_data (entry),
       .o_valid(queue_valid),
@@ -159,12 +208,14 @@ module lh_ptp_engine
       .o_sync_pending  (sync_pending)
   );
 
-  // Delay_Req schedule
+  // Delay_Req schedule, never armed in peer-to-peer mode
+  assign dreq_every = p2p ? '0 : i_cfg.dreq_every;
+
   lh_ptp_engine_dreq u_dreq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_clear          (clear),
-      .i_every          (i_cfg.dreq_every),
+      .i_every          (dreq_every),
       .i_timeout        (i_cfg.dreq_timeout),
       .i_seed           (i_cfg.dreq_seed),
       .i_own_port       (i_own_port),
@@ -219,6 +270,39 @@ module lh_ptp_engine
       .o_cnt_range       (cnt_range)
   );
 
+  // Peer delay
+  lh_ptp_pdelay u_pdelay (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           (clear),
+      .i_p2p             (p2p),
+      .i_cfg             (i_pd_cfg),
+      .i_domain          (i_cfg.domain),
+      .i_own_port        (i_own_port),
+      .i_msg_valid       (i_msg_valid && peer_msg && !clear),
+      .i_msg             (entry),
+      .i_delay_resp_valid(i_msg_valid && resp_dropped && !clear),
+      .o_preq_valid      (o_preq_valid),
+      .i_preq_ready      (i_preq_ready),
+      .o_resp_valid      (o_resp_valid),
+      .o_resp            (o_resp),
+      .i_resp_ready      (i_resp_ready),
+      .o_fup_valid       (o_fup_valid),
+      .o_fup             (o_fup),
+      .i_fup_ready       (i_fup_ready),
+      .i_sent_valid      (i_pd_sent_valid),
+      .i_sent_kind       (i_pd_sent_kind),
+      .i_sent_seq        (i_pd_sent_seq),
+      .i_done_valid      (i_pd_done_valid),
+      .i_done            (i_pd_done),
+      .o_link_valid      (o_link_valid),
+      .o_link            (o_link),
+      .o_cnt_range       (pd_range),
+      .o_sts             (o_pd_sts)
+  );
+
+  assign o_p2p = p2p;
+
   // Counters
   always_comb begin
     cnt_pulse = rx_cnt;
@@ -242,7 +326,11 @@ module lh_ptp_engine
           cnt_r[index] <= cnt_r[index] + 1'b1;
         end
       end
-      evt_discard_r   <= |(cnt_pulse & ECNT_DISCARDS);
+      // A peer delay exchange out of range is counted with the measurements', and both can land in one cycle
+      if (pd_range) begin
+        cnt_r[ECNT_RANGE] <= cnt_r[ECNT_RANGE] + CNT_W'(cnt_range) + CNT_W'(1);
+      end
+      evt_discard_r   <= |(cnt_pulse & ECNT_DISCARDS) || pd_range;
       evt_dreq_lost_r <= cnt_lost || cnt_abandoned;
     end
   end
@@ -279,13 +367,20 @@ module lh_ptp_engine
                | (N_ECNT'(1) << ECNT_COARSE) | (N_ECNT'(1) << ECNT_EPOCH_DELAY)
                | (N_ECNT'(1) << ECNT_RANGE))) == '0);
 
-  // The parser sends only these three types, at least four cycles apart, so the queue always has room
+  // The parser sends only these six types, at least four cycles apart, so the queue always has room
   a_msg_type :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_msg_valid |-> i_msg.msg_type inside {PTP_SYNC, PTP_FOLLOW_UP, PTP_DELAY_RESP});
+      i_msg_valid |-> i_msg.msg_type inside {PTP_SYNC, PTP_FOLLOW_UP, PTP_DELAY_RESP, PTP_PDELAY_REQ,
+                                             PTP_PDELAY_RESP, PTP_PDELAY_RESP_FU});
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid && !clear |-> queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push && !clear |-> queue_ready);
+
+  // The mechanism moves only with a restart, and in peer-to-peer mode no Delay_Req is asked for
+  a_mech_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && !$stable(mech_r) |-> $past(i_cfg.restart));
+  a_p2p_no_dreq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2p |-> !o_dreq_req);
 `endif
 
 endmodule

@@ -47,6 +47,17 @@ module tb_lh_ptp_engine;
   tod_bus_t                    tod;
   ptp_meas_t                   meas;
   engine_sts_t                 sts;
+
+  // Peer delay ports, held in end-to-end mode with the transmitter quiet
+  pdelay_sts_t                 pd_sts;
+  link_sample_t                link;
+  tx_answer_t                  answer;
+  tx_answer_t                  answer_fup;
+  logic                        p2p;
+  logic                        link_valid;
+  logic                        preq_valid;
+  logic                        resp_valid;
+  logic                        fup_valid;
   int unsigned                 cycles;
 
   initial begin
@@ -64,6 +75,7 @@ module tb_lh_ptp_engine;
       .i_rst_n          (rst_n),
       .i_tod            (tod),
       .i_cfg            (engine_cfg_t'(cfg_flat)),
+      .i_pd_cfg         ('0),
       .i_own_port       (own_port),
       .i_msg_valid      (msg_valid),
       .i_msg            (ptp_msg_t'(msg_flat)),
@@ -73,9 +85,26 @@ module tb_lh_ptp_engine;
       .i_dreq_sent_seq  (dreq_sent_seq),
       .i_dreq_done_valid(dreq_done_valid),
       .i_dreq_done      (dreq_done_t'(done_flat)),
+      .o_preq_valid     (preq_valid),
+      .i_preq_ready     (1'b0),
+      .o_resp_valid     (resp_valid),
+      .o_resp           (answer),
+      .i_resp_ready     (1'b0),
+      .o_fup_valid      (fup_valid),
+      .o_fup            (answer_fup),
+      .i_fup_ready      (1'b0),
+      .i_pd_sent_valid  (1'b0),
+      .i_pd_sent_kind   (TX_DELAY_REQ),
+      .i_pd_sent_seq    ('0),
+      .i_pd_done_valid  (1'b0),
+      .i_pd_done        ('0),
       .o_meas_valid     (meas_valid),
       .o_meas           (meas),
-      .o_sts            (sts)
+      .o_sts            (sts),
+      .o_p2p            (p2p),
+      .o_link_valid     (link_valid),
+      .o_link           (link),
+      .o_pd_sts         (pd_sts)
   );
 
   assign csr_wr = '{en: csr_wr_en, addr: csr_wr_addr, data: csr_wr_data, strb: csr_wr_strb};
