@@ -176,14 +176,14 @@ package lh_engine_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
-  // Peer delay counters whose increment is a discard, raising evt_discard. The mode's two counters are left
-  // out, because a link of the other mechanism moves them all the time.
+  // Peer delay counters whose increment is a discard, raising evt_discard
   localparam logic [N_PCNT-1:0] PCNT_DISCARDS = (N_PCNT'(1) << PCNT_REQ_ABANDONED) | (N_PCNT'(1) << PCNT_LOST)
       | (N_PCNT'(1) << PCNT_STALE) | (N_PCNT'(1) << PCNT_DUPLICATE) | (N_PCNT'(1) << PCNT_MULTI)
       | (N_PCNT'(1) << PCNT_REQ_PORT) | (N_PCNT'(1) << PCNT_DOMAIN) | (N_PCNT'(1) << PCNT_FUP_NO_RESP)
       | (N_PCNT'(1) << PCNT_EPOCH) | (N_PCNT'(1) << PCNT_SOF_BAD) | (N_PCNT'(1) << PCNT_RQ_FULL)
       | (N_PCNT'(1) << PCNT_RQ_SOF_BAD) | (N_PCNT'(1) << PCNT_RQ_LOOP) | (N_PCNT'(1) << PCNT_NO_FUP)
-      | (N_PCNT'(1) << PCNT_FUP_ABANDONED);
+      | (N_PCNT'(1) << PCNT_FUP_ABANDONED) | (N_PCNT'(1) << PCNT_E2E_IGNORED)
+      | (N_PCNT'(1) << PCNT_P2P_DELAY_RESP);
 
   // Counters that the requester moves
   localparam logic [N_PCNT-1:0] PCNT_REQUESTER = (N_PCNT'(1) << (PCNT_SOF_BAD + 1)) - N_PCNT'(1);
@@ -195,8 +195,16 @@ package lh_engine_pkg;
     PREQ_TAKEN = 3'd2,
     PREQ_OPEN  = 3'd3,
     PREQ_CLOSE = 3'd4,
-    PREQ_CALC  = 3'd5
+    PREQ_EVAL  = 3'd5,
+    PREQ_CALC  = 3'd6
   } preq_state_e;
+
+  // Seconds of two times: equal, or the first one ahead or behind by one
+  typedef struct packed {
+    logic same;
+    logic ahead;
+    logic behind;
+  } sec_rel_t;
 
   typedef struct packed {
     logic              mech;

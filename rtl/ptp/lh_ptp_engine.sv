@@ -66,7 +66,6 @@ module lh_ptp_engine
   logic                                        resp_dropped;
   logic                                        queue_push;
   logic         [              7:0]            dreq_every;
-  logic                                        pd_range;
 
   // Queue
   eng_msg_t                                    entry;
@@ -280,7 +279,7 @@ module lh_ptp_engine
       .i_domain          (i_cfg.domain),
       .i_own_port        (i_own_port),
       .i_msg_valid       (i_msg_valid && peer_msg && !clear),
-      .i_msg             (entry),
+      .i_msg             (i_msg),
       .i_delay_resp_valid(i_msg_valid && resp_dropped && !clear),
       .o_preq_valid      (o_preq_valid),
       .i_preq_ready      (i_preq_ready),
@@ -297,7 +296,6 @@ module lh_ptp_engine
       .i_done            (i_pd_done),
       .o_link_valid      (o_link_valid),
       .o_link            (o_link),
-      .o_cnt_range       (pd_range),
       .o_sts             (o_pd_sts)
   );
 
@@ -326,11 +324,7 @@ module lh_ptp_engine
           cnt_r[index] <= cnt_r[index] + 1'b1;
         end
       end
-      // A peer delay exchange out of range is counted with the measurements', and both can land in one cycle
-      if (pd_range) begin
-        cnt_r[ECNT_RANGE] <= cnt_r[ECNT_RANGE] + CNT_W'(cnt_range) + CNT_W'(1);
-      end
-      evt_discard_r   <= |(cnt_pulse & ECNT_DISCARDS) || pd_range;
+      evt_discard_r   <= |(cnt_pulse & ECNT_DISCARDS);
       evt_dreq_lost_r <= cnt_lost || cnt_abandoned;
     end
   end

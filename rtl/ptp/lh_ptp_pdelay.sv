@@ -15,7 +15,7 @@ module lh_ptp_pdelay
     input logic [PORT_ID_W-1:0] i_own_port,
 
     input logic     i_msg_valid,
-    input eng_msg_t i_msg,
+    input ptp_msg_t i_msg,
     input logic     i_delay_resp_valid,
 
     output logic                       o_preq_valid,
@@ -34,7 +34,6 @@ module lh_ptp_pdelay
 
     output logic         o_link_valid,
     output link_sample_t o_link,
-    output logic         o_cnt_range,
     output pdelay_sts_t  o_sts
 );
 
@@ -87,8 +86,7 @@ module lh_ptp_pdelay
       .o_last        (last),
       .o_outstanding (outstanding),
       .o_sample_seen (sample_seen),
-      .o_cnt         (requester_cnt),
-      .o_cnt_range   (o_cnt_range)
+      .o_cnt         (requester_cnt)
   );
 
   lh_ptp_pdelay_resp u_resp (
@@ -105,13 +103,10 @@ module lh_ptp_pdelay
       .o_fup_valid (o_fup_valid),
       .o_fup       (o_fup),
       .i_fup_ready (i_fup_ready),
-      .i_sent_valid(i_sent_valid),
-      .i_sent_kind (i_sent_kind),
-      .i_sent_seq  (i_sent_seq),
       .i_done_valid(i_done_valid),
       .i_done      (i_done),
       .o_waiting   (waiting),
-      .o_cnt       (responder_cnt)
+      .o_cnt_pulse (responder_cnt)
   );
 
   // Messages of the other mechanism, counted one cycle after they arrive

@@ -1,8 +1,9 @@
 // Peer delay requester.
-// A free-running interval timer makes one Pdelay_Req due per interval, and we keep at most one exchange open
-// from the transmitter's take until the next due time or the timeout closes it. Responses and follow-ups are
-// compared in one cycle and decided in the next, against the identity stored at the take. In the cycle after
-// the close the exchange gets its one outcome, and a clean one runs through the link delay arithmetic first.
+// A free-running interval timer makes one Pdelay_Req due per interval, and we keep at most one request
+// outstanding from the transmitter's take until the next due time or the timeout closes it. Answers are compared
+// in the cycle after they arrive and decided in the next, against the identity stored at the take. Two cycles
+// after the close or an abandonment, once the last answer that arrived before it is decided, the exchange gets its
+// one outcome, and a clean one first runs through the link delay arithmetic.
 module lh_ptp_pdelay_req
   import lh_pkg::*;
   import lh_engine_pkg::*;
@@ -19,7 +20,7 @@ module lh_ptp_pdelay_req
     input logic        [PORT_ID_W-1:0] i_own_port,
 
     input logic     i_msg_valid,
-    input eng_msg_t i_msg,
+    input ptp_msg_t i_msg,
 
     output logic                     o_preq_valid,
     input  logic                     i_preq_ready,
@@ -35,21 +36,23 @@ module lh_ptp_pdelay_req
     output logic         o_outstanding,
     output logic         o_sample_seen,
 
-    output logic [N_PCNT-1:0] o_cnt,
-    output logic              o_cnt_range
+    output logic [N_PCNT-1:0] o_cnt
 );
 
   localparam int SLOT_W = $clog2(TIMER_W + 1);
   localparam logic signed [8:0] SLOT_BASE = 9'sd28;
   localparam logic [TIMER_W-1:0] AGE_MAX = '1;
+  localparam int TWO_STEP_BIT = 9;
+  localparam int SEC_W = 48;
 
-  // Compare results of the message being decided
+  // Compare results of the answer being decided
   typedef struct packed {
     logic is_fup;
     logic domain_ok;
-    logic port_ok;
     logic open;
     logic seq_ok;
+    logic port_ok;
+    logic sof_ok;
     logic same_responder;
   } flags_t;
 
@@ -65,8 +68,9 @@ module lh_ptp_pdelay_req
   logic                         take;
   preq_state_e                  state_r;
   logic                         held;
+  logic                         outstanding;
 
-  // Outstanding exchange
+  // Outstanding request
   logic         [  TIMER_W-1:0] age_r;
   logic                         timeout_hit;
   logic                         close;
@@ -75,7 +79,9 @@ module lh_ptp_pdelay_req
   logic                         abandon;
   logic         [PTP_SEQ_W-1:0] seq_r;
   logic         [PORT_ID_W-1:0] port_r;
-  logic         [PORT_ID_W-1:0] compare_port;
+
+  // Exchange
+  logic                         abandoned_r;
   logic                         t1_known_r;
   ts_t                          t1_r;
   logic         [          3:0] t1_epoch_r;
@@ -92,11 +98,11 @@ module lh_ptp_pdelay_req
   ival_t                        c2_r;
   ts_t                          t4_r;
   logic         [          3:0] t4_epoch_r;
-  logic                         t4_ok_r;
 
-  // Message decisions
+  // Answer decisions
   logic                         msg_valid_r;
-  eng_msg_t                     msg_r;
+  logic                         arrived_open_r;
+  ptp_msg_t                     msg_r;
   flags_t                       flags;
   flags_t                       flags_r;
   logic                         compare_valid_r;
@@ -106,23 +112,23 @@ module lh_ptp_pdelay_req
   logic                         fup_new;
   logic         [   N_PCNT-1:0] msg_cnt;
 
-  // Close and outcome
+  // Outcome
+  sec_rel_t                     rel_41;
+  sec_rel_t                     rel_32;
   logic                         complete;
   logic                         clean;
-  logic         [   N_PCNT-1:0] close_cnt;
+  logic         [   N_PCNT-1:0] eval_cnt;
   logic                         calc_valid;
   ival_t                        calc_delay;
   ival_t                        calc_corr;
-  logic                         calc_err;
   logic                         release_now;
   logic                         link_valid_r;
   link_sample_t                 link_r;
   pdelay_last_t                 last_r;
   logic                         sample_seen_r;
   logic         [   N_PCNT-1:0] cnt_r;
-  logic                         cnt_range_r;
 
-  // Interval of 2^(28 + L) cycles, the largest power of two within 2^L seconds, as the Delay_Req mask
+  // Interval of 2^(28 + L) cycles, the largest power of two within 2^L seconds, as for Delay_Req
   assign slot_signed = 9'(i_log_interval) + SLOT_BASE;
 
   always_comb begin
@@ -151,14 +157,14 @@ module lh_ptp_pdelay_req
     end
   end
 
-  // Due bit, raised into the request once nothing is outstanding
+  // Due bit. A due time while our last request still waits to be taken adds nothing.
   assign raise = due_r && (state_r == PREQ_IDLE) && !i_clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       due_r <= 1'b0;
     end else begin
-      due_r <= (due_r || tick) && !raise;
+      due_r <= (due_r || (tick && state_r != PREQ_ASK)) && !raise;
     end
   end
 
@@ -166,16 +172,18 @@ module lh_ptp_pdelay_req
   assign o_preq_valid = (state_r == PREQ_ASK) && i_rst_n && !i_clear;
   assign take = o_preq_valid && i_preq_ready;
   assign held = !(state_r inside {PREQ_IDLE, PREQ_ASK});
+  assign outstanding = state_r inside {PREQ_TAKEN, PREQ_OPEN};
+
+  // The due time or the timeout closes the request first, so a report or answer in the close cycle finds it
+  // closed
+  assign timeout_hit = (i_timeout != '0) && (32'(age_r) >= i_timeout);
+  assign close = (tick || timeout_hit) && outstanding && !i_clear;
 
   // Transmitter reports of our own request
   assign sent_match = i_sent_valid && (i_sent_kind == TX_PDELAY_REQ) && (state_r == PREQ_TAKEN);
-  assign done_match = i_done_valid && (i_done.kind == TX_PDELAY_REQ) && (state_r == PREQ_OPEN)
+  assign done_match = i_done_valid && (i_done.kind == TX_PDELAY_REQ) && (state_r == PREQ_OPEN) && !close
       && (i_done.seq_id == seq_r) && !t1_known_r;
   assign abandon = done_match && !i_done.ok;
-
-  // The next due time or the timeout closes the exchange, and an abandonment in the same cycle wins
-  assign timeout_hit = (i_timeout != '0) && (32'(age_r) >= i_timeout);
-  assign close = (tick || timeout_hit) && (state_r inside {PREQ_TAKEN, PREQ_OPEN}) && !abandon && !i_clear;
 
   // Exchange state
   always_ff @(posedge i_clk) begin
@@ -201,13 +209,14 @@ module lh_ptp_pdelay_req
           end
         end
         PREQ_OPEN: begin
-          if (abandon) begin
-            state_r <= PREQ_IDLE;
-          end else if (close) begin
+          if (close || abandon) begin
             state_r <= PREQ_CLOSE;
           end
         end
         PREQ_CLOSE: begin
+          state_r <= PREQ_EVAL;
+        end
+        PREQ_EVAL: begin
           state_r <= clean ? PREQ_CALC : PREQ_IDLE;
         end
         PREQ_CALC: begin
@@ -228,7 +237,7 @@ module lh_ptp_pdelay_req
       age_r <= '0;
     end else if (take) begin
       age_r <= TIMER_W'(1);
-    end else if (!(state_r inside {PREQ_TAKEN, PREQ_OPEN})) begin
+    end else if (!outstanding) begin
       age_r <= '0;
     end else if (age_r != AGE_MAX) begin
       age_r <= age_r + 1'b1;
@@ -237,14 +246,12 @@ module lh_ptp_pdelay_req
 
   // Identity of the take cycle
   // It is loaded in every cycle before the take rather than on it, to keep the transmitter's late ready off
-  // 80 enables. No reset, because it is read only while an exchange is held.
+  // 80 enables. No reset, because it is read only for answers to a held request.
   always_ff @(posedge i_clk) begin
     if (!held) begin
       port_r <= i_own_port;
     end
   end
-
-  assign compare_port = held ? port_r : i_own_port;
 
   always_ff @(posedge i_clk) begin
     if (sent_match) begin
@@ -252,7 +259,7 @@ module lh_ptp_pdelay_req
     end
   end
 
-  // Message pipeline: register, compare, decide
+  // Answers: arrival, compare, decide. Whether the request was open is taken in the arrival cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       msg_valid_r <= 1'b0;
@@ -266,15 +273,17 @@ module lh_ptp_pdelay_req
   always_ff @(posedge i_clk) begin
     if (i_msg_valid) begin
       msg_r <= i_msg;
+      arrived_open_r <= (state_r == PREQ_OPEN) && !close && !abandon;
     end
   end
 
   always_comb begin
     flags.is_fup = (msg_r.msg_type == PTP_PDELAY_RESP_FU);
     flags.domain_ok = (msg_r.domain == i_domain);
-    flags.port_ok = (msg_r.req_port == compare_port);
-    flags.open = (state_r == PREQ_OPEN);
+    flags.open = arrived_open_r;
     flags.seq_ok = (msg_r.seq_id == seq_r);
+    flags.port_ok = (msg_r.req_port == port_r);
+    flags.sof_ok = msg_r.sof_ok;
     flags.same_responder = (msg_r.src_port == responder_r);
   end
 
@@ -284,8 +293,8 @@ module lh_ptp_pdelay_req
     end
   end
 
-  // The exchange must be open in both cycles. The sequenceId is fixed while it is open, and it cannot close
-  // and open again within one cycle.
+  // The request cannot end between the arrival and the decision, because its outcome waits two cycles after the
+  // close, so the decision may write the exchange
   assign deciding = compare_valid_r && !i_clear;
 
   always_comb begin
@@ -295,21 +304,23 @@ module lh_ptp_pdelay_req
     fup_new = 1'b0;
     if (!flags_r.domain_ok) begin
       msg_cnt[PCNT_DOMAIN] = 1'b1;
+    end else if (!(flags_r.open && flags_r.seq_ok)) begin
+      msg_cnt[PCNT_STALE] = 1'b1;
     end else if (!flags_r.port_ok) begin
       msg_cnt[PCNT_REQ_PORT] = 1'b1;
     end else if (!flags_r.is_fup) begin
-      if (!(flags_r.open && state_r == PREQ_OPEN && flags_r.seq_ok)) begin
-        msg_cnt[PCNT_STALE] = 1'b1;
+      if (!flags_r.sof_ok) begin
+        msg_cnt[PCNT_SOF_BAD] = 1'b1;
       end else if (resp_seen_r && flags_r.same_responder) begin
         msg_cnt[PCNT_DUPLICATE] = 1'b1;
+      end else if (resp_seen_r) begin
+        resp_other = 1'b1;
       end else begin
         msg_cnt[PCNT_RESP] = 1'b1;
-        resp_new = !resp_seen_r;
-        resp_other = resp_seen_r;
+        resp_new = 1'b1;
       end
     end else begin
-      if (!(flags_r.open && state_r == PREQ_OPEN && flags_r.seq_ok && resp_seen_r && two_step_r
-            && flags_r.same_responder)) begin
+      if (!(resp_seen_r && two_step_r && flags_r.same_responder)) begin
         msg_cnt[PCNT_FUP_NO_RESP] = 1'b1;
       end else if (fup_seen_r) begin
         msg_cnt[PCNT_DUPLICATE] = 1'b1;
@@ -323,11 +334,15 @@ module lh_ptp_pdelay_req
   // Exchange flags, cleared at the take
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || take) begin
+      abandoned_r <= 1'b0;
       t1_known_r  <= 1'b0;
       resp_seen_r <= 1'b0;
       multi_r     <= 1'b0;
       fup_seen_r  <= 1'b0;
     end else begin
+      if (abandon) begin
+        abandoned_r <= 1'b1;
+      end
       if (done_match && i_done.ok) begin
         t1_known_r <= 1'b1;
       end
@@ -350,15 +365,14 @@ module lh_ptp_pdelay_req
       t1_epoch_r <= i_done.epoch;
     end
     if (deciding && resp_new) begin
-      two_step_r <= msg_r.two_step;
+      two_step_r <= msg_r.flags[TWO_STEP_BIT];
       responder_r <= msg_r.src_port;
       t2_sec_r <= msg_r.body_sec;
       t2_ns_r <= msg_r.body_ns;
       c1_r <= msg_r.correction;
       t4_r <= msg_r.sof;
       t4_epoch_r <= msg_r.sof_epoch;
-      t4_ok_r <= msg_r.sof_ok;
-      if (!msg_r.two_step) begin
+      if (!msg_r.flags[TWO_STEP_BIT]) begin
         t3_sec_r <= msg_r.body_sec;
         t3_ns_r <= msg_r.body_ns;
         c2_r <= '0;
@@ -371,21 +385,34 @@ module lh_ptp_pdelay_req
     end
   end
 
-  // Outcome in the cycle after the close
+  // x - y == 1 modulo 2^48 without a carry chain, and never across the wrap (as in lh_ts_sub)
+  function automatic logic one_ahead(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
+    logic [SEC_W-1:0] either;
+    either = x | ~y;
+    return ((x ^ ~y) == (either << 1)) && (either != '0);
+  endfunction
+
+  function automatic sec_rel_t relation(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
+    return '{same: x == y, ahead: one_ahead(x, y), behind: one_ahead(y, x)};
+  endfunction
+
+  // Outcome two cycles after the close or the abandonment
+  assign rel_41 = relation(t4_r.sec, t1_r.sec);
+  assign rel_32 = relation(t3_sec_r, t2_sec_r);
   assign complete = t1_known_r && resp_seen_r && (!two_step_r || fup_seen_r);
-  assign clean = !multi_r && complete && t4_ok_r && (t4_epoch_r == t1_epoch_r);
+  assign clean = !multi_r && complete && (t4_epoch_r == t1_epoch_r) && |rel_41 && |rel_32;
 
   always_comb begin
-    close_cnt = '0;
-    if (state_r == PREQ_CLOSE) begin
-      if (multi_r) begin
-        close_cnt[PCNT_MULTI] = 1'b1;
+    eval_cnt = '0;
+    if (state_r == PREQ_EVAL) begin
+      if (abandoned_r) begin
+        eval_cnt[PCNT_REQ_ABANDONED] = 1'b1;
+      end else if (multi_r) begin
+        eval_cnt[PCNT_MULTI] = 1'b1;
       end else if (!complete) begin
-        close_cnt[PCNT_LOST] = 1'b1;
-      end else if (!t4_ok_r) begin
-        close_cnt[PCNT_SOF_BAD] = 1'b1;
-      end else if (t4_epoch_r != t1_epoch_r) begin
-        close_cnt[PCNT_EPOCH] = 1'b1;
+        eval_cnt[PCNT_LOST] = 1'b1;
+      end else if (!clean) begin
+        eval_cnt[PCNT_EPOCH] = 1'b1;
       end
     end
   end
@@ -394,7 +421,7 @@ module lh_ptp_pdelay_req
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_clear (i_clear),
-      .i_start (state_r == PREQ_CLOSE && clean && !i_clear),
+      .i_start (state_r == PREQ_EVAL && clean && !i_clear),
       .i_t1    (t1_r),
       .i_t4    (t4_r),
       .i_t2_sec(t2_sec_r),
@@ -403,14 +430,15 @@ module lh_ptp_pdelay_req
       .i_t3_ns (t3_ns_r),
       .i_c1    (c1_r),
       .i_c2    (c2_r),
+      .i_rel_41(rel_41),
+      .i_rel_32(rel_32),
       .o_valid (calc_valid),
       .o_delay (calc_delay),
-      .o_corr  (calc_corr),
-      .o_err   (calc_err)
+      .o_corr  (calc_corr)
   );
 
   // Release of the sample with its status
-  assign release_now = calc_valid && !calc_err && !i_clear;
+  assign release_now = calc_valid && !i_clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -451,35 +479,32 @@ module lh_ptp_pdelay_req
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       cnt_r <= '0;
-      cnt_range_r <= 1'b0;
     end else begin
-      cnt_r <= (deciding ? msg_cnt : '0) | close_cnt;
-      cnt_r[PCNT_REQ_SENT] <= take;
-      cnt_r[PCNT_REQ_ABANDONED] <= abandon;
+      cnt_r <= (deciding ? msg_cnt : '0) | eval_cnt;
+      cnt_r[PCNT_REQ_SENT] <= done_match && i_done.ok;
       cnt_r[PCNT_SAMPLE] <= release_now;
-      cnt_range_r <= calc_valid && calc_err;
     end
   end
 
   assign o_link_valid = link_valid_r;
   assign o_link = link_r;
   assign o_last = last_r;
-  assign o_outstanding = held;
+  assign o_outstanding = outstanding;
   assign o_sample_seen = sample_seen_r;
   assign o_cnt = cnt_r;
-  assign o_cnt_range = cnt_range_r;
 
-  // Type and correction fields of no use here
+  // Descriptor fields of no use here
   // verilator lint_off UNUSEDSIGNAL
   logic unused_msg;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_msg = ^msg_r.log_interval;
+  assign unused_msg = ^{msg_r.version, msg_r.msg_len, msg_r.flags[15:TWO_STEP_BIT+1], msg_r.flags[TWO_STEP_BIT-1:0],
+                        msg_r.log_interval};
 
 `ifndef SYNTHESIS
   logic outcome;
-  assign outcome = abandon || (state_r == PREQ_CLOSE && !clean) || (state_r == PREQ_CALC && calc_valid);
+  assign outcome = (state_r == PREQ_EVAL && !clean) || (state_r == PREQ_CALC && calc_valid);
 
-  // One exchange at a time: the take only from the asking state, which has nothing held
+  // One request at a time: the take only from the asking state, which holds nothing
   a_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !held && state_r == PREQ_ASK);
 
@@ -488,31 +513,35 @@ module lh_ptp_pdelay_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_preq_valid && !i_preq_ready |=> o_preq_valid || i_clear || !i_rst_n);
 
-  // Every held exchange ends in exactly one outcome, and only a held one
+  // Every held request ends in exactly one outcome, and only a held one
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {abandon, state_r == PREQ_CLOSE && !clean, state_r == PREQ_CALC && calc_valid}
+      {state_r == PREQ_EVAL && !clean, state_r == PREQ_CALC && calc_valid}
   ));
   a_outcome_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome |-> held);
   a_outcome_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome && !i_clear |=> !held);
 
-  // Counter pulses: one per decision, one per outcome
+  // At most one count per decision, and exactly one per outcome
   a_msg_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) compare_valid_r |-> $onehot(msg_cnt));
-  a_close_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == PREQ_CLOSE && !clean |-> $onehot(close_cnt));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(msg_cnt));
+  a_msg_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) compare_valid_r && !resp_other |-> $onehot(msg_cnt));
+  a_eval_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == PREQ_EVAL && !clean |-> $onehot(eval_cnt));
   a_cnt_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cnt_r & ~PCNT_REQUESTER) == '0);
 
-  // The exchange registers stay still from the close to the outcome
-  a_calc_operands :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {PREQ_CLOSE, PREQ_CALC} |=> $stable(
-      {t1_r, t4_r, t2_sec_r, t2_ns_r, t3_sec_r, t3_ns_r, c1_r, c2_r}
+  // The exchange holds still from the close to the outcome, and only an open request takes answers
+  a_exchange_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {PREQ_EVAL, PREQ_CALC} |=> $stable(
+      {t1_r, t4_r, t2_sec_r, t2_ns_r, t3_sec_r, t3_ns_r, c1_r, c2_r, seq_r, responder_r}
   ) || i_clear);
+  a_decide_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deciding && flags_r.open |-> held);
 
-  // Messages arrive at least four cycles apart
+  // Answers arrive at least four cycles apart
   a_msg_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> !msg_valid_r && !compare_valid_r);
 `endif

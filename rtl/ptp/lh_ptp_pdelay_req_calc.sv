@@ -1,42 +1,37 @@
-// Link delay arithmetic of the peer delay requester, ((t4 - t1) - (t3 - t2) - c1 - c2) / 2 in six stages.
+// Link delay arithmetic of the peer delay requester, ((t4 - t1) - (t3 - t2) - c1 - c2) >> 1 in six stages.
 // The operands are the requester's exchange registers, which hold still from i_start until o_valid, so only
-// partial results are registered on the way. Each stage holds one add of 34 bits at most.
+// partial results are registered on the way. Each stage holds one add of 34 bits at most, and the result
+// saturates to 64 bits.
 module lh_ptp_pdelay_req_calc
   import lh_pkg::*;
+  import lh_engine_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
 
-    input logic         i_start,
-    input ts_t          i_t1,
-    input ts_t          i_t4,
-    input logic  [47:0] i_t2_sec,
-    input logic  [31:0] i_t2_ns,
-    input logic  [47:0] i_t3_sec,
-    input logic  [31:0] i_t3_ns,
-    input ival_t        i_c1,
-    input ival_t        i_c2,
+    input logic            i_start,
+    input ts_t             i_t1,
+    input ts_t             i_t4,
+    input logic     [47:0] i_t2_sec,
+    input logic     [31:0] i_t2_ns,
+    input logic     [47:0] i_t3_sec,
+    input logic     [31:0] i_t3_ns,
+    input ival_t           i_c1,
+    input ival_t           i_c2,
+    input sec_rel_t        i_rel_41,
+    input sec_rel_t        i_rel_32,
 
     output logic  o_valid,
     output ival_t o_delay,
-    output ival_t o_corr,
-    output logic  o_err
+    output ival_t o_corr
 );
 
   localparam int HALF_W = 32;
   localparam int NS_W = 33;
   localparam int WIDE_W = 34;
-  localparam int SEC_W = 48;
   localparam int TOTAL_W = 66;
   localparam logic signed [NS_W-1:0] NS_SECOND = NS_W'(NS_PER_SEC);
-
-  // Seconds relation of a difference
-  typedef struct packed {
-    logic same;
-    logic ahead;
-    logic behind;
-  } relation_t;
 
   logic                      valid_1_r;
   logic                      valid_2_r;
@@ -52,9 +47,8 @@ module lh_ptp_pdelay_req_calc
   logic                      subns_borrow_1_r;
   logic        [ HALF_W-1:0] corr_lo_1_r;
   logic                      corr_carry_1_r;
-  relation_t                 rel_41_1_r;
-  relation_t                 rel_32_1_r;
-  logic                      ns_ok_1_r;
+  sec_rel_t                  rel_41_1_r;
+  sec_rel_t                  rel_32_1_r;
 
   // Stage 2
   logic signed [   NS_W-1:0] ns_41;
@@ -81,8 +75,8 @@ module lh_ptp_pdelay_req_calc
   logic        [ WIDE_W-1:0] high_6_r;
   logic        [ HALF_W-1:0] low_6_r;
   logic        [TOTAL_W-1:0] total;
-  logic        [TOTAL_W-1:0] corr_sum;
-  logic                      range_ok;
+  ival_t                     corr_sum;
+  logic                      saturate;
 
   // Valid chain
   always_ff @(posedge i_clk) begin
@@ -103,18 +97,7 @@ module lh_ptp_pdelay_req_calc
     end
   end
 
-  // x - y == 1 modulo 2^48 without a carry chain, and never across the wrap
-  function automatic logic one_ahead(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
-    logic [SEC_W-1:0] either;
-    either = x | ~y;
-    return ((x ^ ~y) == (either << 1)) && (either != '0);
-  endfunction
-
-  function automatic relation_t relation(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
-    return '{same: x == y, ahead: one_ahead(x, y), behind: one_ahead(y, x)};
-  endfunction
-
-  // Stage 1: subns of t4 - t1, low half of c1 + c2, seconds relations
+  // Stage 1: subns of t4 - t1, low half of c1 + c2
   // The bodies t2 and t3 carry no subns, so t3 - t2 starts at the ns.
   assign subns_diff = {1'b0, i_t4.subns} - {1'b0, i_t1.subns};
   assign corr_lo = {1'b0, i_c1[HALF_W-1:0]} + {1'b0, i_c2[HALF_W-1:0]};
@@ -124,9 +107,8 @@ module lh_ptp_pdelay_req_calc
     subns_borrow_1_r <= subns_diff[SUBNS_W];
     corr_lo_1_r <= corr_lo[HALF_W-1:0];
     corr_carry_1_r <= corr_lo[HALF_W];
-    rel_41_1_r <= relation(i_t4.sec, i_t1.sec);
-    rel_32_1_r <= relation(i_t3_sec, i_t2_sec);
-    ns_ok_1_r <= (i_t1.ns < NS_PER_SEC) && (i_t4.ns < NS_PER_SEC) && (i_t2_ns < NS_PER_SEC) && (i_t3_ns < NS_PER_SEC);
+    rel_41_1_r <= i_rel_41;
+    rel_32_1_r <= i_rel_32;
   end
 
   // Stage 2: ns differences, high half of c1 + c2 sign-extended to 34 bits
@@ -179,16 +161,14 @@ module lh_ptp_pdelay_req_calc
     high_6_r <= high;
   end
 
-  // Result: half the total, with the range checks
+  // Result: half the total, saturated where it leaves 64 bits. The sum c1 + c2 is shown modulo 2^64.
   assign total = {high_6_r, low_6_r};
-  assign corr_sum = {corr_hi_2_r, corr_lo_1_r};
-  assign range_ok = |rel_41_1_r && |rel_32_1_r && ns_ok_1_r && (total[TOTAL_W-1] == total[TOTAL_W-2])
-      && (corr_sum[TOTAL_W-1:63] == '0 || corr_sum[TOTAL_W-1:63] == '1);
+  assign corr_sum = {corr_hi_2_r[HALF_W-1:0], corr_lo_1_r};
+  assign saturate = total[TOTAL_W-1] != total[TOTAL_W-2];
 
   assign o_valid = valid_6_r;
-  assign o_delay = total[TOTAL_W-2:1];
-  assign o_corr = corr_sum[63:0];
-  assign o_err = !range_ok;
+  assign o_delay = saturate ? {total[TOTAL_W-1], {63{!total[TOTAL_W-1]}}} : total[TOTAL_W-2:1];
+  assign o_corr = corr_sum;
 
 `ifndef SYNTHESIS
   // A start is only taken with the pipeline empty, because the operands are not copied

@@ -11,22 +11,19 @@ module lh_ptp_pdelay_resp
     input logic [PORT_ID_W-1:0] i_own_port,
 
     input logic     i_req_valid,
-    input eng_msg_t i_req,
+    input ptp_msg_t i_req,
 
-    output logic                       o_resp_valid,
-    output tx_answer_t                 o_resp,
-    input  logic                       i_resp_ready,
-    output logic                       o_fup_valid,
-    output tx_answer_t                 o_fup,
-    input  logic                       i_fup_ready,
-    input  logic                       i_sent_valid,
-    input  tx_kind_e                   i_sent_kind,
-    input  logic       [PTP_SEQ_W-1:0] i_sent_seq,
-    input  logic                       i_done_valid,
-    input  tx_done_t                   i_done,
+    output logic       o_resp_valid,
+    output tx_answer_t o_resp,
+    input  logic       i_resp_ready,
+    output logic       o_fup_valid,
+    output tx_answer_t o_fup,
+    input  logic       i_fup_ready,
+    input  logic       i_done_valid,
+    input  tx_done_t   i_done,
 
     output logic [       1:0] o_waiting,
-    output logic [N_PCNT-1:0] o_cnt
+    output logic [N_PCNT-1:0] o_cnt_pulse
 );
 
   assign o_resp_valid = 1'b0;
@@ -34,12 +31,12 @@ module lh_ptp_pdelay_resp
   assign o_fup_valid = 1'b0;
   assign o_fup = '0;
   assign o_waiting = '0;
-  assign o_cnt = '0;
+  assign o_cnt_pulse = '0;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_inputs = ^{i_clk, i_rst_n, i_clear, i_domain, i_own_port, i_req_valid, i_req, i_resp_ready,
-                           i_fup_ready, i_sent_valid, i_sent_kind, i_sent_seq, i_done_valid, i_done};
+                           i_fup_ready, i_done_valid, i_done};
 
 endmodule

@@ -118,17 +118,17 @@ module tb_lh_ptp_pdelay;
 
   // Probes of the close cycle, so that a test whose timing drifts fails instead of missing its meeting
   int unsigned close_count;
-  int unsigned meet_close_decide;
+  int unsigned meet_close_arrive;
 
   initial begin
     close_count = 0;
-    meet_close_decide = 0;
+    meet_close_arrive = 0;
   end
 
   always @(posedge clk) begin
     if (rst_n && dut.u_pdelay.u_req.close) begin
       close_count <= close_count + 1;
-      if (dut.u_pdelay.u_req.deciding) meet_close_decide <= meet_close_decide + 1;
+      if (dut.u_pdelay.u_req.i_msg_valid) meet_close_arrive <= meet_close_arrive + 1;
     end
   end
 

@@ -32,7 +32,7 @@ PCNT_NAMES = [
     "FUP_SENT", "NO_FUP", "FUP_ABANDONED", "E2E_IGNORED", "P2P_DELAY_RESP",
 ]
 DISCARDS = {"REQ_ABANDONED", "LOST", "STALE", "DUPLICATE", "MULTI", "REQ_PORT", "DOMAIN", "FUP_NO_RESP", "EPOCH",
-            "SOF_BAD", "RQ_FULL", "RQ_SOF_BAD", "RQ_LOOP", "NO_FUP", "FUP_ABANDONED"}
+            "SOF_BAD", "RQ_FULL", "RQ_SOF_BAD", "RQ_LOOP", "NO_FUP", "FUP_ABANDONED", "E2E_IGNORED", "P2P_DELAY_RESP"}
 TS_FIELDS = [("sec", 48), ("ns", 32), ("subns", 16)]
 PD_LAST_LAYOUT = ([("t1_" + n, w) for n, w in TS_FIELDS] + [("t2_" + n, w) for n, w in TS_FIELDS]
                   + [("t3_" + n, w) for n, w in TS_FIELDS] + [("t4_" + n, w) for n, w in TS_FIELDS]
@@ -150,7 +150,7 @@ class Env:
         self.dreq_requests = []
         # Transmitter stand-in
         self.tx_seq = 0x100
-        self.tx_busy = False
+        self.busy_until = 0
         self.take_cycles = []
         self.rises = []
         self.valid_since = None
@@ -232,9 +232,9 @@ class Env:
         dut.msg_valid.value = int(msg is not None)
         dut.msg_flat.value = pack(MSG_LAYOUT, msg) if msg is not None else 0
         if msg is not None:
-            self.model.message(cycle, msg, None)
+            self.model.message(cycle, msg)
         # Transmitter stand-in: ready in a cycle that shows valid, sent the cycle after, done later
-        dut.preq_ready.value = int(int(dut.preq_valid.value) and not self.tx_busy and not restart)
+        dut.preq_ready.value = int(int(dut.preq_valid.value) and cycle >= self.busy_until and not restart)
         sent = [p for p in self.pending if p[0] == "sent" and p[1] == cycle]
         done = [p for p in self.pending if p[0] == "done" and p[1] == cycle]
         self.pending = [p for p in self.pending if p[1] != cycle]
@@ -287,9 +287,8 @@ class Env:
         model.run(shown)
         counts = model.counts(shown)
         got = {name: self.count(name) for name in PCNT_NAMES if self.count(name)}
-        want = {name: count for name, count in counts.items() if count and name != "RANGE"}
-        assert got == want, f"counters {got}, model {want}"
-        assert self.ests["cnt_RANGE"] == counts["RANGE"], f"RANGE {self.ests['cnt_RANGE']}, model {counts['RANGE']}"
+        assert got == counts, f"counters {got}, model {counts}"
+        assert self.ests["cnt_RANGE"] == 0
         assert self.links == model.samples_by(shown), f"link samples {self.links}, model {model.samples_by(shown)}"
         assert self.rises == model.rises, f"requests rose in {self.rises}, model {model.rises}"
         expected = model.last_by(shown)
@@ -320,15 +319,6 @@ async def start(dut, p2p=True, log_interval=LOG_INTERVAL, timeout=0, **cfg):
     return env
 
 
-def patch_model_ports(env):
-    """The model compares with our identity in the cycle after each arrival, which the environment recorded."""
-    original = env.model.message
-
-    def message(cycle, msg, compare_port):
-        original(cycle, msg, env.ports.get(cycle + 1, env.own_port))
-    env.model.message = message
-
-
 async def exchange(env, peer, two_step=True, gap=6, **fields):
     """One request answered by the peer. Returns the take cycle and sequenceId."""
     take, seq = await env.next_take()
@@ -344,7 +334,6 @@ async def exchange(env, peer, two_step=True, gap=6, **fields):
 async def test_two_step_exchange(dut):
     """A two-step peer gives the exact link delay, held until the next due time and released 8 cycles after it."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await exchange(env, peer)
     assert take == env.restart_cycle + 3, f"first take {take}, restart {env.restart_cycle}"
@@ -363,7 +352,6 @@ async def test_two_step_exchange(dut):
 async def test_one_step_peer(dut):
     """A one-step peer's turnaround is in its Pdelay_Resp correction, and t3 is taken as t2."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     for _ in range(3):
         await exchange(env, peer, two_step=False)
@@ -377,7 +365,6 @@ async def test_one_step_peer(dut):
 async def test_two_responders(dut):
     """A second responder answering after the first one's Follow_Up, before the close, voids the sample."""
     env = await start(dut)
-    patch_model_ports(env)
     peer, other = Peer(env.rng), Peer(env.rng)
     take, seq = await exchange(env, peer)
     resp, fup = other.answer(env.t1[seq], seq, src_port=PEER_B)
@@ -400,7 +387,6 @@ async def test_duplicate_and_stale(dut):
     """A repeated response or follow-up from the responder is a duplicate, and an answer to a closed request
     or to another sequenceId is stale."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await exchange(env, peer)
     resp, fup = peer.answer(env.t1[seq], seq)
@@ -422,7 +408,6 @@ async def test_duplicate_and_stale(dut):
 async def test_identity_change(dut):
     """The response is compared with the identity stored at the take, not the one of the moment."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await env.next_take()
     env.own_port = OWN_MOVED
@@ -449,7 +434,6 @@ async def test_foreign_domain_and_fup_without_resp(dut):
     """Messages of another domain, and follow-ups that match no taken two-step response, are discarded."""
     env = await start(dut, domain=7)
     env.model.domain = 7
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await env.next_take()
     await env.until(lambda: seq in env.t1)
@@ -472,7 +456,6 @@ async def test_foreign_domain_and_fup_without_resp(dut):
 async def test_lost_follow_up_and_no_answer(dut):
     """An exchange whose Follow_Up or response never comes closes as lost."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await env.next_take()
     await env.until(lambda: seq in env.t1)
@@ -489,7 +472,6 @@ async def test_lost_follow_up_and_no_answer(dut):
 async def test_abandoned(dut):
     """A request that the transmitter abandons ends at once, and a late answer to it is stale."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     env.done_ok = False
     take, seq = await env.next_take()
@@ -508,7 +490,6 @@ async def test_abandoned(dut):
 async def test_epoch_and_sof(dut):
     """A step between t1 and t4, or a response whose SOF time is invalid, voids the exchange."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     env.done_epoch = 3
     await exchange(env, peer, sof_epoch=4)
@@ -521,10 +502,10 @@ async def test_epoch_and_sof(dut):
 
 
 @cocotb.test()
-async def test_range(dut):
-    """A peer turnaround of more than one second is out of range and counted with the engine's RANGE."""
+async def test_seconds_apart_and_saturation(dut):
+    """A turnaround whose seconds are more than one apart voids the exchange as a step would, and corrections
+    that push the sample past 64 bits saturate it."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await env.next_take()
     await env.until(lambda: seq in env.t1)
@@ -533,36 +514,81 @@ async def test_range(dut):
     fup["body"] = (fup["body_sec"], fup["body_ns"])
     env.at(env.cycle + 1, resp)
     env.at(env.cycle + 6, fup)
+    # Corrections of -2^63 each, and of 2^63 - 1 each with a turnaround 2 us longer than the round trip
+    for correction, longer in ((-(1 << 63), 0), ((1 << 63) - 1, 2_000)):
+        take, seq = await env.next_take()
+        await env.until(lambda: seq in env.t1)
+        resp, fup = peer.answer(env.t1[seq], seq)
+        resp["correction"] = correction
+        fup["correction"] = correction
+        ns_total = fup["body_sec"] * 1_000_000_000 + fup["body_ns"] + longer
+        fup["body_sec"], fup["body_ns"] = divmod(ns_total, 1_000_000_000)
+        fup["body"] = (fup["body_sec"], fup["body_ns"])
+        env.at(env.cycle + 1, resp)
+        env.at(env.cycle + 6, fup)
     await env.next_take()
     await env.idle(12)
     env.check_model()
-    assert env.ests["cnt_RANGE"] == 1 and env.ests["evt_discard"] in (0, 1)
+    assert env.count("EPOCH") == 1 and env.count("SAMPLE") == 2
+    assert [delay for _, _, delay in env.links] == [(1 << 63) - 1, -(1 << 63)]
 
 
 @cocotb.test()
-async def test_timeout_meets_response(dut):
-    """A response decided in the cycle that the timeout closes its exchange still counts for it."""
+async def test_answer_at_the_close(dut):
+    """An answer that reaches the engine in the cycle before the timeout counts, although it is decided after
+    the close, and one that reaches it in the close cycle is stale."""
     timeout = 40
     env = await start(dut, timeout=timeout)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await env.next_take()
     await env.until(lambda: seq in env.t1)
     resp, _ = peer.answer(env.t1[seq], seq, two_step=False)
-    # Decided two cycles after arrival, in the cycle take + timeout
-    env.at(take + timeout - 2, resp)
+    env.at(take + timeout - 1, resp)
+    closes = int(dut.close_count.value)
     await env.idle(take + timeout + 20 - env.cycle)
-    assert int(dut.meet_close_decide.value) == 1
+    assert int(dut.close_count.value) == closes + 1
     assert len(env.links) == 1 and env.links[0][0] == take + timeout + RELEASE_CYCLES
-    # One cycle late it is stale
     take, seq = await env.next_take()
     await env.until(lambda: seq in env.t1)
     resp, _ = peer.answer(env.t1[seq], seq, two_step=False)
-    env.at(take + timeout - 1, resp)
+    env.at(take + timeout, resp)
+    await env.next_take()
+    await env.idle(4)
+    assert int(dut.meet_close_arrive.value) == 1
+    env.check_model()
+    assert env.count("STALE") == 1 and env.count("LOST") == 1 and env.count("SAMPLE") == 1
+
+
+@cocotb.test()
+async def test_response_before_t1(dut):
+    """A response that arrives before the transmitter reports t1 is taken, and the sample is formed with t1."""
+    env = await start(dut)
+    peer = Peer(env.rng)
+    env.done_delay = 60
+    take, seq = await env.next_take()
+    resp, fup = peer.answer(env.egress(take + env.done_delay), seq)
+    env.at(take + 10, resp)
+    env.at(take + 20, fup)
+    await env.until(lambda: env.links, limit=2 * PERIOD)
+    assert env.links[0][2] == peer.delay
+    await env.idle(4)
+    env.check_model()
+
+
+@cocotb.test()
+async def test_due_while_waiting(dut):
+    """A due time while our request still waits to be taken adds nothing, so after a timeout the next request
+    waits for the next due time."""
+    env = await start(dut, timeout=30)
+    first = env.restart_cycle + 3
+    env.busy_until = first + PERIOD + PERIOD // 2
+    take, seq = await env.next_take()
+    assert take == env.busy_until
     await env.next_take()
     await env.idle(4)
     env.check_model()
-    assert env.count("STALE") == 1 and env.count("LOST") == 1
+    assert env.take_cycles[1] == env.restart_cycle + 1 + 2 * PERIOD + 2
+    assert env.count("LOST") == 1
 
 
 @cocotb.test()
@@ -570,7 +596,6 @@ async def test_restart_mid_exchange(dut):
     """A restart drops the open exchange without an outcome, and a response in the first cycle after it is
     stale. The first request follows the restart by three cycles."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     take, seq = await env.next_take()
     await env.until(lambda: seq in env.t1)
@@ -587,14 +612,13 @@ async def test_restart_mid_exchange(dut):
     assert env.sts["req_outstanding"] == 1
     await env.idle(PERIOD + 4)
     env.check_model()
-    assert env.count("FUP_NO_RESP") == 1 and env.count("LOST") == 1 and env.count("RESP") == 1
+    assert env.count("STALE") == 1 and env.count("LOST") == 1 and env.count("RESP") == 1
 
 
 @cocotb.test()
 async def test_hard_reset_mid_exchange(dut):
     """A hard reset in mid-exchange returns the mechanism to end-to-end and zeroes the counters and status."""
     env = await start(dut)
-    patch_model_ports(env)
     peer = Peer(env.rng)
     await exchange(env, peer)
     await env.until(lambda: env.links, limit=2 * PERIOD)
@@ -624,7 +648,6 @@ async def test_hard_reset_mid_exchange(dut):
 async def test_mode_at_restart(dut):
     """The mechanism written takes effect only at a restart, in both directions."""
     env = await start(dut, p2p=False)
-    patch_model_ports(env)
     await env.idle(PERIOD)
     assert not env.take_cycles and int(dut.p2p.value) == 0
     env.pd_cfg["mech"] = 1
@@ -651,7 +674,6 @@ async def test_other_mechanism_counted(dut):
     """Delay_Resps are counted and dropped in peer-to-peer mode, where no Delay_Req goes out, and every peer
     delay message is counted and ignored in end-to-end mode, where Delay_Reqs go out as before."""
     env = await start(dut, dreq_every=1)
-    patch_model_ports(env)
     sync = {"msg_type": SYNC, "version": 2, "msg_len": 44, "src_port": MASTER, "seq_id": 1, "log_interval": -20,
             "sof_ok": 1}
     delay_resp = {"msg_type": DELAY_RESP, "version": 2, "msg_len": 54, "src_port": MASTER, "req_port": OWN,
@@ -685,7 +707,6 @@ async def test_random_traffic(dut):
     steps and a short timeout, against the model."""
     rng = random.Random(SEED * 7919)
     env = await start(dut, timeout=rng.choice((0, 90, 160)))
-    patch_model_ports(env)
     peers = [Peer(rng), Peer(rng)]
     slot = env.cycle
     for _ in range(40):
