@@ -293,6 +293,51 @@ module tb_lh_formal_sva;
 
   assign dreq_state = dreq_state_s;
 
+  // Peer delay requester, at the proof's timer size
+  localparam int PDREQ_TIMER_W = 4;
+
+  logic pdreq_clear;
+  logic signed [7:0] pdreq_log_interval;
+  logic [31:0] pdreq_timeout;
+  logic [PORT_ID_W-1:0] pdreq_own_port;
+  logic pdreq_msg_valid;
+  logic [$bits(ptp_msg_t)-1:0] pdreq_msg;
+  logic pdreq_valid;
+  logic pdreq_ready;
+  logic pdreq_sent_valid;
+  logic [PTP_SEQ_W-1:0] pdreq_sent_seq;
+  logic pdreq_done_valid;
+  logic [$bits(tx_done_t)-1:0] pdreq_done;
+  logic pdreq_link_valid;
+  logic pdreq_outstanding;
+
+  lh_ptp_pdelay_req #(
+      .TIMER_W(PDREQ_TIMER_W)
+  ) u_pdreq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (pdreq_clear),
+      .i_log_interval(pdreq_log_interval),
+      .i_timeout     (pdreq_timeout),
+      .i_domain      (8'd0),
+      .i_own_port    (pdreq_own_port),
+      .i_msg_valid   (pdreq_msg_valid),
+      .i_msg         (ptp_msg_t'(pdreq_msg)),
+      .o_preq_valid  (pdreq_valid),
+      .i_preq_ready  (pdreq_ready),
+      .i_sent_valid  (pdreq_sent_valid),
+      .i_sent_kind   (TX_PDELAY_REQ),
+      .i_sent_seq    (pdreq_sent_seq),
+      .i_done_valid  (pdreq_done_valid),
+      .i_done        (tx_done_t'(pdreq_done)),
+      .o_link_valid  (pdreq_link_valid),
+      .o_link        (),
+      .o_last        (),
+      .o_outstanding (pdreq_outstanding),
+      .o_sample_seen (),
+      .o_cnt         ()
+  );
+
   // Time-of-day counter
   logic [39:0] tod_addend;
   logic tod_addend_wr;

@@ -790,6 +790,94 @@ def counter(handle):
     return int(handle.value)
 
 
+class PeerDelay:
+    """Peer delay requester: a transmitter stand-in that takes, reports and abandons requests, and answers from
+    one or two peers that match the open request or not. It draws from its own random stream."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rng = random.Random(f"formal-sva-pdelay-{cocotb.RANDOM_SEED}")
+        self.own_port = 0x00AA_BBFF_FECC_DDEE_0001
+        self.reset()
+
+    def reset(self):
+        self.seq = 0x40
+        self.events = {}
+        self.quiet = 0
+        self.log_interval = -24
+        self.timeout = 0
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("pdreq_clear", "pdreq_msg_valid", "pdreq_msg", "pdreq_ready", "pdreq_sent_valid",
+                     "pdreq_sent_seq", "pdreq_done_valid", "pdreq_done"):
+            getattr(dut, name).value = 0
+        dut.pdreq_log_interval.value = self.log_interval
+        dut.pdreq_timeout.value = self.timeout
+        dut.pdreq_own_port.value = self.own_port
+
+    def answer(self):
+        """A ptp_msg_t: type, version, length, domain, flags with twoStepFlag, correction, source, sequenceId,
+        interval, body, requestingPortIdentity, SOF time, SOF epoch and SOF valid."""
+        rng = self.rng
+        fields = [
+            (rng.choice((0x3, 0x3, 0xA)), 4), (2, 4), (54, 16), (0 if rng.random() < 0.95 else 1, 8),
+            ((rng.random() < 0.7) << 9, 16), (rng.getrandbits(20), 64), (rng.choice((1, 2)), 80),
+            ((self.seq - 1) & 0xFFFF if rng.random() < 0.8 else rng.getrandbits(16), 16), (0, 8),
+            (rng.choice((100, 101, 103)), 48), (rng.randrange(1_000_000_000), 32),
+            (self.own_port if rng.random() < 0.9 else 5, 80), (100, 48), (rng.randrange(1_000_000_000), 32),
+            (rng.getrandbits(16), 16), (rng.randrange(2), 4), (rng.random() < 0.95, 1),
+        ]
+        word = 0
+        for value, width in fields:
+            word = (word << width) | (int(value) & ((1 << width) - 1))
+        return word
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        self.events = {delay - 1: items for delay, items in self.events.items()}
+        cycle_events = self.events.pop(0, [])
+        if rng.random() < 0.002:
+            self.log_interval = rng.choice((-28, -26, -25, -24, -24, -20))
+            self.timeout = rng.choice((0, 0, 3, 9, 14))
+        clear = rng.random() < 0.001
+        dut.pdreq_clear.value = int(clear)
+        dut.pdreq_log_interval.value = self.log_interval
+        dut.pdreq_timeout.value = self.timeout
+        if rng.random() < 0.005:
+            self.own_port ^= 1
+        dut.pdreq_own_port.value = self.own_port
+        dut.pdreq_ready.value = int(int(dut.pdreq_valid.value) and rng.random() < 0.5)
+        sent = [item for item in cycle_events if item[0] == "sent"]
+        done = [item for item in cycle_events if item[0] == "done"]
+        dut.pdreq_sent_valid.value = int(bool(sent))
+        dut.pdreq_sent_seq.value = sent[0][1] if sent else 0
+        dut.pdreq_done_valid.value = int(bool(done))
+        if done:
+            ok = int(rng.random() < 0.9)
+            # tx_done_t: kind, sequenceId, egress (seconds 100), epoch, ok
+            egress = (100 << 48 | rng.randrange(1_000_000_000) << 16) | rng.getrandbits(16)
+            dut.pdreq_done.value = ((1 << 16 | done[0][1]) << 101) | (egress << 5) | (rng.randrange(2) << 1) | ok
+        else:
+            dut.pdreq_done.value = 0
+        self.quiet = max(self.quiet - 1, 0)
+        talk = self.quiet == 0 and rng.random() < 0.3
+        dut.pdreq_msg_valid.value = int(talk)
+        dut.pdreq_msg.value = self.answer() if talk else 0
+        if talk:
+            self.quiet = 4
+
+    def sample(self, in_reset):
+        dut = self.dut
+        if in_reset:
+            return
+        if int(dut.pdreq_valid.value) and int(dut.pdreq_ready.value) and not int(dut.pdreq_clear.value):
+            self.events.setdefault(1, []).append(("sent", self.seq))
+            self.events.setdefault(self.rng.choice((2, 3, 6, 12)), []).append(("done", self.seq))
+            self.seq = (self.seq + 1) & 0xFFFF
+
+
 @cocotb.test()
 async def proof_properties_under_random_traffic(dut):
     """The units run random traffic with two mid-traffic resets, the bound assertions watching."""
@@ -800,6 +888,8 @@ async def proof_properties_under_random_traffic(dut):
     writer.drive_idle()
     timing = TimingPath(dut)
     timing.drive_idle()
+    pdelay = PeerDelay(dut)
+    pdelay.drive_idle()
     dut.i_rst_n.value = 0
     for _ in range(6):
         await RisingEdge(dut.i_clk)
@@ -819,15 +909,19 @@ async def proof_properties_under_random_traffic(dut):
             writer.drive_idle()
             timing.reset()
             timing.drive_idle()
+            pdelay.reset()
+            pdelay.drive_idle()
         else:
             dut.i_rst_n.value = 1
             bench.drive(rng)
             writer.drive()
             timing.drive()
+            pdelay.drive()
         await ReadOnly()
         bench.sample(in_reset)
         writer.sample(in_reset)
         timing.sample(in_reset)
+        pdelay.sample(in_reset)
 
     # Our own scoreboards saw traffic
     assert bench.fifo_seen > 2000, f"only {bench.fifo_seen} FIFO pops"
@@ -880,6 +974,9 @@ async def proof_properties_under_random_traffic(dut):
         "Delay_Req first beats at the bound": counter(dut.u_tstx.u_sva.bounds_met),
         "Delay_Req beats stalled": counter(dut.u_tstx.u_sva.stalls_seen),
         "Delay_Req reports of frames built under register writes": counter(dut.u_tstx.u_sva.written_reports),
+        "peer delay exchanges ended": counter(dut.u_pdreq.u_sva.exchanges_seen),
+        "peer delay samples": counter(dut.u_pdreq.u_sva.samples_seen),
+        "peer delay exchanges held past an interval": counter(dut.u_pdreq.u_sva.long_seen),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():

@@ -400,7 +400,7 @@ module lh_ptp_pdelay_req
   assign rel_41 = relation(t4_r.sec, t1_r.sec);
   assign rel_32 = relation(t3_sec_r, t2_sec_r);
   assign complete = t1_known_r && resp_seen_r && (!two_step_r || fup_seen_r);
-  assign clean = !multi_r && complete && (t4_epoch_r == t1_epoch_r) && |rel_41 && |rel_32;
+  assign clean = !abandoned_r && !multi_r && complete && (t4_epoch_r == t1_epoch_r) && |rel_41 && |rel_32;
 
   always_comb begin
     eval_cnt = '0;
