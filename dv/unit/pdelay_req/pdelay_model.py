@@ -68,6 +68,7 @@ class Model:
         self.events = []
         self.order = 0
         self.log = []
+        self.shown = {}
         self.samples = []
         self.rises = []
         self.mode_p2p = False
@@ -112,14 +113,14 @@ class Model:
     # Results
     def log_count(self, cycle, name):
         """A counter shows its event two cycles after the cycle of the event."""
-        self.log.append((cycle + 2, name))
+        heapq.heappush(self.log, (cycle + 2, name))
 
     def counts(self, cycle):
-        shown = {}
-        for visible, name in self.log:
-            if visible <= cycle:
-                shown[name] = shown.get(name, 0) + 1
-        return shown
+        """The counters as the status shows them in this cycle, asked for in cycle order."""
+        while self.log and self.log[0][0] <= cycle:
+            _, name = heapq.heappop(self.log)
+            self.shown[name] = self.shown.get(name, 0) + 1
+        return dict(self.shown)
 
     def samples_by(self, cycle):
         return [sample[:3] for sample in self.samples if sample[0] <= cycle]
@@ -253,6 +254,7 @@ class Model:
                 self.first_tick = None
                 self.dropped_before = cycle
                 self.log = []
+                self.shown = {}
                 self.samples = []
                 self.rises = []
             elif kind == "take":

@@ -212,6 +212,11 @@ class Env:
                 self.pending.append(("done", take + self.done_delay, seq))
         elif not valid:
             self.valid_since = None
+        # Every counter, every cycle, against the model
+        self.model.run(self.cycle)
+        counts = self.model.counts(self.cycle)
+        got = {name: self.sts["cnt_" + name] for name in PCNT_NAMES if self.sts["cnt_" + name]}
+        assert got == counts, f"cycle {self.cycle}: counters {got}, model {counts}"
 
     async def tick(self, msg=None, restart=False, cfg=None):
         dut = self.dut
@@ -285,9 +290,6 @@ class Env:
         model = self.model
         shown = self.cycle - 1
         model.run(shown)
-        counts = model.counts(shown)
-        got = {name: self.count(name) for name in PCNT_NAMES if self.count(name)}
-        assert got == counts, f"counters {got}, model {counts}"
         assert self.ests["cnt_RANGE"] == 0
         assert self.links == model.samples_by(shown), f"link samples {self.links}, model {model.samples_by(shown)}"
         assert self.rises == model.rises, f"requests rose in {self.rises}, model {model.rises}"
