@@ -1,9 +1,11 @@
 PTP engine (lh_ptp_engine)
 ==========================
 
-``lh_ptp_engine`` is the end-to-end slave. It takes the message descriptors of the timing port from the parser,
+``lh_ptp_engine`` is the slave. It takes the message descriptors of the timing port from the parser,
 keeps one master, pairs Sync with Follow_Up and Delay_Req with Delay_Resp, and hands one measurement per Sync to
-the servo. It also decides when a Delay_Req is due and asks the transmitter for it.
+the servo. It also decides when a Delay_Req is due and asks the transmitter for it. In peer-to-peer mode it sends no
+Delay_Req, and its peer delay unit (``lh_ptp_pdelay``) measures the link instead and answers the neighbour's
+requests, as the section Peer delay describes.
 
 Inside, a descriptor first goes into a two-entry queue. A decision unit takes one descriptor at a time, compares
 it with the engine's state in one cycle (domain, master, sequence history, pending Sync, outstanding request) and
@@ -12,7 +14,8 @@ every four cycles, so the queue holds at most one waiting descriptor and never o
 descriptor that completes a time starts one operation in an arithmetic pipeline, which adds the corrections, forms
 t1 or t4, takes the difference with t2 or t3 and builds the measurement. The pipeline takes an operation in any
 cycle, never stalls and keeps its order, so the decision unit never waits for it. A separate scheduler holds the
-Delay_Req timer, the pseudo-random delay and the state of the outstanding request.
+Delay_Req timer, the pseudo-random delay and the state of the outstanding request. Peer delay descriptors bypass
+the queue and go straight to the peer delay unit.
 
 Ports
 -----
@@ -37,16 +40,20 @@ Ports
      - in
      - our port identity (clockIdentity in bits 79:16, portNumber in 15:0), the transmitter's ``CLOCK_ID`` and
        ``PORT_NUMBER`` registers
+   * - ``i_pd_cfg``
+     - in
+     - peer delay configuration (``pdelay_cfg_t``: mechanism, interval and timeout), levels
    * - ``i_msg_valid``, ``i_msg``
      - in
-     - one parsed message (``ptp_msg_t``) per pulse, with no ready. Only Sync, Follow_Up and Delay_Resp, and
-       pulses at least four cycles apart, as the parser sends them.
+     - one parsed message (``ptp_msg_t``) per pulse, with no ready. Only Sync, Follow_Up, Delay_Resp,
+       Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up, and pulses at least four cycles apart, as the parser
+       sends them.
    * - ``o_dreq_req``
      - out
      - one-cycle request for a Delay_Req, only in a cycle where ``i_dreq_busy`` is low
    * - ``i_dreq_busy``
      - in
-     - the transmitter has a request whose outcome it has not yet reported
+     - the transmitter holds a frame of any kind whose outcome it has not yet reported
    * - ``i_dreq_sent_valid``, ``i_dreq_sent_seq``
      - in
      - sequenceId of the Delay_Req just requested
@@ -59,9 +66,24 @@ Ports
    * - ``o_sts``
      - out
      - status, counters, last measurement and event pulses (``engine_sts_t``)
+   * - ``o_p2p``
+     - out
+     - the delay mechanism in force, 1 for peer-to-peer, registered
+   * - ``o_preq_valid``, ``i_preq_ready``, ``o_resp_valid``, ``o_resp``, ``i_resp_ready``, ``o_fup_valid``,
+       ``o_fup``, ``i_fup_ready``, ``i_pd_sent_valid``, ``i_pd_sent_kind``, ``i_pd_sent_seq``,
+       ``i_pd_done_valid``, ``i_pd_done``
+     - out, in
+     - the peer delay requests to the transmitter and its reports, as the section Peer delay gives them
+   * - ``o_link_valid``, ``o_link``
+     - out
+     - one link delay sample (``link_sample_t``) per pulse, registered
+   * - ``o_pd_sts``
+     - out
+     - peer delay status, counters, last exchange and event pulses (``pdelay_sts_t``)
 
-``o_dreq_req`` is the only output that is not registered. It is the registered "request due" bit gated by
-``i_dreq_busy`` and by the clear described below.
+``o_dreq_req`` and ``o_preq_valid`` are the only outputs that are not registered. ``o_dreq_req`` is the
+registered "request due" bit gated by ``i_dreq_busy`` and by the clear described below, and ``o_preq_valid`` is the
+requester's registered state gated by the reset and the clear.
 
 Configuration
 -------------
@@ -105,9 +127,12 @@ is known when ``learn`` is 0, or when ``learn`` is 1 and an identity has been le
 Message handling
 ----------------
 
-The engine takes Sync (0), Follow_Up (8) and Delay_Resp (9), the only types the parser passes on. It has no counter
-for another type or for a descriptor that finds the queue full, since neither can come from the parser, and assertions
-at the input check both. For each type the rules below are tried in order, and the first that matches decides the
+The parser passes on Sync (0), Follow_Up (8), Delay_Resp (9), Pdelay_Req (2), Pdelay_Resp (3) and
+Pdelay_Resp_Follow_Up (0xA). The three peer delay types go to the peer delay unit in both modes, which counts them
+in ``CNT_E2E_IGNORED`` in end-to-end mode. In peer-to-peer mode a Delay_Resp is counted in ``CNT_P2P_DELAY_RESP``
+and goes no further, so it moves no counter of this section. Everything else goes through the queue, and the rules
+below apply to it. The engine has no counter for another type or for a descriptor that finds the queue full, since
+neither can come from the parser, and assertions at the input check both. For each type the rules below are tried in order, and the first that matches decides the
 outcome. "Last accepted" is the sequenceId of the last message of the same type that was accepted since the restart,
 and it has a valid bit. With diff = (sequenceId - last accepted) mod 2^16, a message is a duplicate when diff is 0 and
 stale when diff is 0x8000 or more. Without a valid last accepted value neither test matches.
@@ -276,7 +301,8 @@ register block reads this group atomically.
 Delay_Req schedule
 ------------------
 
-The engine counts accepted Syncs. At the Nth (``dreq_every``) it starts over and, unless the timer is already
+In peer-to-peer mode the schedule is held as if ``dreq_every`` were 0, so no Delay_Req is ever due. The engine
+counts accepted Syncs. At the Nth (``dreq_every``) it starts over and, unless the timer is already
 armed, arms it with a delay of ``lfsr & mask`` cycles and steps the LFSR once. The mask is 2^k - 1 with k = 28 + L,
 where L is that Sync's logMessageInterval, and k is limited to 0..32. Because 2^28 cycles at 3 ns are 0.805 s, this
 is the largest power-of-two number of cycles that does not exceed the Sync interval of 2^L s. For example, L = -4
@@ -377,6 +403,11 @@ Where two events meet
 Restart and enable
 ------------------
 
+The delay mechanism in force is loaded from ``i_pd_cfg.mech`` by the restart pulse alone, at the end of the restart
+cycle, and ``o_p2p`` shows it from the next cycle. Reset sets it to end-to-end. ``enable`` low leaves it as it is.
+Because a restart clears the exchanges of both mechanisms in the same cycle, no state of one mechanism carries over
+into the other.
+
 A restart pulse in cycle r, or ``enable`` low in cycle r, clears the engine at the end of cycle r: the learned
 master, the pending Sync, the sequence history, the Sync count, the timer and due bit, the outstanding request
 (not counted as lost), the pending and current exchange, the queue, the descriptor being decided and every
@@ -386,7 +417,8 @@ after cycle r for it. A transmitter report in cycle r or later for a request mad
 request after a restart waits for ``i_dreq_busy`` to fall. Counters and the last-measurement status keep their
 values.
 
-Reset clears the same state and zeroes the counters and the last-measurement status.
+Reset clears the same state and zeroes the counters and the last-measurement status. The peer delay unit follows
+the same restart, enable and reset rules, with its own counters and last exchange.
 
 Timing
 ------

@@ -42,6 +42,11 @@ restart on.
      - Delay_Req only
      - Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up only
 
+Only the restart pulse loads the mode. ``enable`` low clears the engine and the peer delay unit as a restart does,
+but the mode in force stays. A descriptor that reaches the engine in the restart cycle is dropped uncounted, as in
+the engine's section. ``CNT_E2E_IGNORED`` and ``CNT_P2P_DELAY_RESP`` move two cycles after their descriptor
+reaches the engine.
+
 Our domain is the engine's ``DOMAIN`` register, and our port identity is the transmitter's ``CLOCK_ID`` and
 ``PORT_NUMBER`` (``i_own_port``).
 
@@ -59,7 +64,8 @@ transmitter, unless the previous one is still waiting to be taken, in which case
 transmitter takes the request, it becomes outstanding, its age starts at 0 and counts cycles, and our port identity
 in that cycle is stored with it. Later writes of ``CLOCK_ID`` or ``PORT_NUMBER`` do not change what the request's
 answers are compared with. Its sequenceId is the one the transmitter reports in the next cycle, from a counter of
-its own apart from the Delay_Req counter.
+its own apart from the Delay_Req counter. An answer that reaches the engine before that report (in the take cycle or
+the report's own cycle) finds no sequenceId and is stale.
 
 **Egress time.** The transmitter's report for the outstanding request gives t1, its egress time with its step
 epoch, and counts ``CNT_REQ_SENT``. A report of abandonment (no transmit sideband) counts ``CNT_REQ_ABANDONED`` and
@@ -116,8 +122,11 @@ A taken Follow_Up gives t3 (its responseOriginTimestamp, subns 0) and c2 (its co
 
 **Close.** A request closes at the next due time, when ``PDELAY_TIMEOUT`` is not 0 and the age reaches it (a
 request taken in cycle q closes in cycle q + T with the timeout T held constant), or at its abandonment. A
-descriptor that reaches the engine in the cycle of the close or later finds the request closed and is stale. At the
-close exactly one outcome is counted:
+descriptor that reaches the engine in the cycle of the close or later finds the request closed and is stale, and so
+does a transmitter report in that cycle, which is then ignored. A descriptor that reached the engine before the
+close is still decided for the request, although its decision comes up to two cycles after the close. The timeout is
+compared in every cycle with the register as it is then, so lowering it below the age of the outstanding request
+closes the request at once. At the close exactly one outcome is counted:
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +158,40 @@ rounds toward minus infinity) and the result saturated to 64 bits. For a one-ste
 taken as 0, because a one-step peer puts its turnaround into c1. For example, t1 = 10.000000000 s, t2 =
 20.000000100 s, t3 = 20.000002100 s, t4 = 10.000002300 s, c1 = 0 and c2 = 0.25 ns give (2,300 - 2,000 - 0.25) / 2
 = 149.875 ns. A released sample goes to the servo with the request's sequenceId, and the exchange's t1 to t4, c1 +
-c2, sample, sequenceId and responder are shown in the ``PDELAY_*`` registers, all updated in the same cycle.
+c2, sample, sequenceId and responder are shown in the ``PDELAY_*`` registers, all updated in the same cycle. For a
+one-step response ``PDELAY_T3`` shows t2 and ``PDELAY_CORR`` shows c1. ``PDELAY_CORR`` is c1 + c2 modulo 2^64.
+
+**Timing.** The outcome of a request waits two cycles after its close, so that every descriptor that reached the
+engine before the close is decided first. A clean exchange then spends six cycles in the link delay arithmetic, and
+the next request is asked only after its sample is out. With a due time or timeout closing the request in cycle c,
+and the transmitter taking each request as soon as it is asked:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - event
+     - cycle
+   * - ``o_preq_valid`` rises for a due time in cycle d with nothing held (the first due time after a restart in
+       cycle r is r + 1)
+     - d + 2
+   * - ``CNT_MULTI``, ``CNT_LOST`` or ``CNT_EPOCH`` moves, and ``o_preq_valid`` rises if the request is due
+     - c + 4
+   * - ``o_link_valid`` pulses and the ``PDELAY_*`` exchange registers change
+     - c + 9
+   * - ``CNT_SAMPLE`` moves, and ``o_preq_valid`` rises if the request is due
+     - c + 10
+   * - ``CNT_REQ_ABANDONED`` moves for an abandonment reported in cycle a
+     - a + 4
+   * - the counter of a descriptor that reaches the engine in cycle m moves
+     - m + 4
+   * - ``CNT_REQ_SENT`` moves for a t1 report in cycle m
+     - m + 2
+
+The request outstanding bit of ``o_pd_sts`` is set from the cycle after the take to the close cycle. For example,
+with L = -16 and a restart in cycle 100, the first request is asked in cycle 103 and taken there, the due time in
+cycle 4,197 closes it, and a complete exchange gives its sample in cycle 4,206 and asks the next request in cycle
+4,207.
 
 We do not measure the neighbour rate ratio. The turnaround t3 - t2 is timed by the peer's clock, so a rate
 difference r between the peer and us puts r x (t3 - t2) / 2 into the sample, 0.5 ns for a 10 us turnaround and

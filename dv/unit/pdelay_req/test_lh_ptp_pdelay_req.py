@@ -209,7 +209,7 @@ class Env:
             self.tx_seq = (self.tx_seq + 1) & 0xFFFF
             self.pending.append(("sent", self.cycle, seq))
             if self.done_delay is not None:
-                self.pending.append(("done", take + self.done_delay, seq))
+                self.pending.append(("done", take + self.done_delay, seq, self.done_ok, self.done_epoch))
         elif not valid:
             self.valid_since = None
         # Every counter, every cycle, against the model
@@ -250,13 +250,12 @@ class Env:
             self.model.sent(cycle, sent[0][2])
         dut.pd_done_valid.value = int(bool(done))
         if done:
-            seq = done[0][2]
+            _, _, seq, ok, epoch = done[0]
             t1 = self.egress(cycle)
             self.t1[seq] = t1
             dut.pd_done_flat.value = pack(DONE_LAYOUT, {"kind": TX_PDELAY_REQ, "seq_id": seq, "sec": t1[0],
-                                                        "ns": t1[1], "subns": t1[2], "epoch": self.done_epoch,
-                                                        "ok": int(self.done_ok)})
-            self.model.done(cycle, seq, self.done_ok, t1, self.done_epoch)
+                                                        "ns": t1[1], "subns": t1[2], "epoch": epoch, "ok": int(ok)})
+            self.model.done(cycle, seq, ok, t1, epoch)
         else:
             dut.pd_done_flat.value = 0
         await FallingEdge(dut.clk)
@@ -486,6 +485,27 @@ async def test_abandoned(dut):
     await env.idle(4)
     env.check_model()
     assert env.count("REQ_ABANDONED") == 1 and env.count("STALE") == 1
+
+
+@cocotb.test()
+async def test_answer_at_abandonment(dut):
+    """An answer that reaches the engine in the cycle the transmitter reports the abandonment is stale, and one
+    that reached it before is still decided for the request."""
+    env = await start(dut)
+    peer, other = Peer(env.rng), Peer(env.rng)
+    env.done_ok = False
+    env.done_delay = 10
+    take, seq = await env.next_take()
+    t1 = env.egress(take + env.done_delay)
+    resp, _ = peer.answer(t1, seq)
+    late, _ = other.answer(t1, seq, src_port=PEER_B)
+    env.at(take + 6, resp)
+    env.at(take + env.done_delay, late)
+    env.done_ok = True
+    await env.next_take()
+    await env.idle(4)
+    env.check_model()
+    assert env.count("RESP") == 1 and env.count("STALE") == 1 and env.count("REQ_ABANDONED") == 1
 
 
 @cocotb.test()
