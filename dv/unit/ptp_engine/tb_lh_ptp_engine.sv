@@ -168,6 +168,11 @@ module tb_lh_ptp_engine;
   logic [31:0] sync_mask;
   assign sync_mask = dut.u_rx.o_sync_mask;
 
+  // These tests stay in end-to-end mode, where the peer delay unit must show nothing
+  a_e2e_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !p2p && !preq_valid && !resp_valid && !fup_valid && !link_valid && pd_sts.cnt == '0 && !pd_sts.mech_cur);
+
   // Cycle watchdog over the whole run
   initial cycles = 0;
   always @(posedge clk) begin
