@@ -38,6 +38,7 @@ module lh_ptp_pdelay
 );
 
   logic                                 unit_clear;
+  logic                                 preq_valid;
   logic                                 is_req;
   logic                                 req_valid;
   logic                                 answer_valid;
@@ -74,7 +75,7 @@ module lh_ptp_pdelay
       .i_own_port    (i_own_port),
       .i_msg_valid   (answer_valid),
       .i_msg         (i_msg),
-      .o_preq_valid  (o_preq_valid),
+      .o_preq_valid  (preq_valid),
       .i_preq_ready  (i_preq_ready),
       .i_sent_valid  (i_sent_valid),
       .i_sent_kind   (i_sent_kind),
@@ -108,6 +109,9 @@ module lh_ptp_pdelay
       .o_waiting   (waiting),
       .o_cnt_pulse (responder_cnt)
   );
+
+  // Nothing is asked in a restart cycle, so the transmitter takes no request that the restart drops
+  assign o_preq_valid = preq_valid && !i_clear;
 
   // Messages of the other mechanism, counted one cycle after they arrive
   always_ff @(posedge i_clk) begin

@@ -168,9 +168,10 @@ module lh_ptp_pdelay_req
     end
   end
 
-  // Valid comes from the state, and the reset and clear withdraw it at once
-  assign o_preq_valid = (state_r == PREQ_ASK) && i_rst_n && !i_clear;
-  assign take = o_preq_valid && i_preq_ready;
+  // Valid comes from the state and the reset. The engine gates it with its own clear, which is shorter than ours,
+  // and a take in a clear cycle is ignored.
+  assign o_preq_valid = (state_r == PREQ_ASK) && i_rst_n;
+  assign take = o_preq_valid && i_preq_ready && !i_clear;
   assign held = !(state_r inside {PREQ_IDLE, PREQ_ASK});
   assign outstanding = state_r inside {PREQ_TAKEN, PREQ_OPEN};
 
