@@ -512,7 +512,7 @@ module lh_ptp_pdelay_req
   // Valid stays up until the take, unless a clear withdraws it
   a_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_preq_valid && !i_preq_ready |=> o_preq_valid || i_clear || !i_rst_n);
+      o_preq_valid && !i_preq_ready && !i_clear |=> o_preq_valid || i_clear || !i_rst_n);
 
   // Every held request ends in exactly one outcome, and only a held one
   a_one_outcome :

@@ -151,6 +151,7 @@ class Env:
         # Transmitter stand-in
         self.tx_seq = 0x100
         self.busy_until = 0
+        self.ready_in_restart = False
         self.take_cycles = []
         self.rises = []
         self.valid_since = None
@@ -239,7 +240,8 @@ class Env:
         if msg is not None:
             self.model.message(cycle, msg)
         # Transmitter stand-in: ready in a cycle that shows valid, sent the cycle after, done later
-        dut.preq_ready.value = int(int(dut.preq_valid.value) and cycle >= self.busy_until and not restart)
+        ready = int(dut.preq_valid.value) and cycle >= self.busy_until
+        dut.preq_ready.value = int(ready and (self.ready_in_restart or not restart))
         sent = [p for p in self.pending if p[0] == "sent" and p[1] == cycle]
         done = [p for p in self.pending if p[0] == "done" and p[1] == cycle]
         self.pending = [p for p in self.pending if p[1] != cycle]
@@ -635,6 +637,25 @@ async def test_restart_mid_exchange(dut):
     await env.idle(PERIOD + 4)
     env.check_model()
     assert env.count("STALE") == 1 and env.count("LOST") == 1 and env.count("RESP") == 1
+
+
+@cocotb.test()
+async def test_restart_while_asking(dut):
+    """A restart withdraws a request that waits to be taken, a ready in the restart cycle takes nothing, and the
+    first request after the restart follows it by three cycles."""
+    env = await start(dut)
+    await env.next_take()
+    env.busy_until = env.restart_cycle + PERIOD + 40
+    await env.idle(PERIOD + 10 - (env.cycle - env.restart_cycle))
+    assert int(dut.preq_valid.value) == 1, "the next request waits to be taken"
+    env.ready_in_restart = True
+    env.busy_until = 0
+    restart = env.cycle
+    await env.tick(restart=True)
+    take, seq = await env.next_take()
+    assert take == restart + 3 and len(env.take_cycles) == 2
+    await env.idle(4)
+    env.check_model()
 
 
 @cocotb.test()
