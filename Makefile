@@ -172,8 +172,9 @@ FORMAL_PROOFS := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_srcq lh_rec_dma_intake
 FORMAL_PROOFS += lh_rec_dma lh_rec_dma_ramq lh_rec_dma_e2e
 FORMAL_PROOFS += lh_ptp_parse lh_ts_tx
 FORMAL_PROOFS += lh_csr_axil
+FORMAL_PROOFS += lh_ptp_pdelay_req lh_ptp_pdelay_resp
 # Proofs that have no concurrent copy in the simulation harness yet (known issues page)
-FORMAL_NO_SIM := lh_csr_axil
+FORMAL_NO_SIM := lh_csr_axil lh_ptp_pdelay_resp
 FORMAL_JOBS ?= 1
 # Tasks that CI leaves to make formal, to keep its run within the two-core limit: cover tasks whose
 # properties CI still proves, of more than half a minute of CPU each, and the larger sizes of proofs that CI runs
@@ -194,6 +195,7 @@ FORMAL_SIM_DUT := lh_fifo lh_rr_arb lh_ram_1r1w lh_rec_dma_intake lh_lane_route 
   lh_rec_dma_burst lh_rec_dma_fetch lh_rec_dma_cpl
 FORMAL_SIM_DUT += lh_rec_dma
 FORMAL_SIM_DUT += lh_ptp_parse lh_ts_tx
+FORMAL_SIM_DUT += lh_ptp_pdelay_req
 FORMAL_SIM_SEEDS := 1 2
 
 .PHONY: formal formal-ci formal-proofs formal-sim formal-planted
