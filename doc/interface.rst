@@ -145,7 +145,7 @@ lane's FIFO could not hold the events already in flight plus one more. An accept
      - a beat transfers in a cycle where both are high. Data is held while valid is high and ready is low.
    * - ``o_tim_tx_tdata``, ``o_tim_tx_tkeep``, ``o_tim_tx_tlast``
      - 128, 16, 1
-     - Delay_Req frame bytes, the first byte in bits 7:0, padded to 60 bytes (the MAC appends the FCS)
+     - PTP frame bytes, the first byte in bits 7:0, padded to 60 bytes (the MAC appends the FCS)
    * - ``o_tim_tx_tuser``
      - 1
      - always 0
@@ -153,8 +153,9 @@ lane's FIFO could not hold the events already in flight plus one more. An accept
      - 1, 4
      - transmit PCS sideband, a pulse when the frame's SFD leaves, with its byte lane
 
-The transmit stream carries only the Delay_Req frames of the PTP engine. Their layout and the egress time t3 are
-given in the transmitter's section.
+The transmit stream carries only the PTP engine's frames: Delay_Req in end-to-end mode, and Pdelay_Req, Pdelay_Resp
+and Pdelay_Resp_Follow_Up in peer-to-peer mode. Their layouts and egress times are given in the transmitter's
+section.
 
 .. list-table:: Pulse per second, event input and interrupt
    :header-rows: 1
