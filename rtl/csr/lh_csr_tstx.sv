@@ -1,6 +1,7 @@
-// Delay_Req transmitter registers.
+// Timing transmitter registers.
 // The MAC addresses, IPv6 addresses and clockIdentity are multi-word groups: their lower words are staged and
-// the highest-addressed word commits the whole value, so the transmitter never sees half of an address.
+// the highest-addressed word commits the whole value, so the transmitter never sees half of an address or
+// identity. Every word reads back the value in force, not the staged one.
 module lh_csr_tstx
   import lh_pkg::*;
   import lh_csr_pkg::*;
@@ -283,19 +284,33 @@ module lh_csr_tstx
 
   assign o_rd_data = rd_data_r;
 
-  // The abandon pulse goes to the interrupt logic
+  // The abandon pulse goes to the interrupt logic, and the peer delay status to the peer delay group
   // verilator lint_off UNUSEDSIGNAL
   logic unused_event;
+  logic unused_peer;
   assign unused_event = i_sts.evt_abandon;
+  assign unused_peer = ^{
+    i_sts.next_pd_seq,
+    i_sts.cnt_pd_req_frames,
+    i_sts.cnt_pd_resp_frames,
+    i_sts.cnt_pd_fup_frames,
+    i_sts.cnt_pd_abandoned
+  };
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
   // Groups change only on their commit word
   logic dst_mac_commit;
+  logic src_mac_commit;
   logic src_ip6_commit;
+  logic dst_ip6_commit;
+  logic clock_id_commit;
 
-  assign dst_mac_commit = write_hit(i_wr, DST_MAC_HI);
-  assign src_ip6_commit = src_ip6_hit[IP6_WORDS-1];
+  assign dst_mac_commit  = write_hit(i_wr, DST_MAC_HI);
+  assign src_mac_commit  = write_hit(i_wr, SRC_MAC_HI);
+  assign src_ip6_commit  = src_ip6_hit[IP6_WORDS-1];
+  assign dst_ip6_commit  = dst_ip6_hit[IP6_WORDS-1];
+  assign clock_id_commit = write_hit(i_wr, CLOCK_ID_HI);
 
   a_dst_mac_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
@@ -305,6 +320,14 @@ module lh_csr_tstx
   ) |-> $past(
       dst_mac_commit
   ));
+  a_src_mac_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      src_mac_r
+  ) |-> $past(
+      src_mac_commit
+  ));
   a_src_ip6_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
@@ -312,6 +335,22 @@ module lh_csr_tstx
       src_ip6_r
   ) |-> $past(
       src_ip6_commit
+  ));
+  a_dst_ip6_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      dst_ip6_r
+  ) |-> $past(
+      dst_ip6_commit
+  ));
+  a_clock_id_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      clock_id_r
+  ) |-> $past(
+      clock_id_commit
   ));
 `endif
 

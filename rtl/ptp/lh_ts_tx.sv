@@ -1,37 +1,52 @@
-// Delay_Req transmitter of the timing port.
-// A request takes the next sequenceId, the bus time as originTimestamp and a copy of the frame registers, and
-// the frame is built from these in a fixed number of cycles and sent on the transmit stream. From the first beat's
-// acceptance on we wait for the PCS sideband, and its bus time plus the lane offset and the transmit latency is
-// t3. The outcome goes back to the engine once the last beat has gone and t3 is known, or once the timeout has
-// passed after the last beat without a sideband, and only then is the next request taken.
+// Timing port transmitter: Delay_Req, Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up, one frame at a time.
+// While no frame is held we take the first waiting request in the order Follow_Up, our own request, Pdelay_Resp,
+// and copy its fields and the frame registers. The frame is built in a fixed number of cycles and sent, and from
+// the first beat's acceptance on we wait for the PCS sideband, whose bus time plus the lane offset and the
+// transmit latency is the egress time. The outcome is reported once the last beat has gone and that time is
+// known, or once the timeout has passed after the last beat without a sideband, and only then is the next
+// request taken.
 module lh_ts_tx
   import lh_pkg::*;
   import lh_tstx_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  tod_bus_t                   i_tod,
-    input  logic       [         31:0] i_byte_time,
-    input  tstx_cfg_t                  i_cfg,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  tod_bus_t                    i_tod,
+    input  logic        [         31:0] i_byte_time,
+    input  tstx_cfg_t                   i_cfg,
     // A PTP restart leaves the transmitter alone
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       i_restart,
+    input  logic                        i_restart,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       i_dreq_req,
-    output logic                       o_dreq_busy,
-    output logic                       o_dreq_sent_valid,
-    output logic       [PTP_SEQ_W-1:0] o_dreq_sent_seq,
-    output logic                       o_dreq_done_valid,
-    output dreq_done_t                 o_dreq_done,
-    output logic                       o_tx_tvalid,
-    input  logic                       i_tx_tready,
-    output logic       [ STREAM_W-1:0] o_tx_tdata,
-    output logic       [   KEEP_W-1:0] o_tx_tkeep,
-    output logic                       o_tx_tlast,
-    output logic                       o_tx_tuser,
-    input  logic                       i_tx_sof_valid,
-    input  logic       [   LANE_W-1:0] i_tx_sof_lane,
-    output tstx_sts_t                  o_sts
+    input  logic                        i_dreq_req,
+    output logic                        o_dreq_busy,
+    output logic                        o_dreq_sent_valid,
+    output logic        [PTP_SEQ_W-1:0] o_dreq_sent_seq,
+    output logic                        o_dreq_done_valid,
+    output dreq_done_t                  o_dreq_done,
+    input  logic signed [          7:0] i_pd_log_interval,
+    input  logic                        i_preq_valid,
+    output logic                        o_preq_ready,
+    input  logic                        i_resp_valid,
+    input  tx_answer_t                  i_resp,
+    output logic                        o_resp_ready,
+    input  logic                        i_fup_valid,
+    input  tx_answer_t                  i_fup,
+    output logic                        o_fup_ready,
+    output logic                        o_pd_sent_valid,
+    output tx_kind_e                    o_pd_sent_kind,
+    output logic        [PTP_SEQ_W-1:0] o_pd_sent_seq,
+    output logic                        o_pd_done_valid,
+    output tx_done_t                    o_pd_done,
+    output logic                        o_tx_tvalid,
+    input  logic                        i_tx_tready,
+    output logic        [ STREAM_W-1:0] o_tx_tdata,
+    output logic        [   KEEP_W-1:0] o_tx_tkeep,
+    output logic                        o_tx_tlast,
+    output logic                        o_tx_tuser,
+    input  logic                        i_tx_sof_valid,
+    input  logic        [   LANE_W-1:0] i_tx_sof_lane,
+    output tstx_sts_t                   o_sts
 );
 
   localparam int FRAME_W = TSTX_FRAME_BYTES * 8;
@@ -53,99 +68,121 @@ module lh_ts_tx
 
   // Bus copy. The cycle after a reset reads time 0 in epoch 0.
   /* verilator lint_off UNUSEDSIGNAL */
-  tod_bus_t                     tod_r;
+  tod_bus_t                   tod_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         tod_live_r;
-  ts_t                          bus_time;
-  logic       [            3:0] bus_epoch;
+  logic                       tod_live_r;
+  ts_t                        bus_time;
+  logic     [            3:0] bus_epoch;
+
+  // Request choice
+  logic                       fup_wanted;
+  logic                       req_any;
+  tx_kind_e                   pick_kind;
+  logic     [  PTP_SEQ_W-1:0] pick_seq;
+  logic     [           47:0] pick_sec;
+  logic     [           31:0] pick_ns;
+  ival_t                      pick_correction;
+  logic     [  PORT_ID_W-1:0] pick_req_port;
+  logic                       fup_armed_r;
 
   // Request and frame
-  state_e                       state_r;
-  logic                         busy_r;
-  logic                         req_take;
-  logic       [  PTP_SEQ_W-1:0] next_seq_r;
-  logic       [  PTP_SEQ_W-1:0] seq_r;
-  logic       [           47:0] origin_sec_r;
-  logic       [           31:0] origin_ns_r;
-  logic                         start_r;
-  logic                         sent_valid_r;
-  logic                         frame_ready;
-  logic       [    FRAME_W-1:0] image;
-  logic       [            2:0] image_beats;
-  logic       [     KEEP_W-1:0] image_last_keep;
-  logic       [    FRAME_W-1:0] frame_r;
-  logic       [            2:0] beats_left_r;
-  logic       [     KEEP_W-1:0] last_keep_r;
-  logic                         first_beat_r;
-  logic                         beat_taken;
-  logic                         last_taken;
-  logic       [           31:0] remain_r;
+  state_e                     state_r;
+  logic                       busy_r;
+  logic                       req_take;
+  logic                       dreq_take;
+  logic     [  PTP_SEQ_W-1:0] next_seq_r;
+  logic     [  PTP_SEQ_W-1:0] next_pd_seq_r;
+  tx_kind_e                   kind_r;
+  logic     [  PTP_SEQ_W-1:0] seq_r;
+  logic                       start_r;
+  logic                       dreq_sent_r;
+  logic                       pd_sent_r;
+  logic                       frame_ready;
+  logic     [    FRAME_W-1:0] image;
+  logic     [            3:0] image_beats;
+  logic     [     KEEP_W-1:0] image_last_keep;
+  logic     [    FRAME_W-1:0] frame_r;
+  logic     [            3:0] beats_left_r;
+  logic     [     KEEP_W-1:0] last_keep_r;
+  logic                       first_beat_r;
+  logic                       beat_taken;
+  logic                       last_taken;
+  logic     [           31:0] remain_r;
 
   // Sideband
-  logic                         armed_r;
-  logic                         window_open;
-  logic                         sof_take;
-  logic                         sof_stray;
-  logic                         sof_seen_r;
+  logic                       armed_r;
+  logic                       window_open;
+  logic                       sof_take;
+  logic                       sof_stray;
+  logic                       sof_seen_r;
 
   // t3 terms, following the registers
-  logic       [BYTE_TIME_W-1:0] byte_time_r;
-  logic       [BYTE_TIME_W+1:0] byte_time_3_r;
-  logic       [  LATENCY_W-1:0] latency_r;
-  logic       [           31:0] timeout_r;
-  logic       [ LANE_SUM_W-1:0] low_term_r      [LANE_PARTS];
-  logic       [ LANE_SUM_W-1:0] high_term_r     [LANE_PARTS];
+  logic     [BYTE_TIME_W-1:0] byte_time_r;
+  logic     [BYTE_TIME_W+1:0] byte_time_3_r;
+  logic     [  LATENCY_W-1:0] latency_r;
+  logic     [           31:0] timeout_r;
+  logic     [ LANE_SUM_W-1:0] low_term_r           [LANE_PARTS];
+  logic     [ LANE_SUM_W-1:0] high_term_r          [LANE_PARTS];
 
   // t3 pipeline
-  logic                         cap_valid_r;
-  ts_t                          cap_time_r;
-  logic       [            3:0] cap_epoch_r;
-  logic       [     LANE_W-1:0] cap_lane_r;
-  logic                         part_valid_r;
-  ts_t                          part_time_r;
-  logic       [ LANE_SUM_W-1:0] part_low_r;
-  logic       [ LANE_SUM_W-1:0] part_high_r;
-  logic                         sum_valid_r;
-  ts_t                          sum_time_r;
+  logic                       cap_valid_r;
+  ts_t                        cap_time_r;
+  logic     [            3:0] cap_epoch_r;
+  logic     [     LANE_W-1:0] cap_lane_r;
+  logic                       part_valid_r;
+  ts_t                        part_time_r;
+  logic     [ LANE_SUM_W-1:0] part_low_r;
+  logic     [ LANE_SUM_W-1:0] part_high_r;
+  logic                       sum_valid_r;
+  ts_t                        sum_time_r;
   // The low bits of the lane sum are rounded away
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [ LANE_SUM_W-1:0] lane_sum_r;
+  logic     [ LANE_SUM_W-1:0] lane_sum_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [LANE_IVAL_W-1:0] lane_ival;
-  logic                         ival_valid_r;
-  ts_t                          ival_time_r;
-  ival_t                        ival_r;
-  logic       [            3:0] epoch_1_r;
-  logic       [            3:0] epoch_2_r;
-  logic       [            3:0] epoch_3_r;
-  logic       [            3:0] epoch_4_r;
-  logic       [            3:0] epoch_5_r;
-  logic                         add_valid;
-  ts_t                          add_ts;
-  logic                         add_err;
-  logic                         t3_valid_r;
-  ts_t                          t3_r;
-  logic       [            3:0] t3_epoch_r;
-  logic                         t3_ok_r;
+  logic     [LANE_IVAL_W-1:0] lane_ival;
+  logic                       ival_valid_r;
+  ts_t                        ival_time_r;
+  ival_t                      ival_r;
+  logic     [            3:0] epoch_1_r;
+  logic     [            3:0] epoch_2_r;
+  logic     [            3:0] epoch_3_r;
+  logic     [            3:0] epoch_4_r;
+  logic     [            3:0] epoch_5_r;
+  logic                       add_valid;
+  ts_t                        add_ts;
+  logic                       add_err;
+  logic                       t3_valid_r;
+  ts_t                        t3_r;
+  logic     [            3:0] t3_epoch_r;
+  logic                       t3_ok_r;
 
   // Outcome
-  logic                         report_ok;
-  logic                         report_abandon;
-  logic                         done_valid_r;
-  dreq_done_t                   done_r;
-  logic                         abandon_r;
+  logic                       report_ok;
+  logic                       report_abandon;
+  logic                       dreq_done_r;
+  logic                       pd_done_r;
+  tx_done_t                   done_r;
+  logic                       abandon_r;
+  logic                       pd_abandon_r;
 
   // Counters
-  logic       [      CNT_W-1:0] cnt_requests_r;
-  logic       [      CNT_W-1:0] cnt_refused_r;
-  logic       [      CNT_W-1:0] cnt_frames_r;
-  logic       [      CNT_W-1:0] cnt_sidebands_r;
-  logic       [      CNT_W-1:0] cnt_abandoned_r;
-  logic       [      CNT_W-1:0] cnt_stray_r;
-  logic                         refused_r;
-  logic                         frame_done_r;
-  logic                         sideband_r;
-  logic                         stray_r;
+  logic     [      CNT_W-1:0] cnt_requests_r;
+  logic     [      CNT_W-1:0] cnt_refused_r;
+  logic     [      CNT_W-1:0] cnt_frames_r;
+  logic     [      CNT_W-1:0] cnt_sidebands_r;
+  logic     [      CNT_W-1:0] cnt_abandoned_r;
+  logic     [      CNT_W-1:0] cnt_stray_r;
+  logic     [      CNT_W-1:0] cnt_pd_req_frames_r;
+  logic     [      CNT_W-1:0] cnt_pd_resp_frames_r;
+  logic     [      CNT_W-1:0] cnt_pd_fup_frames_r;
+  logic     [      CNT_W-1:0] cnt_pd_abandoned_r;
+  logic                       refused_r;
+  logic                       dreq_frame_r;
+  logic                       preq_frame_r;
+  logic                       resp_frame_r;
+  logic                       fup_frame_r;
+  logic                       sideband_r;
+  logic                       stray_r;
 
   // Bus and register copies
   always_ff @(posedge i_clk) begin
@@ -179,59 +216,133 @@ module lh_ts_tx
     high_term_r[3] <= LANE_SUM_W'({byte_time_3_r, 2'b0});
   end
 
-  // Request
-  assign req_take = i_dreq_req && !busy_r;
+  // Request choice: Follow_Up, then our own request with Delay_Req before Pdelay_Req, then Pdelay_Resp. A
+  // Follow_Up is only taken after an ok report of the Pdelay_Resp whose register copy it reuses.
+  assign fup_wanted = i_fup_valid && fup_armed_r;
+  assign req_any = fup_wanted || i_dreq_req || i_preq_valid || i_resp_valid;
+  assign req_take = req_any && !busy_r;
+  assign dreq_take = req_take && pick_kind == TX_DELAY_REQ;
+
+  always_comb begin
+    if (fup_wanted) begin
+      pick_kind = TX_PDELAY_FUP;
+    end else if (i_dreq_req) begin
+      pick_kind = TX_DELAY_REQ;
+    end else if (i_preq_valid) begin
+      pick_kind = TX_PDELAY_REQ;
+    end else begin
+      pick_kind = TX_PDELAY_RESP;
+    end
+  end
+
+  always_comb begin
+    case (pick_kind)
+      TX_PDELAY_FUP: begin
+        pick_seq = i_fup.seq_id;
+        pick_sec = i_fup.body_sec;
+        pick_ns = i_fup.body_ns;
+        pick_correction = i_fup.correction;
+        pick_req_port = i_fup.req_port;
+      end
+      TX_PDELAY_RESP: begin
+        pick_seq = i_resp.seq_id;
+        pick_sec = i_resp.body_sec;
+        pick_ns = i_resp.body_ns;
+        pick_correction = i_resp.correction;
+        pick_req_port = i_resp.req_port;
+      end
+      TX_PDELAY_REQ: begin
+        pick_seq = next_pd_seq_r;
+        pick_sec = bus_time.sec;
+        pick_ns = bus_time.ns;
+        pick_correction = '0;
+        pick_req_port = '0;
+      end
+      default: begin
+        pick_seq = next_seq_r;
+        pick_sec = bus_time.sec;
+        pick_ns = bus_time.ns;
+        pick_correction = '0;
+        pick_req_port = '0;
+      end
+    endcase
+  end
+
+  assign o_fup_ready  = req_take && pick_kind == TX_PDELAY_FUP;
+  assign o_preq_ready = req_take && pick_kind == TX_PDELAY_REQ;
+  assign o_resp_ready = req_take && pick_kind == TX_PDELAY_RESP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       next_seq_r <= '0;
+      next_pd_seq_r <= '0;
+      kind_r <= TX_DELAY_REQ;
       seq_r <= '0;
       start_r <= 1'b0;
-      sent_valid_r <= 1'b0;
+      dreq_sent_r <= 1'b0;
+      pd_sent_r <= 1'b0;
     end else begin
       start_r <= req_take;
-      sent_valid_r <= req_take;
+      dreq_sent_r <= dreq_take;
+      pd_sent_r <= req_take && pick_kind != TX_DELAY_REQ;
       if (req_take) begin
         busy_r <= 1'b1;
-        seq_r <= next_seq_r;
-        next_seq_r <= next_seq_r + 1'b1;
-      end else if (done_valid_r) begin
+        kind_r <= pick_kind;
+        seq_r  <= pick_seq;
+      end else if (dreq_done_r || pd_done_r) begin
         busy_r <= 1'b0;
+      end
+      if (dreq_take) begin
+        next_seq_r <= next_seq_r + 1'b1;
+      end
+      if (req_take && pick_kind == TX_PDELAY_REQ) begin
+        next_pd_seq_r <= next_pd_seq_r + 1'b1;
       end
     end
   end
 
+  // Follow_Up permission, from an ok Pdelay_Resp report until the next answer is taken
   always_ff @(posedge i_clk) begin
-    if (req_take) begin
-      origin_sec_r <= bus_time.sec;
-      origin_ns_r  <= bus_time.ns;
+    if (!i_rst_n) begin
+      fup_armed_r <= 1'b0;
+    end else if (req_take && (pick_kind == TX_PDELAY_FUP || pick_kind == TX_PDELAY_RESP)) begin
+      fup_armed_r <= 1'b0;
+    end else if (pd_done_r && done_r.kind == TX_PDELAY_RESP && done_r.ok) begin
+      fup_armed_r <= 1'b1;
     end
   end
 
   assign o_dreq_busy = busy_r;
-  assign o_dreq_sent_valid = sent_valid_r;
+  assign o_dreq_sent_valid = dreq_sent_r;
   assign o_dreq_sent_seq = seq_r;
+  assign o_pd_sent_valid = pd_sent_r;
+  assign o_pd_sent_kind = kind_r;
+  assign o_pd_sent_seq = seq_r;
 
   // Frame image
   lh_ts_tx_frame u_frame (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
-      .i_load      (req_take),
-      .i_start     (start_r),
-      .i_seq       (seq_r),
-      .i_origin_sec(origin_sec_r),
-      .i_origin_ns (origin_ns_r),
-      .o_ready     (frame_ready),
-      .o_image     (image),
-      .o_beats     (image_beats),
-      .o_last_keep (image_last_keep)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_load        (req_take),
+      .i_kind        (pick_kind),
+      .i_body_sec    (pick_sec),
+      .i_body_ns     (pick_ns),
+      .i_correction  (pick_correction),
+      .i_req_port    (pick_req_port),
+      .i_log_interval(i_pd_log_interval),
+      .i_start       (start_r),
+      .i_seq         (seq_r),
+      .o_ready       (frame_ready),
+      .o_image       (image),
+      .o_beats       (image_beats),
+      .o_last_keep   (image_last_keep)
   );
 
   // Transmit stream. The frame sits in a shift register whose low beat is the stream output.
   assign beat_taken = state_r == ST_SEND && i_tx_tready;
-  assign last_taken = beat_taken && beats_left_r == 3'd1;
+  assign last_taken = beat_taken && beats_left_r == 4'd1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,7 +397,7 @@ module lh_ts_tx
 
   assign o_tx_tvalid = (state_r == ST_SEND) && i_rst_n;
   assign o_tx_tdata = frame_r[STREAM_W-1:0];
-  assign o_tx_tlast = beats_left_r == 3'd1;
+  assign o_tx_tlast = beats_left_r == 4'd1;
   assign o_tx_tkeep = o_tx_tlast ? last_keep_r : '1;
   assign o_tx_tuser = 1'b0;
 
@@ -383,34 +494,48 @@ module lh_ts_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_valid_r <= 1'b0;
+      dreq_done_r <= 1'b0;
+      pd_done_r <= 1'b0;
       abandon_r <= 1'b0;
+      pd_abandon_r <= 1'b0;
       done_r <= '0;
     end else begin
-      done_valid_r <= report_ok || report_abandon;
-      abandon_r <= report_abandon;
+      dreq_done_r <= (report_ok || report_abandon) && kind_r == TX_DELAY_REQ;
+      pd_done_r <= (report_ok || report_abandon) && kind_r != TX_DELAY_REQ;
+      abandon_r <= report_abandon && kind_r == TX_DELAY_REQ;
+      pd_abandon_r <= report_abandon && kind_r != TX_DELAY_REQ;
       if (report_ok) begin
+        done_r.kind <= kind_r;
         done_r.seq_id <= seq_r;
-        done_r.t3 <= t3_r;
+        done_r.egress <= t3_r;
         done_r.epoch <= t3_epoch_r;
         done_r.ok <= t3_ok_r;
       end else if (report_abandon) begin
+        done_r.kind <= kind_r;
         done_r.seq_id <= seq_r;
-        done_r.t3 <= '0;
+        done_r.egress <= '0;
         done_r.epoch <= '0;
         done_r.ok <= 1'b0;
       end
     end
   end
 
-  assign o_dreq_done_valid = done_valid_r;
-  assign o_dreq_done = done_r;
+  assign o_dreq_done_valid = dreq_done_r;
+  assign o_dreq_done.seq_id = done_r.seq_id;
+  assign o_dreq_done.t3 = done_r.egress;
+  assign o_dreq_done.epoch = done_r.epoch;
+  assign o_dreq_done.ok = done_r.ok;
+  assign o_pd_done_valid = pd_done_r;
+  assign o_pd_done = done_r;
 
-  // Counters, from registered outcomes
+  // Counters, from registered outcomes. The Delay_Req counters see Delay_Req frames only.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refused_r <= 1'b0;
-      frame_done_r <= 1'b0;
+      dreq_frame_r <= 1'b0;
+      preq_frame_r <= 1'b0;
+      resp_frame_r <= 1'b0;
+      fup_frame_r <= 1'b0;
       sideband_r <= 1'b0;
       stray_r <= 1'b0;
       cnt_requests_r <= '0;
@@ -419,18 +544,25 @@ module lh_ts_tx
       cnt_sidebands_r <= '0;
       cnt_abandoned_r <= '0;
       cnt_stray_r <= '0;
+      cnt_pd_req_frames_r <= '0;
+      cnt_pd_resp_frames_r <= '0;
+      cnt_pd_fup_frames_r <= '0;
+      cnt_pd_abandoned_r <= '0;
     end else begin
-      refused_r <= i_dreq_req && busy_r;
-      frame_done_r <= last_taken;
-      sideband_r <= sof_take;
+      refused_r <= i_dreq_req && !dreq_take;
+      dreq_frame_r <= last_taken && kind_r == TX_DELAY_REQ;
+      preq_frame_r <= last_taken && kind_r == TX_PDELAY_REQ;
+      resp_frame_r <= last_taken && kind_r == TX_PDELAY_RESP;
+      fup_frame_r <= last_taken && kind_r == TX_PDELAY_FUP;
+      sideband_r <= sof_take && kind_r == TX_DELAY_REQ;
       stray_r <= sof_stray;
-      if (sent_valid_r) begin
+      if (dreq_sent_r) begin
         cnt_requests_r <= cnt_requests_r + 1'b1;
       end
       if (refused_r) begin
         cnt_refused_r <= cnt_refused_r + 1'b1;
       end
-      if (frame_done_r) begin
+      if (dreq_frame_r) begin
         cnt_frames_r <= cnt_frames_r + 1'b1;
       end
       if (sideband_r) begin
@@ -441,6 +573,18 @@ module lh_ts_tx
       end
       if (stray_r) begin
         cnt_stray_r <= cnt_stray_r + 1'b1;
+      end
+      if (preq_frame_r) begin
+        cnt_pd_req_frames_r <= cnt_pd_req_frames_r + 1'b1;
+      end
+      if (resp_frame_r) begin
+        cnt_pd_resp_frames_r <= cnt_pd_resp_frames_r + 1'b1;
+      end
+      if (fup_frame_r) begin
+        cnt_pd_fup_frames_r <= cnt_pd_fup_frames_r + 1'b1;
+      end
+      if (pd_abandon_r) begin
+        cnt_pd_abandoned_r <= cnt_pd_abandoned_r + 1'b1;
       end
     end
   end
@@ -454,6 +598,11 @@ module lh_ts_tx
   assign o_sts.cnt_abandoned = cnt_abandoned_r;
   assign o_sts.cnt_stray = cnt_stray_r;
   assign o_sts.evt_abandon = abandon_r;
+  assign o_sts.next_pd_seq = next_pd_seq_r;
+  assign o_sts.cnt_pd_req_frames = cnt_pd_req_frames_r;
+  assign o_sts.cnt_pd_resp_frames = cnt_pd_resp_frames_r;
+  assign o_sts.cnt_pd_fup_frames = cnt_pd_fup_frames_r;
+  assign o_sts.cnt_pd_abandoned = cnt_pd_abandoned_r;
 
 `ifndef SYNTHESIS
   // The t3 pipeline matches the epoch delay line
@@ -478,15 +627,69 @@ module lh_ts_tx
   a_keep_some :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid |-> o_tx_tkeep[0]);
 
-  // One report per request, while busy, and with its sequenceId
-  a_done_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_done_valid |-> busy_r);
-  a_sent_after_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && req_take |=> o_dreq_sent_valid && busy_r);
+  // One frame at a time: a request is taken only with no frame held, and beats belong to the frame held
+  a_take_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_take |-> !busy_r && state_r == ST_IDLE);
+  a_stream_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tx_tvalid |-> busy_r && !o_dreq_done_valid && !o_pd_done_valid);
   a_one_sideband :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_take |-> !sof_seen_r);
-  a_stream_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid |-> busy_r && !o_dreq_done_valid);
+
+  // One announcement and one report per taken request, of its kind and with its sequenceId
+  a_sent_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && req_take |=> busy_r && (o_dreq_sent_valid != o_pd_sent_valid) &&
+      o_dreq_sent_valid == (kind_r == TX_DELAY_REQ));
+  a_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dreq_done_valid || o_pd_done_valid |-> busy_r && !(o_dreq_done_valid && o_pd_done_valid));
+  a_done_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dreq_done_valid || o_pd_done_valid |->
+      o_dreq_done_valid == (kind_r == TX_DELAY_REQ) && done_r.kind == kind_r && done_r.seq_id == seq_r);
+  a_done_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && busy_r |=> busy_r == !($past(
+      o_dreq_done_valid
+  ) || $past(
+      o_pd_done_valid
+  )));
+
+  // Request order: Follow_Up, then our own with Delay_Req first, then Pdelay_Resp
+  a_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!o_fup_ready || i_fup_valid) && (!o_preq_ready || i_preq_valid) && (!o_resp_ready || i_resp_valid));
+  a_order_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_preq_ready || dreq_take |-> !fup_wanted && (o_preq_ready -> !i_dreq_req));
+  a_order_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_resp_ready |-> !fup_wanted && !i_dreq_req && !i_preq_valid);
+
+  // A Follow_Up only after an ok report of a Pdelay_Resp, with no answer taken since
+  a_fup_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_ready |-> fup_armed_r);
+  a_fup_arming :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !fup_armed_r ##1 fup_armed_r |->
+      $past(
+      o_pd_done_valid && o_pd_done.kind == TX_PDELAY_RESP && o_pd_done.ok
+  ));
+
+  // Waiting peer delay requests stay asserted with their fields until taken
+  a_preq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_preq_valid && !o_preq_ready |=> i_preq_valid);
+  a_resp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_resp_valid && !o_resp_ready |=> i_resp_valid && $stable(
+      i_resp
+  ));
+  a_fup_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_fup_valid && !o_fup_ready |=> i_fup_valid && $stable(
+      i_fup
+  ));
 
   // The first beat is valid a fixed time after the request, whatever the registers do
   localparam int FIRST_BEAT_CYCLES = 9;

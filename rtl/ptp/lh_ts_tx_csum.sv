@@ -1,17 +1,19 @@
 // Pipelined ones' complement sum of 16-bit words, as the IP and UDP checksums use it.
 // Pairs of words are added in a registered tree, one level per cycle, and two more stages fold the carries
-// back in. The result is the folded sum, not yet complemented, LATENCY cycles after the words.
+// back in. The result is the folded sum, not yet complemented, LATENCY cycles after the words. A term may be
+// wider than 16 bits when it is itself a plain sum of words, whose carries the folds take in as well.
 module lh_ts_tx_csum #(
-    parameter int N_TERMS = 8
+    parameter int N_TERMS = 8,
+    parameter int TERM_W  = 16
 ) (
-    input  logic                     i_clk,
-    input  logic [N_TERMS-1:0][15:0] i_words,
-    output logic [       15:0]       o_sum
+    input  logic                           i_clk,
+    input  logic [N_TERMS-1:0][TERM_W-1:0] i_words,
+    output logic [       15:0]             o_sum
 );
 
   localparam int WORD_W = 16;
   localparam int LEVELS = $clog2(N_TERMS);
-  localparam int SUM_W = WORD_W + LEVELS;
+  localparam int SUM_W = TERM_W + LEVELS;
   localparam int PAD_TERMS = 1 << LEVELS;
   localparam int CARRY_W = SUM_W - WORD_W;
   localparam int LATENCY = LEVELS + 2;
@@ -44,7 +46,8 @@ module lh_ts_tx_csum #(
     end
   end
 
-  // End-around carry, twice. After the first fold a carry out leaves at most 30 in the low word.
+  // End-around carry, twice. After the first fold a carry out leaves less than 2^CARRY_W in the low word, so
+  // the second fold cannot carry again.
   always_ff @(posedge i_clk) begin
     fold_r <= (WORD_W + 1)'(tree_r[LEVELS][0][WORD_W-1:0]) +
         (WORD_W + 1)'(tree_r[LEVELS][0][SUM_W-1-:CARRY_W]);
@@ -54,8 +57,8 @@ module lh_ts_tx_csum #(
   assign o_sum = sum_r;
 
 `ifndef SYNTHESIS
-  if (LATENCY < 3 || N_TERMS < 2) begin : g_bad_size
-    $error("lh_ts_tx_csum needs at least two words");
+  if (LATENCY < 3 || N_TERMS < 2 || TERM_W < WORD_W) begin : g_bad_size
+    $error("lh_ts_tx_csum needs at least two words of 16 bits or more");
   end
 
   // Two folds leave no carry only while the carry bits fit in one word

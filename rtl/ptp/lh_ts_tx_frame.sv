@@ -1,34 +1,40 @@
-// Delay_Req frame image for lh_ts_tx.
-// The frame registers are copied when a request is taken, and the image is the whole frame built from that copy,
-// byte 0 in the low bits. Both checksums are summed from the copy and the request's sequenceId and
-// originTimestamp, so register writes after the request reach only the next frame. o_ready comes a fixed number
-// of cycles after i_start, once the UDP sum is through.
+// Frame image of lh_ts_tx, for every message kind it sends.
+// When a request is taken we copy the frame registers and the message fields, and the image is the whole frame
+// built from these, byte 0 in the low bits. Peer delay frames take the link-local destinations in the copy, and a
+// Follow_Up takes the copy of the last Pdelay_Resp, so both carry the same identity. Both checksums are summed
+// from the copy, and o_ready comes a fixed number of cycles after i_start, once the UDP sum is through.
 module lh_ts_tx_frame
   import lh_pkg::*;
   import lh_tstx_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // The latency and timeout fields belong to the sideband side
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tstx_cfg_t                          i_cfg,
+    input  tstx_cfg_t                            i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               i_load,
-    input  logic                               i_start,
-    input  logic      [         PTP_SEQ_W-1:0] i_seq,
-    input  logic      [                  47:0] i_origin_sec,
-    input  logic      [                  31:0] i_origin_ns,
-    output logic                               o_ready,
-    output logic      [TSTX_FRAME_BYTES*8-1:0] o_image,
-    output logic      [                   2:0] o_beats,
-    output logic      [            KEEP_W-1:0] o_last_keep
+    input  logic                                 i_load,
+    input  tx_kind_e                             i_kind,
+    input  logic        [                  47:0] i_body_sec,
+    input  logic        [                  31:0] i_body_ns,
+    input  ival_t                                i_correction,
+    input  logic        [         PORT_ID_W-1:0] i_req_port,
+    input  logic signed [                   7:0] i_log_interval,
+    input  logic                                 i_start,
+    input  logic        [         PTP_SEQ_W-1:0] i_seq,
+    output logic                                 o_ready,
+    output logic        [TSTX_FRAME_BYTES*8-1:0] o_image,
+    output logic        [                   3:0] o_beats,
+    output logic        [            KEEP_W-1:0] o_last_keep
 );
 
   localparam int FRAME_BYTES = TSTX_FRAME_BYTES;
   localparam int MAC_BYTES = 12;
   localparam int BODY_BYTES = FRAME_BYTES - MAC_BYTES;
   localparam int TAG_BYTES = 4;
-  localparam int PTP_BYTES = 44;
+  localparam int DREQ_BYTES = 44;
+  localparam int PDELAY_BYTES = 54;
+  localparam int PTP_BYTES = PDELAY_BYTES;
   localparam int IP4_BYTES = 20;
   localparam int IP6_BYTES = 40;
   localparam int UDP_BYTES = 8;
@@ -40,35 +46,60 @@ module lh_ts_tx_frame
   localparam logic [15:0] ETH_IPV6 = 16'h86DD;
   localparam logic [15:0] ETH_VLAN = 16'h8100;
   localparam logic [7:0] IP_UDP = 8'd17;
-  localparam logic [15:0] UDP_LENGTH = 16'(UDP_BYTES + PTP_BYTES);
-  localparam logic [15:0] IP4_LENGTH = 16'(IP4_BYTES + UDP_BYTES + PTP_BYTES);
   localparam logic [15:0] IP4_DONT_FRAGMENT = 16'h4000;
 
-  // PTP header words that no register touches
-  localparam logic [7:0] PTP_TYPE_BYTE = {4'h0, PTP_DELAY_REQ};
+  // Lengths of the two message sizes
+  localparam logic [15:0] DREQ_UDP_LENGTH = 16'(UDP_BYTES + DREQ_BYTES);
+  localparam logic [15:0] PDELAY_UDP_LENGTH = 16'(UDP_BYTES + PDELAY_BYTES);
+  localparam logic [15:0] DREQ_IP4_LENGTH = 16'(IP4_BYTES + UDP_BYTES + DREQ_BYTES);
+  localparam logic [15:0] PDELAY_IP4_LENGTH = 16'(IP4_BYTES + UDP_BYTES + PDELAY_BYTES);
+
+  // PTP header values of each kind
   localparam logic [7:0] PTP_VERSION_BYTE = 8'h02;
-  localparam logic [15:0] PTP_LENGTH = 16'(PTP_BYTES);
-  localparam logic [7:0] PTP_CONTROL = 8'h01;
-  localparam logic [7:0] PTP_LOG_INTERVAL = 8'h7F;
+  localparam logic [7:0] DREQ_CONTROL = 8'h01;
+  localparam logic [7:0] PDELAY_CONTROL = 8'h05;
+  localparam logic [7:0] NO_INTERVAL = 8'h7F;
+  localparam logic [15:0] TWO_STEP_FLAG = 16'h0200;
 
-  // Checksum sources, in 16-bit words
+  // Checksum sources, in 16-bit words. The message fields are added in pairs when the request is taken, so the
+  // UDP tree stays at 32 terms and the frame at its Delay_Req timing.
   localparam int IP4_TERMS = 7;
-  localparam int COPY_TERMS = 24;
-  localparam int REQUEST_TERMS = 6;
-  localparam int UDP_TERMS = COPY_TERMS + REQUEST_TERMS;
+  localparam int COPY_TERMS = 23;
+  localparam int FIELD_WORDS = 16;
+  localparam int PAIR_TERMS = FIELD_WORDS / 2;
+  localparam int PAIR_W = 17;
+  localparam int UDP_TERMS = COPY_TERMS + 1 + PAIR_TERMS;
   localparam int UDP_LATENCY = $clog2(UDP_TERMS) + 2;
-
-  // Constant part of the IPv6 UDP checksum: the pseudo-header length and next header, the UDP destination port
-  // and length, and the fixed PTP header words
-  localparam logic [19:0] STATIC_CONST_WIDE = 20'(UDP_LENGTH) + 20'(IP_UDP) + 20'(PTP_EVENT_PORT) +
-      20'(UDP_LENGTH) + 20'({PTP_TYPE_BYTE, PTP_VERSION_BYTE}) + 20'(PTP_LENGTH) +
-      20'({PTP_CONTROL, PTP_LOG_INTERVAL});
-  localparam logic [15:0] STATIC_CONST = STATIC_CONST_WIDE[15:0] + 16'(STATIC_CONST_WIDE[19:16]);
 
   // The copy and the request values show from the cycle of i_start, and the UDP sum of that cycle's words is
   // out UDP_LATENCY cycles later. The IPv4 sum is shorter.
   localparam int SUM_WAIT = UDP_LATENCY - 1;
   localparam int WAIT_W = $clog2(SUM_WAIT + 1);
+
+  // UDP checksum words that are fixed for a kind: the pseudo-header length and next header, the UDP destination
+  // port and length, and the PTP words that no register or request field touches
+  function automatic logic [15:0] fixed_words(input logic [3:0] msg_type, input int ptp_bytes,
+                                              input logic [15:0] dst_port,
+                                              input logic [15:0] flag_field);
+    logic [19:0] total;
+    total = 20'(2 * (UDP_BYTES + ptp_bytes)) + 20'(IP_UDP) + 20'(dst_port) +
+        20'({4'h0, msg_type, PTP_VERSION_BYTE}) + 20'(ptp_bytes) + 20'(flag_field);
+    total = 20'(total[15:0]) + 20'(total[19:16]);
+    return total[15:0];
+  endfunction
+
+  localparam logic [15:0] DREQ_FIXED = fixed_words(
+      PTP_DELAY_REQ, DREQ_BYTES, PTP_EVENT_PORT, 16'h0
+  );
+  localparam logic [15:0] PREQ_FIXED = fixed_words(
+      PTP_PDELAY_REQ, PDELAY_BYTES, PTP_EVENT_PORT, 16'h0
+  );
+  localparam logic [15:0] RESP_FIXED = fixed_words(
+      PTP_PDELAY_RESP, PDELAY_BYTES, PTP_EVENT_PORT, TWO_STEP_FLAG
+  );
+  localparam logic [15:0] FUP_FIXED = fixed_words(
+      PTP_PDELAY_RESP_FU, PDELAY_BYTES, PTP_GENERAL_PORT, 16'h0
+  );
 
   // Register copy of the fields that shape the frame
   typedef struct packed {
@@ -89,52 +120,182 @@ module lh_ts_tx_frame
     logic [7:0]           domain;
   } frame_cfg_t;
 
-  frame_cfg_t                           cfg_in;
-  frame_cfg_t                           cfg_r;
-  logic       [       WAIT_W-1:0]       wait_r;
+  // What a Follow_Up keeps of its Pdelay_Resp. The destinations are the fixed peer delay ones.
+  typedef struct packed {
+    logic [1:0]           transport;
+    logic                 vlan_en;
+    logic [2:0]           vlan_pcp;
+    logic [11:0]          vlan_vid;
+    logic [47:0]          src_mac;
+    logic [31:0]          src_ip4;
+    logic [127:0]         src_ip6;
+    logic [5:0]           dscp;
+    logic [15:0]          udp_src_port;
+    logic [PORT_ID_W-1:0] own_port;
+    logic [7:0]           domain;
+  } answer_cfg_t;
+
+  frame_cfg_t                                  cfg_in;
+  frame_cfg_t                                  cfg_r;
+  answer_cfg_t                                 answer_in;
+  answer_cfg_t                                 answer_r;
+  logic                                        peer_in;
+  logic        [       WAIT_W-1:0]             wait_r;
+
+  // Message fields
+  tx_kind_e                                    kind_r;
+  logic        [             47:0]             body_sec_r;
+  logic        [             31:0]             body_ns_r;
+  ival_t                                       correction_r;
+  logic        [    PORT_ID_W-1:0]             req_port_r;
+  logic        [              7:0]             log_r;
+  logic        [              7:0]             control_in;
+  logic        [              7:0]             log_in;
+  logic        [             15:0]             fixed_in;
+  logic        [  FIELD_WORDS-1:0][      15:0] field_words;
+  logic        [   PAIR_TERMS-1:0][PAIR_W-1:0] pair_r;
+
+  // Header values of the frame in flight
+  logic                                        peer;
+  logic        [              7:0]             type_byte;
+  logic        [             15:0]             ptp_length;
+  logic        [             15:0]             flags;
+  logic        [              7:0]             control;
+  logic        [              7:0]             log_interval;
+  logic        [             15:0]             udp_dst_port;
+  logic        [             15:0]             udp_length;
+  logic        [             15:0]             ip4_length;
 
   // Checksums
-  logic       [    IP4_TERMS-1:0][15:0] ip4_words;
-  logic       [    UDP_TERMS-1:0][15:0] udp_words;
-  logic       [             15:0]       ip4_sum;
-  logic       [             15:0]       udp_sum;
-  logic       [             15:0]       ip4_csum;
-  logic       [             15:0]       udp_csum;
+  logic        [    IP4_TERMS-1:0][      15:0] ip4_words;
+  logic        [    UDP_TERMS-1:0][PAIR_W-1:0] udp_words;
+  logic        [             15:0]             ip4_sum;
+  logic        [             15:0]             udp_sum;
+  logic        [             15:0]             ip4_csum;
+  logic        [             15:0]             udp_csum;
 
   // Frame fields, most significant byte first
-  logic       [  PTP_BYTES*8-1:0]       ptp_msg;
-  logic       [  IP4_BYTES*8-1:0]       ip4_hdr;
-  logic       [  IP6_BYTES*8-1:0]       ip6_hdr;
-  logic       [  UDP_BYTES*8-1:0]       udp4_hdr;
-  logic       [  UDP_BYTES*8-1:0]       udp6_hdr;
-  logic       [ BODY_BYTES*8-1:0]       body;
-  logic       [FRAME_BYTES*8-1:0]       frame_be;
-  logic       [             15:0]       vlan_tci;
-  logic                                 is_ip4;
-  logic                                 is_ip6;
+  logic        [  PTP_BYTES*8-1:0]             ptp_msg;
+  logic        [  IP4_BYTES*8-1:0]             ip4_hdr;
+  logic        [  IP6_BYTES*8-1:0]             ip6_hdr;
+  logic        [  UDP_BYTES*8-1:0]             udp4_hdr;
+  logic        [  UDP_BYTES*8-1:0]             udp6_hdr;
+  logic        [ BODY_BYTES*8-1:0]             body;
+  logic        [FRAME_BYTES*8-1:0]             frame_be;
+  logic        [             15:0]             vlan_tci;
+  logic                                        is_ip4;
+  logic                                        is_ip6;
 
-  // Frame register copy, taken with the request
+  // Frame register copy
+  assign peer_in = i_kind != TX_DELAY_REQ;
+
   always_comb begin
-    cfg_in.transport = i_cfg.transport;
-    cfg_in.vlan_en = i_cfg.vlan_en;
-    cfg_in.vlan_pcp = i_cfg.vlan_pcp;
-    cfg_in.vlan_vid = i_cfg.vlan_vid;
+    answer_in.transport = i_cfg.transport;
+    answer_in.vlan_en = i_cfg.vlan_en;
+    answer_in.vlan_pcp = i_cfg.vlan_pcp;
+    answer_in.vlan_vid = i_cfg.vlan_vid;
+    answer_in.src_mac = i_cfg.src_mac;
+    answer_in.src_ip4 = i_cfg.src_ip4;
+    answer_in.src_ip6 = i_cfg.src_ip6;
+    answer_in.dscp = i_cfg.dscp;
+    answer_in.udp_src_port = i_cfg.udp_src_port;
+    answer_in.own_port = i_cfg.own_port;
+    answer_in.domain = i_cfg.domain;
+    if (i_kind == TX_PDELAY_FUP) begin
+      answer_in = answer_r;
+    end
+  end
+
+  always_comb begin
+    cfg_in.transport = answer_in.transport;
+    cfg_in.vlan_en = answer_in.vlan_en;
+    cfg_in.vlan_pcp = answer_in.vlan_pcp;
+    cfg_in.vlan_vid = answer_in.vlan_vid;
+    cfg_in.src_mac = answer_in.src_mac;
+    cfg_in.src_ip4 = answer_in.src_ip4;
+    cfg_in.src_ip6 = answer_in.src_ip6;
+    cfg_in.dscp = answer_in.dscp;
+    cfg_in.udp_src_port = answer_in.udp_src_port;
+    cfg_in.own_port = answer_in.own_port;
+    cfg_in.domain = answer_in.domain;
     cfg_in.dst_mac = i_cfg.dst_mac;
-    cfg_in.src_mac = i_cfg.src_mac;
-    cfg_in.src_ip4 = i_cfg.src_ip4;
     cfg_in.dst_ip4 = i_cfg.dst_ip4;
-    cfg_in.src_ip6 = i_cfg.src_ip6;
     cfg_in.dst_ip6 = i_cfg.dst_ip6;
-    cfg_in.dscp = i_cfg.dscp;
     cfg_in.hop_limit = i_cfg.hop_limit;
-    cfg_in.udp_src_port = i_cfg.udp_src_port;
-    cfg_in.own_port = i_cfg.own_port;
-    cfg_in.domain = i_cfg.domain;
+    if (peer_in) begin
+      case (answer_in.transport)
+        TSTX_IPV4: cfg_in.dst_mac = PDELAY_MAC_IPV4;
+        TSTX_IPV6: cfg_in.dst_mac = PDELAY_MAC_IPV6;
+        default:   cfg_in.dst_mac = PDELAY_MAC_L2;
+      endcase
+      cfg_in.dst_ip4   = PDELAY_IPV4;
+      cfg_in.dst_ip6   = PDELAY_IPV6;
+      cfg_in.hop_limit = PDELAY_HOP_LIMIT;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       cfg_r <= cfg_in;
+    end
+    if (i_load && i_kind == TX_PDELAY_RESP) begin
+      answer_r <= answer_in;
+    end
+  end
+
+  // Message fields and their checksum pairs
+  always_comb begin
+    case (i_kind)
+      TX_DELAY_REQ: begin
+        control_in = DREQ_CONTROL;
+        log_in = NO_INTERVAL;
+        fixed_in = DREQ_FIXED;
+      end
+      TX_PDELAY_REQ: begin
+        control_in = PDELAY_CONTROL;
+        log_in = i_log_interval;
+        fixed_in = PREQ_FIXED;
+      end
+      TX_PDELAY_RESP: begin
+        control_in = PDELAY_CONTROL;
+        log_in = NO_INTERVAL;
+        fixed_in = RESP_FIXED;
+      end
+      default: begin
+        control_in = PDELAY_CONTROL;
+        log_in = NO_INTERVAL;
+        fixed_in = FUP_FIXED;
+      end
+    endcase
+  end
+
+  always_comb begin
+    field_words[0] = i_body_sec[47:32];
+    field_words[1] = i_body_sec[31:16];
+    field_words[2] = i_body_sec[15:0];
+    field_words[3] = i_body_ns[31:16];
+    field_words[4] = i_body_ns[15:0];
+    for (int word = 0; word < 4; word++) begin
+      field_words[5+word] = i_correction[(3-word)*16+:16];
+    end
+    for (int word = 0; word < PORT_ID_W / 16; word++) begin
+      field_words[9+word] = i_req_port[(PORT_ID_W/16-1-word)*16+:16];
+    end
+    field_words[14] = {control_in, log_in};
+    field_words[15] = fixed_in;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      kind_r <= i_kind;
+      body_sec_r <= i_body_sec;
+      body_ns_r <= i_body_ns;
+      correction_r <= i_correction;
+      req_port_r <= i_req_port;
+      log_r <= log_in;
+      for (int pair = 0; pair < PAIR_TERMS; pair++) begin
+        pair_r[pair] <= PAIR_W'(field_words[2*pair]) + PAIR_W'(field_words[2*pair+1]);
+      end
     end
   end
 
@@ -150,9 +311,28 @@ module lh_ts_tx_frame
   // The copy changes in the cycle of i_start, one cycle before the wait count is loaded
   assign o_ready = wait_r == '0 && !i_start;
 
+  // Header values of the kind
+  assign peer = kind_r != TX_DELAY_REQ;
+  assign ptp_length = peer ? 16'(PDELAY_BYTES) : 16'(DREQ_BYTES);
+  assign flags = (kind_r == TX_PDELAY_RESP) ? TWO_STEP_FLAG : 16'h0000;
+  assign control = peer ? PDELAY_CONTROL : DREQ_CONTROL;
+  assign log_interval = log_r;
+  assign udp_dst_port = (kind_r == TX_PDELAY_FUP) ? PTP_GENERAL_PORT : PTP_EVENT_PORT;
+  assign udp_length = peer ? PDELAY_UDP_LENGTH : DREQ_UDP_LENGTH;
+  assign ip4_length = peer ? PDELAY_IP4_LENGTH : DREQ_IP4_LENGTH;
+
+  always_comb begin
+    case (kind_r)
+      TX_DELAY_REQ:   type_byte = {4'h0, PTP_DELAY_REQ};
+      TX_PDELAY_REQ:  type_byte = {4'h0, PTP_PDELAY_REQ};
+      TX_PDELAY_RESP: type_byte = {4'h0, PTP_PDELAY_RESP};
+      default:        type_byte = {4'h0, PTP_PDELAY_RESP_FU};
+    endcase
+  end
+
   // IPv4 header checksum
   assign ip4_words[0] = {4'h4, 4'h5, cfg_r.dscp, 2'b00};
-  assign ip4_words[1] = IP4_LENGTH + IP4_DONT_FRAGMENT;
+  assign ip4_words[1] = ip4_length + IP4_DONT_FRAGMENT;
   assign ip4_words[2] = {cfg_r.hop_limit, IP_UDP};
   assign ip4_words[3] = cfg_r.src_ip4[31:16];
   assign ip4_words[4] = cfg_r.src_ip4[15:0];
@@ -167,28 +347,26 @@ module lh_ts_tx_frame
       .o_sum  (ip4_sum)
   );
 
-  // IPv6 UDP checksum: addresses, port identity, domain, UDP source port, sequenceId and originTimestamp
+  // IPv6 UDP checksum: addresses, port identity, domain, UDP source port, sequenceId and the message pairs
   always_comb begin
     for (int word = 0; word < 8; word++) begin
-      udp_words[word]   = cfg_r.src_ip6[word*16+:16];
-      udp_words[8+word] = cfg_r.dst_ip6[word*16+:16];
+      udp_words[word]   = PAIR_W'(cfg_r.src_ip6[word*16+:16]);
+      udp_words[8+word] = PAIR_W'(cfg_r.dst_ip6[word*16+:16]);
     end
     for (int word = 0; word < PORT_ID_W / 16; word++) begin
-      udp_words[16+word] = cfg_r.own_port[word*16+:16];
+      udp_words[16+word] = PAIR_W'(cfg_r.own_port[word*16+:16]);
     end
-    udp_words[21] = {cfg_r.domain, 8'h00};
-    udp_words[22] = cfg_r.udp_src_port;
-    udp_words[23] = STATIC_CONST;
-    udp_words[24] = i_seq;
-    udp_words[25] = i_origin_sec[47:32];
-    udp_words[26] = i_origin_sec[31:16];
-    udp_words[27] = i_origin_sec[15:0];
-    udp_words[28] = i_origin_ns[31:16];
-    udp_words[29] = i_origin_ns[15:0];
+    udp_words[21] = PAIR_W'({cfg_r.domain, 8'h00});
+    udp_words[22] = PAIR_W'(cfg_r.udp_src_port);
+    udp_words[23] = PAIR_W'(i_seq);
+    for (int pair = 0; pair < PAIR_TERMS; pair++) begin
+      udp_words[COPY_TERMS+1+pair] = pair_r[pair];
+    end
   end
 
   lh_ts_tx_csum #(
-      .N_TERMS(UDP_TERMS)
+      .N_TERMS(UDP_TERMS),
+      .TERM_W (PAIR_W)
   ) u_udp_sum (
       .i_clk  (i_clk),
       .i_words(udp_words),
@@ -199,26 +377,28 @@ module lh_ts_tx_frame
   assign ip4_csum = ~ip4_sum;
   assign udp_csum = (udp_sum == 16'hFFFF) ? 16'hFFFF : ~udp_sum;
 
-  // Frame fields
+  // Frame fields. The requestingPortIdentity of own requests is zero, which is Pdelay_Req's reserved tail and
+  // the padding of an untagged L2 Delay_Req.
   assign vlan_tci = {cfg_r.vlan_pcp, 1'b0, cfg_r.vlan_vid};
   assign is_ip4 = cfg_r.transport == TSTX_IPV4;
   assign is_ip6 = cfg_r.transport == TSTX_IPV6;
 
   assign ptp_msg = {
-    PTP_TYPE_BYTE,
+    type_byte,
     PTP_VERSION_BYTE,
-    PTP_LENGTH,
+    ptp_length,
     cfg_r.domain,
     8'h00,
-    16'h0000,
-    64'h0,
+    flags,
+    correction_r,
     32'h0,
     cfg_r.own_port,
     i_seq,
-    PTP_CONTROL,
-    PTP_LOG_INTERVAL,
-    i_origin_sec,
-    i_origin_ns
+    control,
+    log_interval,
+    body_sec_r,
+    body_ns_r,
+    req_port_r
   };
 
   assign ip4_hdr = {
@@ -226,7 +406,7 @@ module lh_ts_tx_frame
     4'h5,
     cfg_r.dscp,
     2'b00,
-    IP4_LENGTH,
+    ip4_length,
     16'h0000,
     IP4_DONT_FRAGMENT,
     cfg_r.hop_limit,
@@ -241,15 +421,15 @@ module lh_ts_tx_frame
     cfg_r.dscp,
     2'b00,
     20'h0,
-    UDP_LENGTH,
+    udp_length,
     IP_UDP,
     cfg_r.hop_limit,
     cfg_r.src_ip6,
     cfg_r.dst_ip6
   };
 
-  assign udp4_hdr = {cfg_r.udp_src_port, PTP_EVENT_PORT, UDP_LENGTH, 16'h0000};
-  assign udp6_hdr = {cfg_r.udp_src_port, PTP_EVENT_PORT, UDP_LENGTH, udp_csum};
+  assign udp4_hdr = {cfg_r.udp_src_port, udp_dst_port, udp_length, 16'h0000};
+  assign udp6_hdr = {cfg_r.udp_src_port, udp_dst_port, udp_length, udp_csum};
 
   // Everything after the MAC addresses, left-aligned, with zeros behind it as the padding
   always_comb begin
@@ -297,52 +477,65 @@ module lh_ts_tx_frame
   end
 
   // Length and last beat
-  localparam int L2_BYTES = MAC_BYTES + 2 + PTP_BYTES;
-  localparam int IP4_FRAME_BYTES = MAC_BYTES + 2 + IP4_BYTES + UDP_BYTES + PTP_BYTES;
-  localparam int IP6_FRAME_BYTES = MAC_BYTES + 2 + IP6_BYTES + UDP_BYTES + PTP_BYTES;
+  localparam int L2_HEAD_BYTES = MAC_BYTES + 2;
+  localparam int IP4_HEAD_BYTES = MAC_BYTES + 2 + IP4_BYTES + UDP_BYTES;
+  localparam int IP6_HEAD_BYTES = MAC_BYTES + 2 + IP6_BYTES + UDP_BYTES;
 
   function automatic int padded(input int bytes);
     return (bytes < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES : bytes;
   endfunction
 
-  function automatic logic [2:0] beats_of(input int bytes);
-    return 3'((padded(bytes) + BEAT_BYTES - 1) / BEAT_BYTES);
+  function automatic logic [3:0] beats_of(input int bytes);
+    return 4'((padded(bytes) + BEAT_BYTES - 1) / BEAT_BYTES);
   endfunction
 
   function automatic logic [KEEP_W-1:0] keep_of(input int bytes);
     return KEEP_W'((2 ** (((padded(bytes) - 1) % BEAT_BYTES) + 1)) - 1);
   endfunction
 
-  always_comb begin
-    case ({
-      is_ip6, is_ip4, cfg_r.vlan_en
-    })
-      3'b010: begin
-        o_beats = beats_of(IP4_FRAME_BYTES);
-        o_last_keep = keep_of(IP4_FRAME_BYTES);
-      end
-      3'b011: begin
-        o_beats = beats_of(IP4_FRAME_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(IP4_FRAME_BYTES + TAG_BYTES);
-      end
-      3'b100: begin
-        o_beats = beats_of(IP6_FRAME_BYTES);
-        o_last_keep = keep_of(IP6_FRAME_BYTES);
-      end
-      3'b101: begin
-        o_beats = beats_of(IP6_FRAME_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(IP6_FRAME_BYTES + TAG_BYTES);
-      end
-      3'b001: begin
-        o_beats = beats_of(L2_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(L2_BYTES + TAG_BYTES);
-      end
-      default: begin
-        o_beats = beats_of(L2_BYTES);
-        o_last_keep = keep_of(L2_BYTES);
-      end
-    endcase
-  end
+  function automatic logic [3:0] beats_for(input logic ip6, input logic ip4, input logic tag,
+                                           input int ptp_bytes);
+    int tag_bytes;
+    tag_bytes = tag ? TAG_BYTES : 0;
+    if (ip6) return beats_of(IP6_HEAD_BYTES + tag_bytes + ptp_bytes);
+    if (ip4) return beats_of(IP4_HEAD_BYTES + tag_bytes + ptp_bytes);
+    return beats_of(L2_HEAD_BYTES + tag_bytes + ptp_bytes);
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] keep_for(input logic ip6, input logic ip4, input logic tag,
+                                                 input int ptp_bytes);
+    int tag_bytes;
+    tag_bytes = tag ? TAG_BYTES : 0;
+    if (ip6) return keep_of(IP6_HEAD_BYTES + tag_bytes + ptp_bytes);
+    if (ip4) return keep_of(IP4_HEAD_BYTES + tag_bytes + ptp_bytes);
+    return keep_of(L2_HEAD_BYTES + tag_bytes + ptp_bytes);
+  endfunction
+
+  // Beat counts and last keeps, by message size, transport and tag
+  localparam int SHAPES = 16;
+
+  function automatic logic [SHAPES-1:0][3:0] beats_table();
+    for (int entry = 0; entry < SHAPES; entry++) begin
+      beats_table[entry] =
+          beats_for(entry[2], entry[1], entry[0], entry[3] ? PDELAY_BYTES : DREQ_BYTES);
+    end
+  endfunction
+
+  function automatic logic [SHAPES-1:0][KEEP_W-1:0] keep_table();
+    for (int entry = 0; entry < SHAPES; entry++) begin
+      keep_table[entry] =
+          keep_for(entry[2], entry[1], entry[0], entry[3] ? PDELAY_BYTES : DREQ_BYTES);
+    end
+  endfunction
+
+  localparam logic [SHAPES-1:0][3:0] BEATS = beats_table();
+  localparam logic [SHAPES-1:0][KEEP_W-1:0] LAST_KEEP = keep_table();
+
+  logic [3:0] shape;
+
+  assign shape = {peer, is_ip6, is_ip4, cfg_r.vlan_en};
+  assign o_beats = BEATS[shape];
+  assign o_last_keep = LAST_KEEP[shape];
 
 `ifndef SYNTHESIS
   // Checksums recomputed from the image
@@ -351,6 +544,7 @@ module lh_ts_tx_frame
   logic [31:0] check_total;
   logic [15:0] ip4_check;
   logic [15:0] udp6_check;
+  int          ip_start;
 
   function automatic logic [31:0] image_words(input logic [FRAME_BYTES*8-1:0] image,
                                               input int first, input int bytes);
@@ -370,18 +564,32 @@ module lh_ts_tx_frame
   endfunction
 
   always_comb begin
-    ip4_check = fold(image_words(o_image, IP_OFFSET + (cfg_r.vlan_en ? TAG_BYTES : 0), IP4_BYTES));
-    check_total = image_words(o_image, IP_OFFSET + (cfg_r.vlan_en ? TAG_BYTES : 0) + 8, 32) +
-        image_words(o_image, IP_OFFSET + (cfg_r.vlan_en ? TAG_BYTES : 0) + IP6_BYTES,
-                    UDP_BYTES + PTP_BYTES) + 32'(UDP_LENGTH) + 32'(IP_UDP);
+    ip_start = IP_OFFSET + (cfg_r.vlan_en ? TAG_BYTES : 0);
+    ip4_check = fold(image_words(o_image, ip_start, IP4_BYTES));
+    check_total = image_words(o_image, ip_start + 8, 32) + image_words(
+        o_image, ip_start + IP6_BYTES, int'(udp_length)) + 32'(udp_length) + 32'(IP_UDP);
     udp6_check = fold(check_total);
+  end
+
+  // The checksum pairs are loaded with the copy, so before the first request after a reset they need not
+  // match it
+  logic loaded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loaded_r <= 1'b0;
+    end else if (i_load) begin
+      loaded_r <= 1'b1;
+    end
   end
 
   // A ready image holds checksums that verify
   a_ip4_checksum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready && is_ip4 |-> ip4_check == 16'hFFFF);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ready && loaded_r && is_ip4 |-> ip4_check == 16'hFFFF);
   a_udp6_checksum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready && is_ip6 |-> udp6_check == 16'hFFFF);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ready && loaded_r && is_ip6 |-> udp6_check == 16'hFFFF);
 
   // The image is ready a fixed time after the request
   a_ready_after_start :

@@ -1,4 +1,4 @@
-// Delay_Req transmitter configuration and status
+// Timing transmitter configuration and status
 package lh_tstx_pkg;
 
   import lh_pkg::CNT_W;
@@ -14,9 +14,18 @@ package lh_tstx_pkg;
   localparam logic [1:0] TSTX_IPV6 = 2'd2;
 
   localparam logic [15:0] PTP_EVENT_PORT = 16'd319;
+  localparam logic [15:0] PTP_GENERAL_PORT = 16'd320;
 
-  // Frame image size, the longest frame (IPv6 with a tag, 110 bytes) rounded up to whole beats
-  localparam int TSTX_FRAME_BYTES = 112;
+  // Link-local peer delay destinations
+  localparam logic [47:0] PDELAY_MAC_L2 = 48'h0180_C200_000E;
+  localparam logic [47:0] PDELAY_MAC_IPV4 = 48'h0100_5E00_006B;
+  localparam logic [47:0] PDELAY_MAC_IPV6 = 48'h3333_0000_006B;
+  localparam logic [31:0] PDELAY_IPV4 = 32'hE000_006B;
+  localparam logic [127:0] PDELAY_IPV6 = 128'hFF02_0000_0000_0000_0000_0000_0000_006B;
+  localparam logic [7:0] PDELAY_HOP_LIMIT = 8'd1;
+
+  // Frame image size, the longest frame (a tagged peer delay message over IPv6, 120 bytes) in whole beats
+  localparam int TSTX_FRAME_BYTES = 128;
 
   /* verilator lint_on UNUSEDPARAM */
 
@@ -50,6 +59,11 @@ package lh_tstx_pkg;
     logic [CNT_W-1:0]     cnt_abandoned;
     logic [CNT_W-1:0]     cnt_stray;
     logic                 evt_abandon;
+    logic [PTP_SEQ_W-1:0] next_pd_seq;
+    logic [CNT_W-1:0]     cnt_pd_req_frames;
+    logic [CNT_W-1:0]     cnt_pd_resp_frames;
+    logic [CNT_W-1:0]     cnt_pd_fup_frames;
+    logic [CNT_W-1:0]     cnt_pd_abandoned;
   } tstx_sts_t;
 
 endpackage
