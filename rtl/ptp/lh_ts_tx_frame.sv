@@ -186,7 +186,7 @@ module lh_ts_tx_frame
   logic                                        is_ip4;
   logic                                        is_ip6;
 
-  // Frame register copy
+  // Frame register copy, loaded with the message fields below
   assign peer_in = i_kind != TX_DELAY_REQ;
 
   always_comb begin
@@ -234,16 +234,7 @@ module lh_ts_tx_frame
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_load) begin
-      cfg_r <= cfg_in;
-    end
-    if (i_load && i_kind == TX_PDELAY_RESP) begin
-      answer_r <= answer_in;
-    end
-  end
-
-  // Message fields and their checksum pairs
+  // Message fields and their checksum pairs, loaded with the copy
   always_comb begin
     case (i_kind)
       TX_DELAY_REQ: begin
@@ -287,6 +278,7 @@ module lh_ts_tx_frame
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
+      cfg_r <= cfg_in;
       kind_r <= i_kind;
       body_sec_r <= i_body_sec;
       body_ns_r <= i_body_ns;
@@ -296,6 +288,9 @@ module lh_ts_tx_frame
       for (int pair = 0; pair < PAIR_TERMS; pair++) begin
         pair_r[pair] <= PAIR_W'(field_words[2*pair]) + PAIR_W'(field_words[2*pair+1]);
       end
+    end
+    if (i_load && i_kind == TX_PDELAY_RESP) begin
+      answer_r <= answer_in;
     end
   end
 
