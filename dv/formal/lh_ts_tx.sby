@@ -1,4 +1,5 @@
-# lh_ts_tx: one frame and one report per request within the stated bound, at any register write rate, by k-induction
+# lh_ts_tx: one frame at a time and one report per request of every kind within the stated bound, the request
+# order and the Follow_Up rule, at any register write rate, by k-induction
 [tasks]
 prove
 cover

@@ -1,39 +1,59 @@
-// Proof checker of lh_ts_tx: one frame and one report per request within the bound, at any register write rate
+// Proof checker of lh_ts_tx: one frame at a time, one report per request of every kind within the bound, the
+// request order and the Follow_Up rule, at any register write rate
 module lh_ts_tx_fv #(
-    parameter int FRAME_CFG_W = 552
+    parameter int FRAME_CFG_W  = 552,
+    parameter int ANSWER_CFG_W = 336
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input lh_tstx_pkg::tstx_cfg_t     i_cfg,
-    input logic                       i_dreq_req,
-    input logic                       o_dreq_busy,
-    input logic                       o_dreq_sent_valid,
-    input logic [lh_pkg::PTP_SEQ_W-1:0] o_dreq_sent_seq,
-    input logic                       o_dreq_done_valid,
-    input lh_pkg::dreq_done_t         o_dreq_done,
-    input logic                       o_tx_tvalid,
-    input logic                       i_tx_tready,
-    input logic                       o_tx_tlast,
-    input logic                       i_tx_sof_valid,
-    input lh_tstx_pkg::tstx_sts_t     o_sts,
-    input logic [1:0]                 state_r,
-    input logic                       start_r,
-    input logic [2:0]                 beats_left_r,
-    input logic                       first_beat_r,
-    input logic [31:0]                remain_r,
-    input logic [31:0]                timeout_r,
-    input logic                       armed_r,
-    input logic                       sof_take,
-    input logic                       sof_seen_r,
-    input logic                       cap_valid_r,
-    input logic                       part_valid_r,
-    input logic                       sum_valid_r,
-    input logic                       ival_valid_r,
-    input logic                       add_stage_r,
-    input logic                       add_valid,
-    input logic                       t3_valid_r,
-    input logic [2:0]                 wait_r,
-    input logic [FRAME_CFG_W-1:0]     frame_copy_r
+    input logic                                           i_clk,
+    input logic                                           i_rst_n,
+    input lh_tstx_pkg::tstx_cfg_t                         i_cfg,
+    input logic                                           i_dreq_req,
+    input logic                                           o_dreq_busy,
+    input logic                                           o_dreq_sent_valid,
+    input logic                   [lh_pkg::PTP_SEQ_W-1:0] o_dreq_sent_seq,
+    input logic                                           o_dreq_done_valid,
+    input lh_pkg::dreq_done_t                             o_dreq_done,
+    input logic                                           i_preq_valid,
+    input logic                                           o_preq_ready,
+    input logic                                           i_resp_valid,
+    input lh_pkg::tx_answer_t                             i_resp,
+    input logic                                           o_resp_ready,
+    input logic                                           i_fup_valid,
+    input lh_pkg::tx_answer_t                             i_fup,
+    input logic                                           o_fup_ready,
+    input logic                                           o_pd_sent_valid,
+    input lh_pkg::tx_kind_e                               o_pd_sent_kind,
+    input logic                   [lh_pkg::PTP_SEQ_W-1:0] o_pd_sent_seq,
+    input logic                                           o_pd_done_valid,
+    input lh_pkg::tx_done_t                               o_pd_done,
+    input logic                                           o_tx_tvalid,
+    input logic                                           i_tx_tready,
+    input logic                                           o_tx_tlast,
+    input logic                                           i_tx_sof_valid,
+    input lh_tstx_pkg::tstx_sts_t                         o_sts,
+    input logic                   [                  1:0] state_r,
+    input logic                                           start_r,
+    input logic                   [                  3:0] beats_left_r,
+    input logic                                           first_beat_r,
+    input logic                   [                 31:0] remain_r,
+    input logic                   [                 31:0] timeout_r,
+    input logic                                           armed_r,
+    input logic                                           sof_take,
+    input logic                                           sof_seen_r,
+    input logic                                           cap_valid_r,
+    input logic                                           part_valid_r,
+    input logic                                           sum_valid_r,
+    input logic                                           ival_valid_r,
+    input logic                                           add_stage_r,
+    input logic                                           add_valid,
+    input logic                                           t3_valid_r,
+    input lh_pkg::tx_kind_e                               kind_r,
+    input logic                   [lh_pkg::PTP_SEQ_W-1:0] seq_r,
+    input logic                                           fup_armed_r,
+    input logic                   [                  2:0] wait_r,
+    input logic                   [      FRAME_CFG_W-1:0] frame_copy_r,
+    input logic                   [     ANSWER_CFG_W-1:0] answer_copy_r,
+    input lh_pkg::tx_kind_e                               frame_kind_r
 );
 
   import lh_pkg::*;
@@ -55,9 +75,9 @@ module lh_ts_tx_fv #(
   localparam int BUILD_CYCLES = 9;
   localparam int SUM_WAIT = 6;
   localparam int MIN_BEATS = 4;
-  localparam int MAX_BEATS = 7;
+  localparam int MAX_BEATS = 8;
   localparam int REPORT_CYCLES = 8;
-  localparam int FRAME_CYCLES = 15;
+  localparam int FRAME_CYCLES = BUILD_CYCLES + MAX_BEATS - 1;
   localparam int T3_CYCLES = 7;
   localparam int WIDE_W = 34;
 
@@ -80,36 +100,113 @@ module lh_ts_tx_fv #(
     logic [7:0]           domain;
   } frame_cfg_t;
 
-  if ($bits(frame_cfg_t) != FRAME_CFG_W) begin : g_bad_copy
-    $error("lh_ts_tx_fv expects a frame register copy of %0d bits", FRAME_CFG_W);
+  // What a Follow_Up keeps of its Pdelay_Resp
+  typedef struct packed {
+    logic [1:0]           transport;
+    logic                 vlan_en;
+    logic [2:0]           vlan_pcp;
+    logic [11:0]          vlan_vid;
+    logic [47:0]          src_mac;
+    logic [31:0]          src_ip4;
+    logic [127:0]         src_ip6;
+    logic [5:0]           dscp;
+    logic [15:0]          udp_src_port;
+    logic [PORT_ID_W-1:0] own_port;
+    logic [7:0]           domain;
+  } answer_cfg_t;
+
+  if ($bits(frame_cfg_t) != FRAME_CFG_W || $bits(answer_cfg_t) != ANSWER_CFG_W) begin : g_bad_copy
+    $error("lh_ts_tx_fv expects register copies of %0d and %0d bits", FRAME_CFG_W, ANSWER_CFG_W);
   end
+
+  // Peer delay destinations: 01-80-C2-00-00-0E, or 224.0.0.107 and FF02::6B over their multicast MACs
+  function automatic frame_cfg_t peer_copy(input frame_cfg_t cfg);
+    frame_cfg_t copy;
+    copy = cfg;
+    if (cfg.transport == 2'd1) begin
+      copy.dst_mac = 48'h0100_5E00_006B;
+    end else if (cfg.transport == 2'd2) begin
+      copy.dst_mac = 48'h3333_0000_006B;
+    end else begin
+      copy.dst_mac = 48'h0180_C200_000E;
+    end
+    copy.dst_ip4   = 32'hE000_006B;
+    copy.dst_ip6   = {16'hFF02, 96'h0, 16'h006B};
+    copy.hop_limit = 8'd1;
+    return copy;
+  endfunction
+
+  function automatic answer_cfg_t answer_of(input frame_cfg_t cfg);
+    answer_cfg_t answer;
+    answer.transport = cfg.transport;
+    answer.vlan_en = cfg.vlan_en;
+    answer.vlan_pcp = cfg.vlan_pcp;
+    answer.vlan_vid = cfg.vlan_vid;
+    answer.src_mac = cfg.src_mac;
+    answer.src_ip4 = cfg.src_ip4;
+    answer.src_ip6 = cfg.src_ip6;
+    answer.dscp = cfg.dscp;
+    answer.udp_src_port = cfg.udp_src_port;
+    answer.own_port = cfg.own_port;
+    answer.domain = cfg.domain;
+    return answer;
+  endfunction
+
+  // Frame length in beats: 44-byte messages give 60 (L2, padded), 86 (IPv4) or 106 (IPv6) bytes, 54-byte
+  // messages 68, 96 or 116, and a tag adds 4
+  function automatic logic [3:0] beats_of(input logic peer, input frame_cfg_t cfg);
+    int bytes;
+    if (cfg.transport == 2'd1) begin
+      bytes = 86;
+    end else if (cfg.transport == 2'd2) begin
+      bytes = 106;
+    end else begin
+      bytes = 58;
+    end
+    bytes = bytes + (peer ? 10 : 0) + (cfg.vlan_en ? 4 : 0);
+    if (bytes < 60) begin
+      bytes = 60;
+    end
+    return 4'((bytes + 15) / 16);
+  endfunction
 
   logic started_r = 1'b0;
   logic checking;
+  logic fup_open;
   logic take;
+  tx_kind_e take_kind;
+  logic [PTP_SEQ_W-1:0] take_seq;
+  logic done_any;
   logic beat;
   logic stall;
   logic [1:0] phase_r;
   logic sent_r;
-  logic [PTP_SEQ_W-1:0] seq_r;
+  tx_kind_e kind_want_r;
+  logic [PTP_SEQ_W-1:0] seq_want_r;
+  logic [PTP_SEQ_W-1:0] dreq_count_r;
+  logic [PTP_SEQ_W-1:0] preq_count_r;
+  logic resp_ok_r;
 
-  // Frame registers of the request cycle, and register changes while the frame is built
+  // Frame registers of the request cycle, the copy each kind should use, and register changes while the
+  // frame is built
   frame_cfg_t cfg_now;
   frame_cfg_t cfg_r;
+  frame_cfg_t copy_want;
   frame_cfg_t taken_cfg_r;
+  answer_cfg_t resp_cfg_r;
   logic changed;
   logic [3:0] changes_r;
   logic [31:0] timeout_copy_r;
 
   // Request, frame and report ages
   logic [3:0] build_age_r;
-  logic [2:0] beats_r;
+  logic [3:0] beats_r;
   logic [WIDE_W-1:0] limit_r;
   logic [WIDE_W-1:0] wait_age_r;
   logic [3:0] sof_age_r;
   logic [WIDE_W-1:0] waited;
   logic [WIDE_W-1:0] remain_want;
-  logic [3:0] frame_beats;
+  logic [4:0] frame_beats;
 
   // Cycles since the request without a stall, from 1 in the cycle after it
   logic [WIDE_W-1:0] total_r;
@@ -126,9 +223,30 @@ module lh_ts_tx_fv #(
   end
 
   assign checking = started_r && i_rst_n;
-  assign take = i_dreq_req && !o_dreq_busy;
   assign beat = o_tx_tvalid && i_tx_tready;
   assign stall = o_tx_tvalid && !i_tx_tready;
+  assign done_any = o_dreq_done_valid || o_pd_done_valid;
+
+  // The request that should be taken: Follow_Up once its Pdelay_Resp has reported ok, then Delay_Req, then
+  // Pdelay_Req, then Pdelay_Resp, and none while a frame is held
+  assign fup_open = i_fup_valid && resp_ok_r;
+  assign take = phase_r == P_IDLE && (fup_open || i_dreq_req || i_preq_valid || i_resp_valid);
+
+  always_comb begin
+    if (fup_open) begin
+      take_kind = TX_PDELAY_FUP;
+      take_seq  = i_fup.seq_id;
+    end else if (i_dreq_req) begin
+      take_kind = TX_DELAY_REQ;
+      take_seq  = dreq_count_r;
+    end else if (i_preq_valid) begin
+      take_kind = TX_PDELAY_REQ;
+      take_seq  = preq_count_r;
+    end else begin
+      take_kind = TX_PDELAY_RESP;
+      take_seq  = i_resp.seq_id;
+    end
+  end
 
   always_comb begin
     cfg_now.transport = i_cfg.transport;
@@ -148,6 +266,27 @@ module lh_ts_tx_fv #(
     cfg_now.domain = i_cfg.domain;
   end
 
+  // A Follow_Up is built from the Pdelay_Resp's registers, with the peer delay destinations
+  always_comb begin
+    copy_want = cfg_now;
+    if (take_kind == TX_PDELAY_FUP) begin
+      copy_want.transport = resp_cfg_r.transport;
+      copy_want.vlan_en = resp_cfg_r.vlan_en;
+      copy_want.vlan_pcp = resp_cfg_r.vlan_pcp;
+      copy_want.vlan_vid = resp_cfg_r.vlan_vid;
+      copy_want.src_mac = resp_cfg_r.src_mac;
+      copy_want.src_ip4 = resp_cfg_r.src_ip4;
+      copy_want.src_ip6 = resp_cfg_r.src_ip6;
+      copy_want.dscp = resp_cfg_r.dscp;
+      copy_want.udp_src_port = resp_cfg_r.udp_src_port;
+      copy_want.own_port = resp_cfg_r.own_port;
+      copy_want.domain = resp_cfg_r.domain;
+    end
+    if (take_kind != TX_DELAY_REQ) begin
+      copy_want = peer_copy(copy_want);
+    end
+  end
+
   // The registers may change in every cycle
   assign changed = cfg_now != cfg_r;
 
@@ -155,7 +294,33 @@ module lh_ts_tx_fv #(
     cfg_r <= cfg_now;
     timeout_copy_r <= i_cfg.timeout;
     if (take) begin
-      taken_cfg_r <= cfg_now;
+      taken_cfg_r <= copy_want;
+      kind_want_r <= take_kind;
+      seq_want_r  <= take_seq;
+    end
+    if (take && take_kind == TX_PDELAY_RESP) begin
+      resp_cfg_r <= answer_of(cfg_now);
+    end
+  end
+
+  // Sequence counters and the Follow_Up permission, as the order rule gives them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dreq_count_r <= '0;
+      preq_count_r <= '0;
+      resp_ok_r <= 1'b0;
+    end else begin
+      if (take && take_kind == TX_DELAY_REQ) begin
+        dreq_count_r <= dreq_count_r + 1'b1;
+      end
+      if (take && take_kind == TX_PDELAY_REQ) begin
+        preq_count_r <= preq_count_r + 1'b1;
+      end
+      if (take && (take_kind == TX_PDELAY_FUP || take_kind == TX_PDELAY_RESP)) begin
+        resp_ok_r <= 1'b0;
+      end else if (o_pd_done_valid && o_pd_done.kind == TX_PDELAY_RESP && o_pd_done.ok) begin
+        resp_ok_r <= 1'b1;
+      end
     end
   end
 
@@ -193,7 +358,7 @@ module lh_ts_tx_fv #(
             total_r <= total_r + WIDE_W'(1);
           end
           if (beat) begin
-            beats_r <= beats_r + 3'd1;
+            beats_r <= beats_r + 4'd1;
             phase_r <= P_SEND;
           end
           if (beat && o_tx_tlast) begin
@@ -203,7 +368,7 @@ module lh_ts_tx_fv #(
           end
         end
         default: begin
-          if (o_dreq_done_valid) begin
+          if (done_any) begin
             phase_r <= P_IDLE;
           end else begin
             wait_age_r <= wait_age_r + WIDE_W'(1);
@@ -214,11 +379,8 @@ module lh_ts_tx_fv #(
     end
   end
 
-  // Sequence of the request, and cycles since its sideband was taken, held at 15
+  // Cycles since the sideband was taken, held at 15
   always_ff @(posedge i_clk) begin
-    if (o_dreq_sent_valid) begin
-      seq_r <= o_dreq_sent_seq;
-    end
     if (!i_rst_n) begin
       sof_age_r <= '0;
     end else if (sof_take) begin
@@ -228,7 +390,7 @@ module lh_ts_tx_fv #(
     end
   end
 
-  assign frame_beats = 4'(beats_r) + 4'(beats_left_r);
+  assign frame_beats = 5'(beats_r) + 5'(beats_left_r);
 
   // Timeout count the unit should hold in the cycles after the last beat
   assign waited = wait_age_r - WIDE_W'(1);
@@ -237,21 +399,39 @@ module lh_ts_tx_fv #(
 
   always_comb begin
     if (checking) begin
-      // One request at a time, announced in the next cycle, busy until its report
-      a_take_idle : assert (!take || phase_r == P_IDLE);
+      // At most one frame held: a request is taken only with none, busy until its report
       a_busy : assert (o_dreq_busy == (phase_r != P_IDLE));
-      a_sent : assert (o_dreq_sent_valid == sent_r);
 
-      // Beats only for a request whose frame is not complete, and 4 to 7 of them with tlast on the last
+      // Request order, and a Follow_Up only after an ok Pdelay_Resp report with no answer taken since
+      a_fup_ready : assert (o_fup_ready == (take && take_kind == TX_PDELAY_FUP));
+      a_preq_ready : assert (o_preq_ready == (take && take_kind == TX_PDELAY_REQ));
+      a_resp_ready : assert (o_resp_ready == (take && take_kind == TX_PDELAY_RESP));
+      a_fup_after_resp : assert (!o_fup_ready || resp_ok_r);
+
+      // One announcement per taken request, of its kind and sequenceId
+      a_sent : assert ((o_dreq_sent_valid || o_pd_sent_valid) == sent_r);
+      a_sent_one : assert (!(o_dreq_sent_valid && o_pd_sent_valid));
+      a_sent_dreq :
+      assert (!o_dreq_sent_valid || (kind_want_r == TX_DELAY_REQ && o_dreq_sent_seq == seq_want_r));
+      a_sent_pd :
+      assert (!o_pd_sent_valid || (kind_want_r != TX_DELAY_REQ &&
+                                                o_pd_sent_kind == kind_want_r && o_pd_sent_seq == seq_want_r));
+
+      // Beats only for a request whose frame is not complete, 4 to 8 of them with tlast on the last
       a_beat_phase : assert (!o_tx_tvalid || phase_r == P_BUILD || phase_r == P_SEND);
       a_beat_hold : assert (phase_r != P_SEND || o_tx_tvalid);
-      a_beats_min : assert (!(beat && o_tx_tlast) || beats_r >= 3'(MIN_BEATS - 1));
-      a_beats_max : assert (!(beat && !o_tx_tlast) || beats_r < 3'(MAX_BEATS - 1));
+      a_beats_min : assert (!(beat && o_tx_tlast) || beats_r >= 4'(MIN_BEATS - 1));
+      a_beats_max : assert (!(beat && !o_tx_tlast) || beats_r < 4'(MAX_BEATS - 1));
 
-      // One report, after the last beat, for this request, and an abandon only with it
-      a_done_phase : assert (!o_dreq_done_valid || phase_r == P_WAIT);
-      a_done_seq : assert (!o_dreq_done_valid || o_dreq_done.seq_id == seq_r);
-      a_seq_held : assert (phase_r == P_IDLE || o_dreq_sent_valid || o_dreq_sent_seq == seq_r);
+      // One report per taken request, after the last beat, of its kind and sequenceId
+      a_done_phase : assert (!done_any || phase_r == P_WAIT);
+      a_done_one : assert (!(o_dreq_done_valid && o_pd_done_valid));
+      a_done_dreq :
+      assert (!o_dreq_done_valid || (kind_want_r == TX_DELAY_REQ &&
+                                                    o_dreq_done.seq_id == seq_want_r));
+      a_done_pd :
+      assert (!o_pd_done_valid || (kind_want_r != TX_DELAY_REQ &&
+                                                o_pd_done.kind == kind_want_r && o_pd_done.seq_id == seq_want_r));
       a_abandon : assert (!o_sts.evt_abandon || (o_dreq_done_valid && !o_dreq_done.ok));
 
       // Bound: the first beat in exactly r + 9, the report by L + T + 8
@@ -260,7 +440,7 @@ module lh_ts_tx_fv #(
       end
       a_report_bound : assert (phase_r != P_WAIT || wait_age_r <= limit_r);
 
-      // The report within T + 23 cycles that are not stalls, whatever the registers did
+      // The report within T + 24 cycles that are not stalls, whatever the registers did
       a_total_bound : assert (phase_r != P_WAIT || total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
       if (state_r == ST_BUILD) begin
         a_build_total : assert (total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
@@ -272,19 +452,28 @@ module lh_ts_tx_fv #(
         a_send_total_cycles : assert (total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
       end
       if (state_r == ST_WAIT) begin
-        a_wait_total : assert (total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r);
-        a_wait_beats : assert (beats_r <= 3'(MAX_BEATS) && beats_r != '0);
+        a_wait_total :
+        assert (total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r);
+        a_wait_beats : assert (beats_r <= 4'(MAX_BEATS) && beats_r != '0);
       end
 
-      // The frame is built from the frame registers of the request cycle
+      // The frame is built from the frame registers of the request cycle, or of the Pdelay_Resp's cycle for a
+      // Follow_Up, with the peer delay destinations for every peer delay kind
       if (phase_r != P_IDLE) begin
         a_frame_copy : assert (frame_copy_r == taken_cfg_r);
+        a_frame_kind :
+        assert (kind_r == kind_want_r && frame_kind_r == kind_want_r && seq_r == seq_want_r);
       end
+      if (resp_ok_r || (phase_r != P_IDLE && kind_want_r == TX_PDELAY_RESP)) begin
+        a_answer_copy : assert (answer_copy_r == resp_cfg_r);
+      end
+      a_armed_copy : assert (fup_armed_r == resp_ok_r);
+      a_counts : assert (o_sts.next_seq == dreq_count_r && o_sts.next_pd_seq == preq_count_r);
 
       // Unit state against the phase
-      a_state_idle : assert ((state_r == ST_IDLE) == (phase_r == P_IDLE || o_dreq_done_valid));
+      a_state_idle : assert ((state_r == ST_IDLE) == (phase_r == P_IDLE || done_any));
       a_state_build : assert ((state_r == ST_BUILD) == (phase_r == P_BUILD && !o_tx_tvalid));
-      a_state_wait : assert ((state_r == ST_WAIT) == (phase_r == P_WAIT && !o_dreq_done_valid));
+      a_state_wait : assert ((state_r == ST_WAIT) == (phase_r == P_WAIT && !done_any));
       a_start : assert (start_r == sent_r);
       a_build_start : assert (phase_r != P_BUILD || sent_r == (build_age_r == 4'd1));
       a_build_beats : assert (phase_r != P_BUILD || beats_r == '0);
@@ -292,14 +481,16 @@ module lh_ts_tx_fv #(
       // Timeout copy and the sum wait
       a_cfg_copy : assert (timeout_r == timeout_copy_r);
       if (phase_r == P_BUILD && build_age_r >= 4'd2) begin
-        a_build_wait : assert (wait_r == ((build_age_r >= 4'(SUM_WAIT + 2)) ? 3'd0 :
+        a_build_wait :
+        assert (wait_r == ((build_age_r >= 4'(SUM_WAIT + 2)) ? 3'd0 :
                                           3'(4'(SUM_WAIT + 2) - build_age_r)));
       end
 
-      // Beats of the frame in flight
+      // Beats of the frame in flight, as many as its kind, transport and tag give
       if (state_r == ST_SEND) begin
         a_send_left : assert (beats_left_r != '0);
-        a_send_total : assert (frame_beats == 4'd4 || frame_beats == 4'd6 || frame_beats == 4'd7);
+        a_send_total :
+        assert (frame_beats == 5'(beats_of(kind_want_r != TX_DELAY_REQ, taken_cfg_r)));
         a_send_first : assert (first_beat_r == (beats_r == '0));
       end
 
@@ -325,10 +516,12 @@ module lh_ts_tx_fv #(
         a_add_stage : assert (add_stage_r == (sof_age_r == 4'd5));
         a_add_valid : assert (add_valid == (sof_age_r == 4'd6));
         if (state_r == ST_WAIT) begin
-          a_sof_in_time : assert (wait_age_r <= limit_r - WIDE_W'(REPORT_CYCLES) + WIDE_W'(sof_age_r));
+          a_sof_in_time :
+          assert (wait_age_r <= limit_r - WIDE_W'(REPORT_CYCLES) + WIDE_W'(sof_age_r));
         end
       end else begin
-        a_idle_pipe : assert (!cap_valid_r && !part_valid_r && !sum_valid_r && !ival_valid_r && !add_stage_r &&
+        a_idle_pipe :
+        assert (!cap_valid_r && !part_valid_r && !sum_valid_r && !ival_valid_r && !add_stage_r &&
                               !add_valid);
       end
     end
@@ -339,16 +532,25 @@ module lh_ts_tx_fv #(
     if (checking) begin
       c_ok : cover (o_dreq_done_valid && o_dreq_done.ok);
       c_abandon : cover (o_dreq_done_valid && !o_dreq_done.ok);
+      c_pd_abandon : cover (o_pd_done_valid && !o_pd_done.ok);
       c_stall : cover (phase_r == P_SEND && stall);
-      c_seven_beats : cover (beat && o_tx_tlast && beats_r == 3'(MAX_BEATS - 1));
-      c_first_beat_stalled : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r > 4'(BUILD_CYCLES));
-      c_first_beat_written : cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r == 4'(BUILD_CYCLES) &&
+      c_eight_beats : cover (beat && o_tx_tlast && beats_r == 4'(MAX_BEATS - 1));
+      c_first_beat_stalled :
+      cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r > 4'(BUILD_CYCLES));
+      c_first_beat_written :
+      cover (phase_r == P_BUILD && o_tx_tvalid && build_age_r == 4'(BUILD_CYCLES) &&
                                     changes_r == 4'(BUILD_CYCLES - 1));
-      c_total_bound : cover (o_dreq_done_valid && total_r == limit_r + WIDE_W'(FRAME_CYCLES) &&
+      c_total_bound :
+      cover (done_any && total_r == limit_r + WIDE_W'(FRAME_CYCLES) &&
                              limit_r > WIDE_W'(REPORT_CYCLES) && changes_r != '0);
-      c_report_bound : cover (o_dreq_done_valid && o_dreq_done.ok && wait_age_r == limit_r &&
+      c_report_bound :
+      cover (o_dreq_done_valid && o_dreq_done.ok && wait_age_r == limit_r &&
                               limit_r > WIDE_W'(REPORT_CYCLES));
       c_stray : cover (i_tx_sof_valid && !sof_take && phase_r != P_IDLE);
+      c_fup : cover (o_fup_ready);
+      c_fup_waits :
+      cover (i_fup_valid && !resp_ok_r && phase_r == P_IDLE && i_resp_valid && o_resp_ready);
+      c_all_wait : cover (o_fup_ready && i_dreq_req && i_preq_valid && i_resp_valid);
     end
   end
 
@@ -364,6 +566,19 @@ bind lh_ts_tx lh_ts_tx_fv u_fv (
     .o_dreq_sent_seq  (o_dreq_sent_seq),
     .o_dreq_done_valid(o_dreq_done_valid),
     .o_dreq_done      (o_dreq_done),
+    .i_preq_valid     (i_preq_valid),
+    .o_preq_ready     (o_preq_ready),
+    .i_resp_valid     (i_resp_valid),
+    .i_resp           (i_resp),
+    .o_resp_ready     (o_resp_ready),
+    .i_fup_valid      (i_fup_valid),
+    .i_fup            (i_fup),
+    .o_fup_ready      (o_fup_ready),
+    .o_pd_sent_valid  (o_pd_sent_valid),
+    .o_pd_sent_kind   (o_pd_sent_kind),
+    .o_pd_sent_seq    (o_pd_sent_seq),
+    .o_pd_done_valid  (o_pd_done_valid),
+    .o_pd_done        (o_pd_done),
     .o_tx_tvalid      (o_tx_tvalid),
     .i_tx_tready      (i_tx_tready),
     .o_tx_tlast       (o_tx_tlast),
@@ -385,6 +600,11 @@ bind lh_ts_tx lh_ts_tx_fv u_fv (
     .add_stage_r      (u_t3_add.valid_1_r),
     .add_valid        (add_valid),
     .t3_valid_r       (t3_valid_r),
+    .kind_r           (kind_r),
+    .seq_r            (seq_r),
+    .fup_armed_r      (fup_armed_r),
     .wait_r           (u_frame.wait_r),
-    .frame_copy_r     (u_frame.cfg_r)
+    .frame_copy_r     (u_frame.cfg_r),
+    .answer_copy_r    (u_frame.answer_r),
+    .frame_kind_r     (u_frame.kind_r)
 );

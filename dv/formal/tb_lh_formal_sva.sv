@@ -906,7 +906,7 @@ module tb_lh_formal_sva;
       .o_sts           (parse_sts)
   );
 
-  // Delay_Req transmitter
+  // Timing transmitter
   logic [1:0] tstx_transport;
   logic tstx_vlan_en;
   logic [7:0] tstx_domain;
@@ -919,6 +919,18 @@ module tb_lh_formal_sva;
   logic tstx_sof_valid;
   logic [LANE_W-1:0] tstx_sof_lane;
   logic tstx_done_valid;
+  logic tstx_preq_valid;
+  logic tstx_preq_ready;
+  logic tstx_resp_valid;
+  logic tstx_resp_ready;
+  logic [$bits(tx_answer_t)-1:0] tstx_resp;
+  logic tstx_fup_valid;
+  logic tstx_fup_ready;
+  logic [$bits(tx_answer_t)-1:0] tstx_fup;
+  logic tstx_pd_done_valid;
+  logic tstx_pd_done_ok;
+  tx_kind_e tstx_pd_done_kind;
+  tx_done_t tstx_pd_done;
   lh_tstx_pkg::tstx_cfg_t tstx_cfg;
   lh_tstx_pkg::tstx_sts_t tstx_sts;
 
@@ -952,6 +964,20 @@ module tb_lh_formal_sva;
       .o_dreq_sent_seq  (),
       .o_dreq_done_valid(tstx_done_valid),
       .o_dreq_done      (),
+      .i_pd_log_interval(-8'sd3),
+      .i_preq_valid     (tstx_preq_valid),
+      .o_preq_ready     (tstx_preq_ready),
+      .i_resp_valid     (tstx_resp_valid),
+      .i_resp           (tx_answer_t'(tstx_resp)),
+      .o_resp_ready     (tstx_resp_ready),
+      .i_fup_valid      (tstx_fup_valid),
+      .i_fup            (tx_answer_t'(tstx_fup)),
+      .o_fup_ready      (tstx_fup_ready),
+      .o_pd_sent_valid  (),
+      .o_pd_sent_kind   (),
+      .o_pd_sent_seq    (),
+      .o_pd_done_valid  (tstx_pd_done_valid),
+      .o_pd_done        (tstx_pd_done),
       .o_tx_tvalid      (tstx_tvalid),
       .i_tx_tready      (tstx_tready),
       .o_tx_tdata       (),
@@ -962,5 +988,8 @@ module tb_lh_formal_sva;
       .i_tx_sof_lane    (tstx_sof_lane),
       .o_sts            (tstx_sts)
   );
+
+  assign tstx_pd_done_ok   = tstx_pd_done.ok;
+  assign tstx_pd_done_kind = tstx_pd_done.kind;
 
 endmodule

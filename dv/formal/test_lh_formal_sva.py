@@ -12,6 +12,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 CYCLES = 12000
+# Width of the transmitter's answer fields: sequenceId, requestingPortIdentity, seconds, ns and correction
+ANSWER_BITS = 16 + 80 + 48 + 32 + 64
 RESET_AT = (4000, 8500)
 CYCLE_NS = 3
 N_LANES = 4
@@ -638,8 +640,8 @@ class RecordWriter:
 
 
 class TimingPath:
-    """PTP parser and Delay_Req transmitter: frames of every format and outcome on the receive stream, and
-    requests with a stalling MAC, late or missing sidebands and register changes on the transmit side. It
+    """PTP parser and timing transmitter: frames of every format and outcome on the receive stream, and requests
+    of every kind with a stalling MAC, late or missing sidebands and register changes on the transmit side. It
     draws from its own random stream, so the other units see the same traffic as without it."""
 
     PTP_TYPES = (0x0, 0x8, 0x9, 0x0, 0x8, 0x9, 0xB, 0xC, 0xD, 0x2, 0x1, 0x5)
@@ -652,17 +654,24 @@ class TimingPath:
         self.vlan = 0
         self.domain = 0
         self.writing = False
+        self.pd_rng = random.Random(f"formal-sva-pdelay-{cocotb.RANDOM_SEED}")
         self.reset()
 
     def reset(self):
         self.beats = deque()
         self.tx_armed = False
         self.sof_in = None
+        self.preq = False
+        self.resp = None
+        self.fup = None
+        self.fup_due = False
+        self.fup_early = False
 
     def drive_idle(self):
         dut = self.dut
         for name in ("parse_tvalid", "parse_tdata", "parse_tkeep", "parse_tlast", "parse_tuser", "tstx_req",
-                     "tstx_tready", "tstx_sof_valid", "tstx_sof_lane"):
+                     "tstx_tready", "tstx_sof_valid", "tstx_sof_lane", "tstx_preq_valid", "tstx_resp_valid",
+                     "tstx_resp", "tstx_fup_valid", "tstx_fup"):
             getattr(dut, name).value = 0
         dut.parse_enables.value = 7
         dut.tstx_transport.value = self.transport
@@ -733,9 +742,18 @@ class TimingPath:
         if int(dut.tstx_tvalid.value) and int(dut.tstx_tready.value) and not self.tx_armed:
             self.tx_armed = True
             self.sof_in = self.rng.choice((0, 1, 3, 8, 20, 40, None))
-        if int(dut.tstx_done_valid.value):
+        if int(dut.tstx_done_valid.value) or int(dut.tstx_pd_done_valid.value):
             self.tx_armed = False
             self.sof_in = None
+        # Peer delay requests leave once taken, and an ok Pdelay_Resp report lets its Follow_Up come
+        if int(dut.tstx_preq_ready.value):
+            self.preq = False
+        if int(dut.tstx_resp_ready.value):
+            self.resp = None
+        if int(dut.tstx_fup_ready.value):
+            self.fup = None
+        if int(dut.tstx_pd_done_valid.value) and int(dut.tstx_pd_done_kind.value) == 2:
+            self.fup_due = bool(int(dut.tstx_pd_done_ok.value)) and self.fup is None
 
     def drive(self):
         dut = self.dut
@@ -784,6 +802,24 @@ class TimingPath:
                 self.sof_in -= 1
         dut.tstx_sof_valid.value = int(sof)
         dut.tstx_sof_lane.value = rng.randrange(16)
+
+        # Peer delay requests, held with their fields until taken. A Follow_Up comes after an ok Pdelay_Resp
+        # report, and now and then one comes early, which must wait for the next such report.
+        pd_rng = self.pd_rng
+        if not self.preq and pd_rng.random() < 0.03:
+            self.preq = True
+        if self.resp is None and (self.fup is None or self.fup_early) and not self.fup_due and \
+                pd_rng.random() < 0.05:
+            self.resp = pd_rng.getrandbits(ANSWER_BITS)
+        if self.fup is None and (self.fup_due or pd_rng.random() < 0.002):
+            self.fup = pd_rng.getrandbits(ANSWER_BITS)
+            self.fup_early = not self.fup_due
+            self.fup_due = False
+        dut.tstx_preq_valid.value = int(self.preq)
+        dut.tstx_resp_valid.value = int(self.resp is not None)
+        dut.tstx_resp.value = self.resp or 0
+        dut.tstx_fup_valid.value = int(self.fup is not None)
+        dut.tstx_fup.value = self.fup or 0
 
 
 def counter(handle):
@@ -875,11 +911,16 @@ async def proof_properties_under_random_traffic(dut):
         "parser descriptors": counter(dut.u_parse.u_sva.messages_seen),
         "parser drops": counter(dut.u_parse.u_sva.drops_seen),
         "parser frames counted": counter(dut.u_parse.u_sva.frames_seen),
-        "Delay_Req frames with t3": counter(dut.u_tstx.u_sva.reports_ok),
-        "Delay_Req frames abandoned": counter(dut.u_tstx.u_sva.reports_abandoned),
-        "Delay_Req first beats at the bound": counter(dut.u_tstx.u_sva.bounds_met),
-        "Delay_Req beats stalled": counter(dut.u_tstx.u_sva.stalls_seen),
-        "Delay_Req reports of frames built under register writes": counter(dut.u_tstx.u_sva.written_reports),
+        "transmitted frames with t3": counter(dut.u_tstx.u_sva.reports_ok),
+        "transmitted frames abandoned": counter(dut.u_tstx.u_sva.reports_abandoned),
+        "transmitted first beats at the bound": counter(dut.u_tstx.u_sva.bounds_met),
+        "transmitted beats stalled": counter(dut.u_tstx.u_sva.stalls_seen),
+        "transmitter reports of frames built under register writes": counter(dut.u_tstx.u_sva.written_reports),
+        "Delay_Req reports": counter(dut.u_tstx.u_sva.kind_reports[0]),
+        "Pdelay_Req reports": counter(dut.u_tstx.u_sva.kind_reports[1]),
+        "Pdelay_Resp reports": counter(dut.u_tstx.u_sva.kind_reports[2]),
+        "Pdelay_Resp_Follow_Up reports": counter(dut.u_tstx.u_sva.kind_reports[3]),
+        "transmitter requests taken while others waited": counter(dut.u_tstx.u_sva.contested_takes),
     }
     dut._log.info("followed items: %s", seen)
     for name, count in seen.items():
