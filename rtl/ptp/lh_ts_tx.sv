@@ -217,10 +217,11 @@ module lh_ts_tx
   end
 
   // Request choice: Follow_Up, then our own request with Delay_Req before Pdelay_Req, then Pdelay_Resp. A
-  // Follow_Up is only taken after an ok report of the Pdelay_Resp whose register copy it reuses.
+  // Follow_Up is only taken after an ok report of the Pdelay_Resp whose register copy it reuses. Nothing is
+  // taken in reset, so no ready pulse goes out while the unit is held.
   assign fup_wanted = i_fup_valid && fup_armed_r;
   assign req_any = fup_wanted || i_dreq_req || i_preq_valid || i_resp_valid;
-  assign req_take = req_any && !busy_r;
+  assign req_take = req_any && !busy_r && i_rst_n;
   assign dreq_take = req_take && pick_kind == TX_DELAY_REQ;
 
   always_comb begin
