@@ -45,6 +45,36 @@ module tb_lh_ts_tx;
   logic        [         3:0] done_epoch;
   logic                       done_ok;
 
+  // Peer delay side
+  logic        [         7:0] pd_log_interval;
+  logic                       preq_valid;
+  logic                       preq_ready;
+  logic                       resp_valid;
+  logic                       resp_ready;
+  logic        [        15:0] resp_seq;
+  logic        [        79:0] resp_req_port;
+  logic        [        47:0] resp_sec;
+  logic        [        31:0] resp_ns;
+  logic        [        63:0] resp_correction;
+  logic                       fup_valid;
+  logic                       fup_ready;
+  logic        [        15:0] fup_seq;
+  logic        [        79:0] fup_req_port;
+  logic        [        47:0] fup_sec;
+  logic        [        31:0] fup_ns;
+  logic        [        63:0] fup_correction;
+  logic                       pd_sent_valid;
+  logic        [         1:0] pd_sent_kind;
+  logic        [        15:0] pd_sent_seq;
+  logic                       pd_done_valid;
+  logic        [         1:0] pd_done_kind;
+  logic        [        15:0] pd_done_seq;
+  logic        [        47:0] pd_done_sec;
+  logic        [        31:0] pd_done_ns;
+  logic        [        15:0] pd_done_subns;
+  logic        [         3:0] pd_done_epoch;
+  logic                       pd_done_ok;
+
   // MAC side
   logic                       tx_tvalid;
   logic                       tx_tready;
@@ -61,6 +91,11 @@ module tb_lh_ts_tx;
   logic                       evt_abandon;
   logic        [        79:0] cfg_own_port;
   logic        [         7:0] cfg_domain;
+  logic        [        15:0] sts_next_pd_seq;
+  logic        [        31:0] sts_pd_req_frames;
+  logic        [        31:0] sts_pd_resp_frames;
+  logic        [        31:0] sts_pd_fup_frames;
+  logic        [        31:0] sts_pd_abandoned;
 
   csr_wr_t                    csr_wr;
   csr_rd_t                    csr_rd;
@@ -68,6 +103,10 @@ module tb_lh_ts_tx;
   tstx_sts_t                  sts;
   tod_bus_t                   tod;
   dreq_done_t                 done;
+  tx_answer_t                 resp;
+  tx_answer_t                 fup;
+  tx_done_t                   pd_done;
+  tx_kind_e                   pd_sent_kind_e;
 
   int unsigned                cycles;
 
@@ -138,6 +177,20 @@ module tb_lh_ts_tx;
       .o_dreq_sent_seq  (sent_seq),
       .o_dreq_done_valid(done_valid),
       .o_dreq_done      (done),
+      .i_pd_log_interval(pd_log_interval),
+      .i_preq_valid     (preq_valid),
+      .o_preq_ready     (preq_ready),
+      .i_resp_valid     (resp_valid),
+      .i_resp           (resp),
+      .o_resp_ready     (resp_ready),
+      .i_fup_valid      (fup_valid),
+      .i_fup            (fup),
+      .o_fup_ready      (fup_ready),
+      .o_pd_sent_valid  (pd_sent_valid),
+      .o_pd_sent_kind   (pd_sent_kind_e),
+      .o_pd_sent_seq    (pd_sent_seq),
+      .o_pd_done_valid  (pd_done_valid),
+      .o_pd_done        (pd_done),
       .o_tx_tvalid      (tx_tvalid),
       .i_tx_tready      (tx_tready),
       .o_tx_tdata       (tx_tdata),
@@ -148,6 +201,30 @@ module tb_lh_ts_tx;
       .i_tx_sof_lane    (sof_lane),
       .o_sts            (sts)
   );
+
+  assign resp.seq_id = resp_seq;
+  assign resp.req_port = resp_req_port;
+  assign resp.body_sec = resp_sec;
+  assign resp.body_ns = resp_ns;
+  assign resp.correction = resp_correction;
+  assign fup.seq_id = fup_seq;
+  assign fup.req_port = fup_req_port;
+  assign fup.body_sec = fup_sec;
+  assign fup.body_ns = fup_ns;
+  assign fup.correction = fup_correction;
+  assign pd_sent_kind = pd_sent_kind_e;
+  assign pd_done_kind = pd_done.kind;
+  assign pd_done_seq = pd_done.seq_id;
+  assign pd_done_sec = pd_done.egress.sec;
+  assign pd_done_ns = pd_done.egress.ns;
+  assign pd_done_subns = pd_done.egress.subns;
+  assign pd_done_epoch = pd_done.epoch;
+  assign pd_done_ok = pd_done.ok;
+  assign sts_next_pd_seq = sts.next_pd_seq;
+  assign sts_pd_req_frames = sts.cnt_pd_req_frames;
+  assign sts_pd_resp_frames = sts.cnt_pd_resp_frames;
+  assign sts_pd_fup_frames = sts.cnt_pd_fup_frames;
+  assign sts_pd_abandoned = sts.cnt_pd_abandoned;
 
   assign done_seq = done.seq_id;
   assign done_sec = done.t3.sec;

@@ -1,11 +1,14 @@
-"""Unit tests of lh_ts_tx and its register group: frames, checksums, t3, timeout, reset."""
+"""Unit tests of lh_ts_tx and its register group: frames of every kind, checksums, t3, request order, timeout,
+reset."""
 
 import os
 import random
 
 import cocotb
+from scapy.all import IP, Dot1Q, Ether, IPv6
 
-from tstx_bench import IPV4, IPV6, L2, REG_WORDS, TRANSPORT_NAMES, Bench, Config, reg
+from tstx_bench import (DREQ, FUP, IPV4, IPV6, KIND_NAMES, L2, PREQ, REG_WORDS, RESP, TRANSPORT_NAMES, Bench, Config,
+                        Message, reg)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -385,3 +388,297 @@ async def test_registers(dut):
     bench.read_results = []
     await bench.drain_csr()
     assert bench.read_results == [0, 0, 0]
+
+
+# Peer delay frames
+
+
+def wire_identity(data):
+    """Source MAC, tag, IP source, sourcePortIdentity and domainNumber of a peer delay frame, read off the wire."""
+    packet = Ether(data)
+    ptp = bytes(packet.lastlayer())[-54:]
+    tag = packet[Dot1Q].vlan if Dot1Q in packet else None
+    source = packet[IP].src if IP in packet else (packet[IPv6].src if IPv6 in packet else None)
+    return packet.src, tag, source, ptp[20:30].hex(), ptp[4]
+
+
+@cocotb.test()
+async def test_peer_kinds_transports(dut):
+    """Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up beside Delay_Req in every transport with and without a tag,
+    random registers, answer fields and backpressure, checked byte for byte, by scapy and by tshark."""
+    rng = make_rng(21)
+    bench = await start(dut, rng, sec=0x2_0000_0000, ns=999_999_500, inc_ns=3, inc_subns=0x4321)
+    for transport in (L2, IPV4, IPV6, 3):
+        for vlan_en in (0, 1):
+            await bench.configure(Config.random(rng, transport, vlan_en))
+            for ready_rate in (1.0, 0.4):
+                bench.ready_rate = ready_rate
+                bench.sideband_delay = (0, 6)
+                bench.pd_log_interval = rng.randrange(-128, 128)
+                dut.tod_epoch.value = bench.epoch = rng.randrange(16)
+                bench.want_preq()
+                await bench.until_idle()
+                await bench.exchange(rng)
+                await bench.run_requests(1)
+    kinds = [request.kind for request in bench.requests]
+    assert all(kinds.count(kind) == 16 for kind in (DREQ, PREQ, RESP, FUP)), kinds
+    await bench.check_counters()
+    bench.write_pcap("peer_kinds")
+    dut._log.info("%d frames of all four kinds checked", len(bench.frames_sent))
+
+
+@cocotb.test()
+async def test_peer_checksum_corners(dut):
+    """Answer fields of all ones and all zeros, and a Pdelay_Resp whose UDP sum folds to zero, over IPv6."""
+    rng = make_rng(22)
+    bench = await start(dut, rng, sec=0xFFFF_FFFF_FFF0, ns=999_999_990)
+    ones = Message(RESP, seq=0xFFFF, sec=(1 << 48) - 1, ns=999_999_999, correction=-1, req_port=(1 << 80) - 1)
+    zeros = Message(RESP)
+    for cfg in (Config(transport=IPV6, src_ip6=(1 << 128) - 1, udp_src_port=0xFFFF, clock_id=(1 << 64) - 1,
+                       port_number=0xFFFF, domain=255, dscp=63, timeout=40),
+                Config(transport=IPV4, src_ip4=0xFFFFFFFF, dscp=63, vlan_en=1, timeout=40)):
+        await bench.configure(cfg)
+        for message in (ones, zeros):
+            bench.want_resp(Message(**message.__dict__))
+            await bench.until_idle()
+            bench.want_fup(Message(**{**message.__dict__, "kind": FUP}))
+            await bench.until_idle()
+
+    # Choose the correction of the next Pdelay_Resp so that its ones' complement sum is 0xFFFF, whose checksum of
+    # zero must go out as 0xFFFF. The correction's low word is left free and set last.
+    cfg = Config(transport=IPV6, src_ip6=0x2001_0DB8 << 96, timeout=40)
+    await bench.configure(cfg)
+    message = Message(RESP, seq=0x1234, sec=0x1_0000, ns=5_000, req_port=0xABCD << 64)
+    frame = cfg.frame_of(message)
+    words = frame[22:54] + (62).to_bytes(4, "big") + (17).to_bytes(4, "big") + frame[54:60] + bytes(2) + frame[62:116]
+    total = sum(int.from_bytes(words[i:i + 2], "big") for i in range(0, len(words), 2))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    message.correction = 0xFFFF - total
+    bench.want_resp(message)
+    await bench.until_idle()
+    data = bench.frames_sent[-1][0]
+    assert data[60:62] == b"\xff\xff", f"UDP checksum {data[60:62].hex()} where the sum folds to zero"
+    await bench.check_counters()
+    bench.write_pcap("peer_checksum_corners")
+
+
+@cocotb.test()
+async def test_request_order(dut):
+    """Requests that wait together are taken Follow_Up first, then our own with Delay_Req before Pdelay_Req, then
+    Pdelay_Resp. A Delay_Req pulse that meets a Follow_Up is refused, and a Follow_Up waits for an ok report of
+    a Pdelay_Resp."""
+    rng = make_rng(23)
+    bench = await start(dut, rng)
+    await bench.configure(Config.random(rng, IPV4, 1))
+    bench.ready_rate = 0.7
+
+    # An ok Pdelay_Resp report, then the Follow_Up, Pdelay_Req and another Pdelay_Resp waiting, and a Delay_Req
+    # pulse in the cycle the transmitter is free
+    bench.want_resp(Message.random_answer(rng, RESP))
+    await bench.step()
+    response = bench.current
+    assert response.kind == RESP
+    while response.done_cycle is None:
+        await bench.step()
+    assert response.done["ok"]
+    bench.want_fup(Message.random_answer(rng, FUP))
+    bench.want_preq()
+    bench.want_resp(Message.random_answer(rng, RESP))
+    refused = bench.counts["refused"]
+    bench.request()
+    await bench.until_idle()
+    order = [request.kind for request in bench.requests[-3:]]
+    assert order == [FUP, PREQ, RESP], [KIND_NAMES[kind] for kind in order]
+    assert bench.counts["refused"] == refused + 1, "the Delay_Req pulse that met the Follow_Up"
+
+    # Delay_Req, Pdelay_Req and Pdelay_Resp together: in that order
+    bench.want_preq()
+    bench.want_resp(Message.random_answer(rng, RESP))
+    bench.request()
+    await bench.until_idle()
+    order = [request.kind for request in bench.requests[-3:]]
+    assert order == [DREQ, PREQ, RESP], [KIND_NAMES[kind] for kind in order]
+
+    # Own requests keep coming while answers wait, then the answers go
+    bench.want_resp(Message.random_answer(rng, RESP))
+    bench.want_preq()
+    await bench.step()
+    for _ in range(3):
+        while bench.current.done_cycle is None:
+            await bench.step()
+        bench.want_preq()
+        await bench.step()
+    await bench.until_idle()
+    order = [request.kind for request in bench.requests[-5:]]
+    assert order == [PREQ, PREQ, PREQ, PREQ, RESP], [KIND_NAMES[kind] for kind in order]
+
+    # A Follow_Up after an abandoned Pdelay_Resp waits until the next ok report, and a Pdelay_Resp is taken past it
+    await bench.exchange(rng)
+    bench.withhold_sideband = True
+    abandoned = await bench.exchange(rng, follow_up=False)
+    assert not abandoned.done["ok"]
+    bench.withhold_sideband = False
+    bench.want_fup(Message.random_answer(rng, FUP))
+    for _ in range(30):
+        await bench.step()
+    assert bench.fup_waiting is not None and bench.current is abandoned, "the Follow_Up must wait"
+    bench.want_resp(Message.random_answer(rng, RESP))
+    await bench.until_idle()
+    order = [request.kind for request in bench.requests[-2:]]
+    assert order == [RESP, FUP], [KIND_NAMES[kind] for kind in order]
+    await bench.check_counters()
+    bench.write_pcap("request_order")
+
+
+@cocotb.test()
+async def test_follow_up_copy(dut):
+    """Register writes between a Pdelay_Resp and its Follow_Up, with our own requests in between: the Follow_Up
+    carries the Pdelay_Resp's identity, addresses, tag, domain and transport, and the others the new values."""
+    rng = make_rng(24)
+    bench = await start(dut, rng)
+    for transport in (L2, IPV4, IPV6):
+        before = Config.random(rng, transport, rng.randrange(2))
+        await bench.configure(before)
+        response = await bench.exchange(rng, follow_up=False)
+        after = Config.random(rng, rng.choice((L2, IPV4, IPV6)), rng.randrange(2))
+        await bench.configure(after)
+        bench.want_preq()
+        await bench.until_idle()
+        await bench.run_requests(1)
+        answer = Message.random_answer(rng, FUP)
+        answer.seq = response.seq
+        bench.want_fup(answer)
+        # Writes of the identity in every cycle while the Follow_Up is taken and built
+        for _ in range(12):
+            bench.write(reg("CLOCK_ID_LO"), rng.getrandbits(32))
+            bench.write(reg("CLOCK_ID_HI"), rng.getrandbits(32))
+            bench.write(reg("PORT_NUMBER"), rng.getrandbits(16))
+        await bench.until_idle()
+        await bench.drain_csr()
+        assert [request.kind for request in bench.requests[-4:]] == [RESP, PREQ, DREQ, FUP]
+
+        # On the wire: the Follow_Up repeats its Pdelay_Resp's addresses, tag, identity and domain, which the
+        # register writes since then have changed
+        sent = [data for data, _ in bench.frames_sent[-4:]]
+        resp_fields = wire_identity(sent[0])
+        assert wire_identity(sent[3]) == resp_fields, (wire_identity(sent[3]), resp_fields)
+        assert wire_identity(sent[1]) != resp_fields, "the writes did not change the Pdelay_Req's identity"
+    await bench.check_counters()
+    bench.write_pcap("follow_up_copy")
+
+
+@cocotb.test()
+async def test_peer_missing_sideband(dut):
+    """No sideband for each kind: abandoned T + 2 cycles after the last beat, reported with ok 0 and counted as a
+    peer delay abandon, with no Delay_Req abandon pulse. A Pdelay_Resp abandoned lets no Follow_Up in."""
+    rng = make_rng(25)
+    bench = await start(dut, rng)
+    for transport in (L2, IPV4, IPV6):
+        for timeout in (0, 5, 21):
+            cfg = Config.random(rng, transport, rng.randrange(2))
+            cfg.timeout = timeout
+            await bench.configure(cfg)
+            bench.ready_rate = rng.choice((1.0, 0.5))
+            bench.withhold_sideband = True
+            bench.want_preq()
+            await bench.until_idle()
+            response = await bench.exchange(rng, follow_up=False)
+            assert not bench.fup_allowed
+            bench.withhold_sideband = False
+            response = await bench.exchange(rng, follow_up=False)
+            bench.withhold_sideband = True
+            answer = Message.random_answer(rng, FUP)
+            answer.seq = response.seq
+            bench.want_fup(answer)
+            await bench.until_idle()
+            bench.withhold_sideband = False
+            assert [request.done["ok"] for request in bench.requests[-4:]] == [0, 0, 1, 0]
+            assert [request.kind for request in bench.requests[-4:]] == [PREQ, RESP, RESP, FUP]
+    assert bench.counts["pd_abandoned"] == 27 and bench.counts["abandoned"] == 0
+    await bench.check_counters()
+    bench.write_pcap("peer_missing_sideband")
+
+
+@cocotb.test()
+async def test_multiword_commit(dut):
+    """Lower words of the MAC, IPv6 and clockIdentity groups wait for their highest word, read back the value in
+    force meanwhile, and frames of every kind carry only committed values. Byte strobes on a commit word keep
+    the other bytes in force."""
+    rng = make_rng(26)
+    bench = await start(dut, rng)
+    cfg = Config.random(rng, IPV6, 0)
+    await bench.configure(cfg)
+    groups = {"DST_MAC_HI": ["DST_MAC_LO"], "SRC_MAC_HI": ["SRC_MAC_LO"], "CLOCK_ID_HI": ["CLOCK_ID_LO"],
+              "SRC_IP6_3": ["SRC_IP6_0", "SRC_IP6_1", "SRC_IP6_2"],
+              "DST_IP6_3": ["DST_IP6_0", "DST_IP6_1", "DST_IP6_2"]}
+    for commit, lower in groups.items():
+        names = lower + [commit]
+        before = await bench.read_regs(names)
+        for name in lower:
+            bench.write(reg(name), rng.getrandbits(32))
+        await bench.drain_csr()
+        assert await bench.read_regs(names) == before, f"{commit}: staged words read back"
+        # The bench checks every frame against the values in force, which leave out the staged words
+        bench.want_preq()
+        await bench.until_idle()
+        await bench.run_requests(1)
+
+        # A byte write on the commit word takes in the staged words and keeps its other bytes
+        value = rng.getrandbits(32)
+        strb = rng.choice((0x1, 0x2, 0x4, 0x8, 0x3, 0xC))
+        bench.write(reg(commit), value, strb)
+        await bench.drain_csr()
+        after = await bench.read_regs(names)
+        expected = {name: bench.shadow.in_force[name] for name in names}
+        assert after == expected, f"{commit}: read back {after}, expected {expected}"
+        await bench.exchange(rng)
+        await bench.run_requests(1)
+    await bench.check_counters()
+    bench.write_pcap("multiword_commit")
+
+
+@cocotb.test()
+async def test_peer_reset_mid_frame(dut):
+    """A reset in mid-frame of each peer delay kind ends the frame with no report, no ready pulse goes out in
+    reset, and requests held through it are taken in the first cycle after, the Pdelay_Req with sequenceId 0.
+    The Follow_Up permission does not survive the reset."""
+    rng = make_rng(27)
+    bench = await start(dut, rng, sec=9, ns=1_000)
+    for cut_kind in (PREQ, RESP, FUP):
+        await bench.configure(Config.random(rng, rng.choice((IPV4, IPV6)), rng.randrange(2)))
+        bench.ready_rate = 0.6
+        bench.want_preq()
+        await bench.until_idle()
+        await bench.exchange(rng, follow_up=False)
+        if cut_kind == PREQ:
+            bench.want_preq()
+        elif cut_kind == RESP:
+            bench.want_resp(Message.random_answer(rng, RESP))
+        else:
+            bench.want_fup(Message.random_answer(rng, FUP))
+        await bench.step()
+        request = bench.current
+        assert request.kind == cut_kind
+        cut_beat = rng.randrange(1, 4)
+        while len(request.beats) < cut_beat:
+            await bench.step()
+
+        # Requests that wait through the reset, and a Follow_Up that has lost its permission
+        bench.want_preq()
+        bench.want_resp(Message.random_answer(rng, RESP))
+        bench.want_fup(Message.random_answer(rng, FUP))
+        await bench.reset(rng.randrange(1, 3))
+        assert int(dut.tx_tvalid.value) == 0 and int(dut.dreq_busy.value) == 0
+        assert int(dut.pd_done_valid.value) == 0 and int(dut.pd_sent_valid.value) == 0
+        await bench.step()
+        request = bench.current
+        assert request.cycle == 0 and request.kind == PREQ and request.seq == 0 and request.origin == (0, 0)
+        # The Follow_Up goes only once the Pdelay_Resp taken after the reset has reported ok
+        await bench.until_idle()
+        after = bench.requests[-3:]
+        assert [request.kind for request in after] == [PREQ, RESP, FUP]
+        assert after[1].done["ok"] and after[2].cycle > after[1].done_cycle
+        assert after[2].first_valid == after[2].cycle + 9
+        await bench.check_counters()
+    bench.write_pcap("peer_reset_mid_frame")

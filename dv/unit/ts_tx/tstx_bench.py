@@ -2,7 +2,7 @@
 
 import struct
 
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from scapy.all import IP, UDP, Dot1Q, Ether, IPv6, Raw
 from scapy.utils import checksum
 from scapy.layers.inet6 import in6_chksum
@@ -21,6 +21,16 @@ TRANSPORT_NAMES = {L2: "L2", IPV4: "IPv4", IPV6: "IPv6"}
 
 # Cycles from a taken request to its first beat
 REQ_TO_FIRST = 9
+
+# Frame kinds, as the transmitter numbers them in its reports
+DREQ, PREQ, RESP, FUP = 0, 1, 2, 3
+KIND_NAMES = {DREQ: "Delay_Req", PREQ: "Pdelay_Req", RESP: "Pdelay_Resp", FUP: "Pdelay_Resp_Follow_Up"}
+MESSAGE_TYPES = {DREQ: 0x1, PREQ: 0x2, RESP: 0x3, FUP: 0xA}
+
+# Link-local peer delay destinations of IEEE 1588 and their multicast MACs
+PDELAY_MACS = {L2: 0x0180C200000E, IPV4: 0x01005E00006B, IPV6: 0x33330000006B}
+PDELAY_IP4 = 0xE000006B
+PDELAY_IP6 = 0xFF02 << 112 | 0x6B
 
 
 def reg(name):
@@ -48,6 +58,30 @@ def ip6_text(value):
 
 def mac_text(value):
     return ":".join(f"{(value >> (40 - 8 * index)) & 0xFF:02x}" for index in range(6))
+
+
+def signed64(value):
+    return value - (1 << 64) if value >> 63 else value
+
+
+class Message:
+    """What a request puts into its frame besides the registers: the kind, sequenceId, body timestamp, and for
+    the answers the correction and requestingPortIdentity."""
+
+    def __init__(self, kind, seq=0, sec=0, ns=0, correction=0, req_port=0, log_interval=0x7F):
+        self.kind = kind
+        self.seq = seq
+        self.sec = sec
+        self.ns = ns
+        self.correction = correction
+        self.req_port = req_port
+        self.log_interval = log_interval
+
+    @classmethod
+    def random_answer(cls, rng, kind):
+        return cls(kind, seq=rng.getrandbits(16), sec=rng.getrandbits(48), ns=rng.randrange(1_000_000_000),
+                   correction=signed64(rng.getrandbits(64)) if rng.random() < 0.7 else rng.randrange(-99, 99) << 16,
+                   req_port=rng.getrandbits(80))
 
 
 class Config:
@@ -122,26 +156,48 @@ class Config:
         ]
         return [(reg(name), value) for name, value in words]
 
-    def ptp_message(self, seq, origin_sec, origin_ns):
-        header = struct.pack(">BBHBBHq4s", 0x01, 0x02, 44, self.domain, 0, 0, 0, bytes(4))
+    def ptp_message(self, message):
+        """The PTP message of IEEE 1588: 44 bytes for Delay_Req, 54 for the peer delay kinds."""
+        kind = message.kind
+        peer = kind != DREQ
+        flags = 0x0200 if kind == RESP else 0
+        header = struct.pack(">BBHBBHq4s", MESSAGE_TYPES[kind], 0x02, 54 if peer else 44, self.domain, 0, flags,
+                             message.correction if peer else 0, bytes(4))
         identity = self.clock_id.to_bytes(8, "big") + self.port_number.to_bytes(2, "big")
-        body = struct.pack(">HBB", seq, 0x01, 0x7F) + origin_sec.to_bytes(6, "big") + origin_ns.to_bytes(4, "big")
+        control = 0x05 if peer else 0x01
+        log_interval = message.log_interval & 0xFF if kind == PREQ else 0x7F
+        body = struct.pack(">HBB", message.seq, control, log_interval) + message.sec.to_bytes(6, "big") + \
+            message.ns.to_bytes(4, "big")
+        if kind in (RESP, FUP):
+            body += message.req_port.to_bytes(10, "big")
+        elif kind == PREQ:
+            body += bytes(10)
         return header + identity + body
 
     def frame(self, seq, origin_sec, origin_ns):
-        """The expected frame, built with scapy's layers, which also compute both checksums."""
-        layers = Ether(dst=mac_text(self.dst_mac), src=mac_text(self.src_mac))
+        """The expected Delay_Req frame."""
+        return self.frame_of(Message(DREQ, seq, origin_sec, origin_ns))
+
+    def frame_of(self, message):
+        """The expected frame, built with scapy's layers, which also compute both checksums. Peer delay frames go
+        to the link-local destinations with a hop limit of 1, and a Follow_Up to UDP port 320."""
+        peer = message.kind != DREQ
+        transport = self.transport if self.transport in (IPV4, IPV6) else L2
+        dst_mac = PDELAY_MACS[transport] if peer else self.dst_mac
+        hop_limit = 1 if peer else self.hop_limit
+        dst_port = 320 if message.kind == FUP else 319
+        layers = Ether(dst=mac_text(dst_mac), src=mac_text(self.src_mac))
         if self.vlan_en:
             layers = layers / Dot1Q(prio=self.vlan_pcp, dei=0, vlan=self.vlan_vid)
-        payload = Raw(self.ptp_message(seq, origin_sec, origin_ns))
+        payload = Raw(self.ptp_message(message))
         if self.transport == IPV4:
-            layers = layers / IP(tos=self.dscp << 2, id=0, flags="DF", ttl=self.hop_limit,
-                                 src=ip4_text(self.src_ip4), dst=ip4_text(self.dst_ip4))
-            layers = layers / UDP(sport=self.udp_src_port, dport=319, chksum=0) / payload
+            layers = layers / IP(tos=self.dscp << 2, id=0, flags="DF", ttl=hop_limit, src=ip4_text(self.src_ip4),
+                                 dst=ip4_text(PDELAY_IP4 if peer else self.dst_ip4))
+            layers = layers / UDP(sport=self.udp_src_port, dport=dst_port, chksum=0) / payload
         elif self.transport == IPV6:
-            layers = layers / IPv6(tc=self.dscp << 2, fl=0, hlim=self.hop_limit,
-                                   src=ip6_text(self.src_ip6), dst=ip6_text(self.dst_ip6))
-            layers = layers / UDP(sport=self.udp_src_port, dport=319) / payload
+            layers = layers / IPv6(tc=self.dscp << 2, fl=0, hlim=hop_limit, src=ip6_text(self.src_ip6),
+                                   dst=ip6_text(PDELAY_IP6 if peer else self.dst_ip6))
+            layers = layers / UDP(sport=self.udp_src_port, dport=dst_port) / payload
         else:
             # The PTP EtherType goes on the innermost header, the tag when there is one
             layers.lastlayer().type = 0x88F7
@@ -169,11 +225,27 @@ def check_checksums(data, cfg):
         assert Ether(bytes(rebuilt))[UDP].chksum == packet[UDP].chksum
 
 
-def tshark_expected(cfg, seq, origin_sec, origin_ns):
-    """What tshark must decode from one Delay_Req, beside the checksum verdicts it always checks."""
-    expected = dict(seq=seq, domain=cfg.domain, clock=cfg.clock_id, port=cfg.port_number,
-                    transport=TRANSPORT_NAMES.get(cfg.transport, "L2"), flags=0, correction_ns=0, correction_subns=0,
-                    origin_sec=origin_sec, origin_ns=origin_ns)
+def tshark_expected(cfg, message):
+    """What tshark must decode from one frame, beside the checksum verdicts it always checks. Peer delay frames
+    name their message type, length, control and interval, and the fields of their body."""
+    kind = message.kind
+    expected = dict(seq=message.seq, domain=cfg.domain, clock=cfg.clock_id, port=cfg.port_number,
+                    transport=TRANSPORT_NAMES.get(cfg.transport, "L2"), flags=0x0200 if kind == RESP else 0)
+    if kind == DREQ:
+        expected.update(correction_ns=0, correction_subns=0, origin_sec=message.sec, origin_ns=message.ns)
+    else:
+        log_interval = message.log_interval if kind == PREQ else 0x7F
+        expected.update(msg_type=MESSAGE_TYPES[kind], msg_length=54, control=5,
+                        log_period=log_interval - 256 if log_interval >= 128 else log_interval)
+        correction = message.correction if kind != PREQ else 0
+        expected.update(correction_ns=correction >> 16, correction_subns=correction & 0xFFFF)
+        prefix = {PREQ: "pdrq_origin", RESP: "pdrs_receipt", FUP: "pdfu_origin"}[kind]
+        expected[prefix + "_sec"] = message.sec
+        expected[prefix + "_ns"] = message.ns
+        if kind != PREQ:
+            prefix = "pdrs" if kind == RESP else "pdfu"
+            expected[prefix + "_req_clock"] = message.req_port >> 16
+            expected[prefix + "_req_port"] = message.req_port & 0xFFFF
     if cfg.vlan_en:
         expected["vlan_id"] = cfg.vlan_vid
     # The UDP checksum over IPv4 is sent as zero
@@ -219,11 +291,15 @@ class RegisterShadow:
     def frame_words(self):
         return {name: self.in_force[name] for name, _, _, frame in REG_WORDS if frame}
 
-    def write(self, offset, value):
-        """Apply a full-word write. Returns True when a frame register in force changed."""
+    def write(self, offset, value, strb=0xF):
+        """Apply a write. Bytes whose strobe is low keep the word they replace: the staged word for a lower word of
+        a group, else the value in force. Returns True when a frame register in force changed."""
         if offset not in self.by_offset:
             return False
         name, mask, frame = self.by_offset[offset]
+        old = self.staged[name] if name in STAGED else self.in_force[name]
+        byte_mask = sum(0xFF << (8 * index) for index in range(4) if strb >> index & 1)
+        value = (old & ~byte_mask) | (value & byte_mask)
         if name in STAGED:
             self.staged[name] = value & mask
             return False
@@ -235,11 +311,13 @@ class RegisterShadow:
 
 
 class Request:
-    def __init__(self, cycle, seq, cfg):
+    def __init__(self, cycle, cfg, message):
         self.cycle = cycle
-        self.seq = seq
+        self.kind = message.kind
+        self.seq = message.seq
         self.cfg = cfg
-        self.origin = None
+        self.message = message
+        self.origin = (message.sec, message.ns)
         self.sent_cycle = None
         self.first_valid = None
         self.first_taken = None
@@ -253,7 +331,8 @@ class Request:
 
 
 class Bench:
-    """Drives every input at the falling edge of its cycle and reads the registered outputs there."""
+    """Drives every input at the falling edge of its cycle and reads the registered outputs there. The ready
+    pulses, which follow the inputs of their own cycle, are read once the inputs are driven."""
 
     def __init__(self, dut, rng):
         self.dut = dut
@@ -276,16 +355,34 @@ class Bench:
         self.hold = None
         self.sideband_at = None
         self.frames_sent = []
-        self.counts = dict(requests=0, refused=0, frames=0, sidebands=0, abandoned=0, stray=0)
+        self.counts = {}
         self.shadow = RegisterShadow()
+        # Peer delay requests waiting, the Pdelay_Req interval input and the order rule's state
+        self.preq_waiting = False
+        self.resp_waiting = None
+        self.fup_waiting = None
+        self.pd_log_interval = 0
+        self.clear_state()
+
+    def clear_state(self):
+        """What a reset of the transmitter clears."""
+        self.counts = dict(requests=0, refused=0, frames=0, sidebands=0, abandoned=0, stray=0, pd_req_frames=0,
+                           pd_resp_frames=0, pd_fup_frames=0, pd_abandoned=0)
+        self.preq_count = 0
+        self.fup_allowed = False
+        self.resp_cfg = None
 
     # Setup
 
     async def start(self, sec=100, ns=999_999_000, subns=0, inc_ns=3, inc_subns=0):
         dut = self.dut
         dut.rst_n.value = 0
-        for name in ("tod_load", "wr_en", "rd_en", "restart", "dreq_req", "tx_tready", "sof_valid"):
+        for name in ("tod_load", "wr_en", "rd_en", "restart", "dreq_req", "tx_tready", "sof_valid", "preq_valid",
+                     "resp_valid", "fup_valid", "pd_log_interval"):
             getattr(dut, name).value = 0
+        for prefix in ("resp", "fup"):
+            for field in ("seq", "req_port", "sec", "ns", "correction"):
+                getattr(dut, f"{prefix}_{field}").value = 0
         dut.wr_addr.value = 0
         dut.wr_data.value = 0
         dut.wr_strb.value = 0
@@ -310,7 +407,8 @@ class Bench:
 
     async def reset(self, cycles=1, at_rising_edge=False):
         """Reset for the given cycles from this one. The cycle after them is cycle 0 again. With at_rising_edge
-        the reset changes just after the rising edges, as a synchronizer flop drives it, one cycle later."""
+        the reset changes just after the rising edges, as a synchronizer flop drives it, one cycle later.
+        Waiting peer delay requests stay asserted through the reset."""
         if at_rising_edge:
             await RisingEdge(self.dut.clk)
         for _ in range(cycles):
@@ -323,7 +421,7 @@ class Bench:
             await FallingEdge(self.dut.clk)
         self.cycle = 0
         self.shadow.reset()
-        self.counts = {name: 0 for name in self.counts}
+        self.clear_state()
         self.current = None
         self.hold = None
         self.sideband_at = None
@@ -331,11 +429,11 @@ class Bench:
 
     # Register access, one operation per cycle
 
-    def write(self, offset, value):
-        self.csr_ops.append(("w", offset, value))
+    def write(self, offset, value, strb=0xF):
+        self.csr_ops.append(("w", offset, value, strb))
 
     def read(self, offset):
-        self.csr_ops.append(("r", offset, None))
+        self.csr_ops.append(("r", offset, None, 0))
 
     async def configure(self, cfg):
         for offset, value in cfg.writes():
@@ -356,7 +454,41 @@ class Bench:
     # Requests
 
     def request(self):
+        """A Delay_Req pulse in the next cycle."""
         self.pending_req = True
+
+    def want_preq(self):
+        self.preq_waiting = True
+
+    def want_resp(self, message):
+        self.resp_waiting = message
+
+    def want_fup(self, message):
+        self.fup_waiting = message
+
+    def pick(self, busy, in_reset):
+        """The request the transmitter must take in this cycle, by the order rule, or None."""
+        if in_reset or busy:
+            return None
+        if self.fup_waiting is not None and self.fup_allowed:
+            return FUP
+        if self.pending_req:
+            return DREQ
+        if self.preq_waiting:
+            return PREQ
+        if self.resp_waiting is not None:
+            return RESP
+        return None
+
+    def drive_answer(self, prefix, message):
+        dut = self.dut
+        getattr(dut, f"{prefix}_valid").value = int(message is not None)
+        if message is not None:
+            getattr(dut, f"{prefix}_seq").value = message.seq
+            getattr(dut, f"{prefix}_req_port").value = message.req_port
+            getattr(dut, f"{prefix}_sec").value = message.sec
+            getattr(dut, f"{prefix}_ns").value = message.ns
+            getattr(dut, f"{prefix}_correction").value = message.correction & ((1 << 64) - 1)
 
     async def step(self, in_reset=False):
         """One cycle: read this cycle's outputs, drive its inputs, check, then wait for the next falling edge."""
@@ -381,28 +513,28 @@ class Bench:
             self.read_results.append(int(dut.rd_data.value))
             self.read_pending = None
         if self.csr_ops and not in_reset:
-            kind, offset, value = self.csr_ops.pop(0)
+            kind, offset, value, strb = self.csr_ops.pop(0)
             if kind == "w":
-                self.shadow.write(offset, value)
+                self.shadow.write(offset, value, strb)
                 dut.wr_en.value = 1
                 dut.wr_addr.value = offset
                 dut.wr_data.value = value
-                dut.wr_strb.value = 0xF
+                dut.wr_strb.value = strb
             else:
                 dut.rd_en.value = 1
                 dut.rd_addr.value = offset
                 self.read_pending = offset
 
-        # Engine side
-        take = False
-        dut.dreq_req.value = 0
-        if self.pending_req and not in_reset:
-            dut.dreq_req.value = 1
-            self.pending_req = False
-            if busy:
-                self.counts["refused"] += 1
-            else:
-                take = True
+        # Engine and responder side
+        take = self.pick(busy, in_reset)
+        dut.dreq_req.value = int(self.pending_req and not in_reset)
+        if self.pending_req and not in_reset and take != DREQ:
+            self.counts["refused"] += 1
+        self.pending_req = False
+        dut.preq_valid.value = int(self.preq_waiting)
+        dut.pd_log_interval.value = self.pd_log_interval & 0xFF
+        self.drive_answer("resp", self.resp_waiting)
+        self.drive_answer("fup", self.fup_waiting)
         dut.restart.value = int(self.pending_restart and not in_reset)
         self.pending_restart = False
 
@@ -422,24 +554,20 @@ class Bench:
                     self.sideband_at = cycle + self.rng.randint(*self.sideband_delay)
             if int(dut.tx_tlast.value):
                 request.last_taken = cycle
-                self.counts["frames"] += 1
-        if self.sideband_at == cycle and not in_reset:
-            sideband = True
+                name = {DREQ: "frames", PREQ: "pd_req_frames", RESP: "pd_resp_frames", FUP: "pd_fup_frames"}
+                self.counts[name[request.kind]] += 1
+        for due in (self.sideband_at == cycle, cycle in self.stray_at):
+            if due and not sideband and not in_reset:
+                sideband = True
+                if request is not None and request.sideband is None and self.in_window(request, cycle):
+                    request.sideband = cycle
+                    request.lane = lane
+                    if request.kind == DREQ:
+                        self.counts["sidebands"] += 1
+                else:
+                    self.counts["stray"] += 1
+        if self.sideband_at == cycle:
             self.sideband_at = None
-            if request is not None and request.sideband is None and self.in_window(request, cycle):
-                request.sideband = cycle
-                request.lane = lane
-                self.counts["sidebands"] += 1
-            else:
-                self.counts["stray"] += 1
-        if cycle in self.stray_at and not sideband and not in_reset:
-            sideband = True
-            if request is not None and request.sideband is None and self.in_window(request, cycle):
-                request.sideband = cycle
-                request.lane = lane
-                self.counts["sidebands"] += 1
-            else:
-                self.counts["stray"] += 1
         dut.sof_valid.value = int(sideband)
         dut.sof_lane.value = lane
 
@@ -449,14 +577,44 @@ class Bench:
         else:
             self.hold = None
 
-        if take:
-            request = Request(cycle, self.counts["requests"] & 0xFFFF, Config.from_words(in_force))
-            request.origin = self.bus_time(cycle)[:2]
-            self.requests.append(request)
-            self.current = request
-            self.counts["requests"] += 1
+        # Ready pulses of this cycle's inputs
+        await ReadOnly()
+        readies = {FUP: int(dut.fup_ready.value), PREQ: int(dut.preq_ready.value),
+                   RESP: int(dut.resp_ready.value)}
+        for kind, value in readies.items():
+            assert value == int(take == kind), \
+                f"cycle {cycle}: {KIND_NAMES[kind]} ready {value}, the order rule takes {KIND_NAMES.get(take)}"
+
+        if take is not None:
+            self.take(cycle, take, in_force)
         await FallingEdge(dut.clk)
         self.cycle += 1
+
+    def take(self, cycle, kind, in_force):
+        """Record a taken request with the frame the specification gives it."""
+        cfg = Config.from_words(in_force)
+        sec, ns = self.bus_time(cycle)[:2]
+        if kind == DREQ:
+            message = Message(DREQ, self.counts["requests"] & 0xFFFF, sec, ns)
+            self.counts["requests"] += 1
+        elif kind == PREQ:
+            message = Message(PREQ, self.preq_count & 0xFFFF, sec, ns, log_interval=self.pd_log_interval & 0xFF)
+            self.preq_count += 1
+            self.preq_waiting = False
+        elif kind == RESP:
+            message = self.resp_waiting
+            self.resp_waiting = None
+            self.resp_cfg = cfg
+            self.fup_allowed = False
+        else:
+            # The frame fields come from the Pdelay_Resp's copy, the latency and timeout from the registers
+            message = self.fup_waiting
+            self.fup_waiting = None
+            cfg = Config(**{**self.resp_cfg.__dict__, "tx_latency": cfg.tx_latency, "timeout": cfg.timeout})
+            self.fup_allowed = False
+        request = Request(cycle, cfg, message)
+        self.requests.append(request)
+        self.current = request
 
     def in_window(self, request, cycle):
         if request.first_taken is None or cycle < request.first_taken:
@@ -477,9 +635,18 @@ class Bench:
         if self.hold is not None:
             now = (int(dut.tx_tdata.value), int(dut.tx_tkeep.value), int(dut.tx_tlast.value))
             assert tvalid and now == self.hold, f"cycle {cycle}: beat changed while not ready"
-        if int(dut.sent_valid.value):
+        dreq_sent = int(dut.sent_valid.value)
+        pd_sent = int(dut.pd_sent_valid.value)
+        if dreq_sent or pd_sent:
             assert request is not None and request.cycle == cycle - 1, f"cycle {cycle}: sent pulse out of place"
-            assert int(dut.sent_seq.value) == request.seq, f"cycle {cycle}: sent seq {int(dut.sent_seq.value)}"
+            assert dreq_sent == int(request.kind == DREQ) and pd_sent == int(request.kind != DREQ), \
+                f"cycle {cycle}: sent pulses {dreq_sent} {pd_sent} for a {KIND_NAMES[request.kind]}"
+            if dreq_sent:
+                seq = int(dut.sent_seq.value)
+            else:
+                seq = int(dut.pd_sent_seq.value)
+                assert int(dut.pd_sent_kind.value) == request.kind, f"cycle {cycle}: sent kind"
+            assert seq == request.seq, f"cycle {cycle}: sent seq {seq}, expected {request.seq}"
             request.sent_cycle = cycle
         if tvalid:
             assert request is not None, f"cycle {cycle}: tvalid without a request"
@@ -488,16 +655,30 @@ class Bench:
         if request is not None and request.done_cycle is None:
             expected_busy = int(cycle > request.cycle)
             assert busy == expected_busy, f"cycle {cycle}: busy {busy}, request in {request.cycle}"
-        if int(dut.done_valid.value):
+        dreq_done = int(dut.done_valid.value)
+        pd_done = int(dut.pd_done_valid.value)
+        if dreq_done or pd_done:
             assert request is not None and request.done_cycle is None, f"cycle {cycle}: done without a request"
+            assert dreq_done == int(request.kind == DREQ) and pd_done == int(request.kind != DREQ), \
+                f"cycle {cycle}: report pulses {dreq_done} {pd_done} for a {KIND_NAMES[request.kind]}"
             request.done_cycle = cycle
-            request.done = dict(seq=int(dut.done_seq.value), sec=int(dut.done_sec.value), ns=int(dut.done_ns.value),
-                                subns=int(dut.done_subns.value), epoch=int(dut.done_epoch.value),
-                                ok=int(dut.done_ok.value))
+            if dreq_done:
+                request.done = dict(kind=DREQ, seq=int(dut.done_seq.value), sec=int(dut.done_sec.value),
+                                    ns=int(dut.done_ns.value), subns=int(dut.done_subns.value),
+                                    epoch=int(dut.done_epoch.value), ok=int(dut.done_ok.value))
+            else:
+                request.done = dict(kind=int(dut.pd_done_kind.value), seq=int(dut.pd_done_seq.value),
+                                    sec=int(dut.pd_done_sec.value), ns=int(dut.pd_done_ns.value),
+                                    subns=int(dut.pd_done_subns.value), epoch=int(dut.pd_done_epoch.value),
+                                    ok=int(dut.pd_done_ok.value))
             assert busy, f"cycle {cycle}: not busy with the outcome"
-            assert int(dut.evt_abandon.value) == 1 - request.done["ok"], f"cycle {cycle}: abandon pulse"
-            if not request.done["ok"]:
-                self.counts["abandoned"] += 1
+            abandoned = 1 - request.done["ok"]
+            assert int(dut.evt_abandon.value) == int(abandoned and request.kind == DREQ), \
+                f"cycle {cycle}: abandon pulse"
+            if abandoned:
+                self.counts["abandoned" if request.kind == DREQ else "pd_abandoned"] += 1
+            if request.kind == RESP:
+                self.fup_allowed = bool(request.done["ok"])
             self.finish(request)
         elif int(dut.evt_abandon.value):
             raise AssertionError(f"cycle {cycle}: abandon pulse without an outcome")
@@ -508,11 +689,11 @@ class Bench:
     def finish(self, request):
         """Check one request's frame, timing and outcome against the specification."""
         cfg = request.cfg
-        sec, ns = request.origin
+        name = KIND_NAMES[request.kind]
         assert request.sent_cycle == request.cycle + 1
         expected_first = request.cycle + REQ_TO_FIRST
         assert request.first_valid == expected_first, \
-            f"request in {request.cycle}: first beat in {request.first_valid}, expected {expected_first}"
+            f"{name} in {request.cycle}: first beat in {request.first_valid}, expected {expected_first}"
         data = bytearray()
         for index, (beat, keep) in enumerate(zip(request.beats, request.keeps)):
             last = index == len(request.beats) - 1
@@ -520,30 +701,30 @@ class Bench:
             assert keep == (1 << count) - 1, f"keep {keep:#x} not contiguous"
             assert last or count == BEAT_BYTES, f"beat {index} partial"
             data += beat.to_bytes(BEAT_BYTES, "little")[:count]
-        expected = cfg.frame(request.seq, sec, ns)
+        expected = cfg.frame_of(request.message)
         assert bytes(data) == expected, \
-            f"seq {request.seq}: frame\n got {bytes(data).hex()}\nwant {expected.hex()}"
+            f"{name} seq {request.seq}: frame\n got {bytes(data).hex()}\nwant {expected.hex()}"
         check_checksums(bytes(data), cfg)
-        self.frames_sent.append((bytes(data), (cfg, request.seq, sec, ns)))
+        self.frames_sent.append((bytes(data), tshark_expected(cfg, request.message)))
         done = request.done
-        assert done["seq"] == request.seq
+        assert done["kind"] == request.kind and done["seq"] == request.seq, f"{name} seq {request.seq}: {done}"
         if request.sideband is not None:
             bus = self.bus_time(request.sideband)
             lane_term = (request.lane * self.byte_time + 128) >> 8
             t3 = split_units(units(*bus[:3]) + lane_term + cfg.tx_latency)
-            assert done["ok"] == 1, f"seq {request.seq}: not ok"
-            assert (done["sec"], done["ns"], done["subns"]) == t3, f"seq {request.seq}: t3 {done} expected {t3}"
+            assert done["ok"] == 1, f"{name} seq {request.seq}: not ok"
+            assert (done["sec"], done["ns"], done["subns"]) == t3, f"{name} seq {request.seq}: t3 {done} expected {t3}"
             assert done["epoch"] == bus[3]
             expected_done = max(request.sideband + 8, request.last_taken + 2)
         else:
             assert done["ok"] == 0 and (done["sec"], done["ns"], done["subns"], done["epoch"]) == (0, 0, 0, 0), \
-                f"seq {request.seq}: abandoned outcome {done}"
+                f"{name} seq {request.seq}: abandoned outcome {done}"
             expected_done = request.last_taken + cfg.timeout + 2
         assert request.done_cycle == expected_done, \
-            f"seq {request.seq}: outcome in {request.done_cycle}, expected {expected_done}"
+            f"{name} seq {request.seq}: outcome in {request.done_cycle}, expected {expected_done}"
 
     async def run_requests(self, count, gap=(0, 6)):
-        """Issue requests back to back as busy allows, with a random gap, until all have their outcome."""
+        """Issue Delay_Req pulses back to back as busy allows, with a random gap, until all have their outcome."""
         issued = 0
         while issued < count or (self.current is not None and self.current.done_cycle is None):
             if issued < count and int(self.dut.dreq_busy.value) == 0 and not self.pending_req:
@@ -556,17 +737,45 @@ class Bench:
         for _ in range(3):
             await self.step()
 
+    async def until_idle(self, extra=3):
+        """Step until nothing waits and the last request has its outcome."""
+        while (self.preq_waiting or self.resp_waiting is not None or
+               (self.fup_waiting is not None and self.fup_allowed) or self.pending_req or
+               (self.current is not None and self.current.done_cycle is None)):
+            await self.step()
+        for _ in range(extra):
+            await self.step()
+
+    async def exchange(self, rng, follow_up=True):
+        """A Pdelay_Resp and, once it has reported ok, its Follow_Up, as the responder asks for them."""
+        self.want_resp(Message.random_answer(rng, RESP))
+        await self.until_idle(extra=0)
+        response = self.requests[-1]
+        if follow_up and response.done["ok"]:
+            answer = Message.random_answer(rng, FUP)
+            answer.seq = response.seq
+            answer.req_port = response.message.req_port
+            self.want_fup(answer)
+            await self.until_idle(extra=0)
+        return response
+
     async def check_counters(self):
         got = await self.read_regs(["CNT_REQUESTS", "CNT_FRAMES", "CNT_SIDEBANDS", "CNT_ABANDONED", "CNT_REFUSED",
                                     "CNT_STRAY"])
+        dut = self.dut
+        got.update(CNT_PD_REQ_FRAMES=int(dut.sts_pd_req_frames.value),
+                   CNT_PD_RESP_FRAMES=int(dut.sts_pd_resp_frames.value),
+                   CNT_PD_FUP_FRAMES=int(dut.sts_pd_fup_frames.value),
+                   CNT_PD_ABANDONED=int(dut.sts_pd_abandoned.value), NEXT_PD_SEQ=int(dut.sts_next_pd_seq.value))
         expected = {"CNT_" + name.upper(): value for name, value in self.counts.items()}
+        expected["NEXT_PD_SEQ"] = self.preq_count & 0xFFFF
         assert got == expected, f"counters {got}, expected {expected}"
 
     def write_pcap(self, name):
         """Write the frames to a capture beside the results and check tshark's decode of it."""
         path = capture_path(name)
         frames = [data for data, _ in self.frames_sent]
-        problems = tshark_check(frames, [tshark_expected(*sent) for _, sent in self.frames_sent], path)
+        problems = tshark_check(frames, [expected for _, expected in self.frames_sent], path)
         assert not problems, f"{len(problems)} problems in the tshark decode of {len(frames)} frames; first: " + \
             " | ".join(problems[:12])
         return path
