@@ -1,21 +1,22 @@
-Delay_Req transmitter (lh_ts_tx)
-================================
+Timing transmitter (lh_ts_tx)
+=============================
 
-``lh_ts_tx`` sends the slave's Delay_Req messages on the timing port's transmit stream and measures their
-egress time t3. The engine asks for one Delay_Req at a time. The transmitter gives the request the next
-sequenceId, takes the bus time as the originTimestamp, builds the frame from its registers in the configured
-transport and sends it. Once the first beat has been accepted it waits for the transmit PCS sideband, whose
-bus time plus the lane offset and the transmit latency register is t3. It reports t3 to the engine, or, when
-no sideband comes within the timeout, that the request was abandoned. Only then is it ready for the next
+``lh_ts_tx`` sends every frame the block puts on the timing port and measures its egress time. In end-to-end
+mode these are the slave's Delay_Req messages. In peer-to-peer mode they are our own Pdelay_Req and the
+responder's Pdelay_Resp and Pdelay_Resp_Follow_Up. All four kinds come from one frame builder, one frame at a time.
+When the transmitter takes a request, it copies the message fields and the frame registers, builds the frame in the
+configured transport and sends it. Once the first beat has been accepted it waits for the transmit PCS sideband,
+whose bus time plus the lane offset and the transmit latency register is the egress time. It reports that time,
+or, when no sideband comes within the timeout, that the frame was abandoned. Only then does it take the next
 request.
 
-The frame sits in a 112-byte image. In the cycle in which a request is taken, the transmitter copies the frame
-registers (every register of the group but ``TX_LATENCY`` and ``TIMEOUT``) into a copy of its own, which holds
-until the next request, and takes the sequenceId and originTimestamp beside it. Both checksums are summed from
-that copy in registered adder trees, the IPv4 header checksum from 7 words and the IPv6 UDP checksum from 30
-words in one tree (23 from the copy, one constant, the sequenceId and five originTimestamp words). No add in the
-checksum path is wider than 21 bits. The frame goes out once the UDP sum is through, always 9 cycles after the
-request.
+The frame sits in a 128-byte image. In the cycle in which a request is taken, the transmitter copies the frame
+registers (every register of the group but ``TX_LATENCY`` and ``TIMEOUT``) into a copy of its own, which holds until
+the next request, and takes the message fields beside it. Both checksums are summed from that copy in registered
+adder trees, the IPv4 header checksum from 7 words and the IPv6 UDP checksum from 32 terms in one tree (23 words of
+the copy, the sequenceId, and 8 pairs of message words that are added in the cycle the request is taken). No add in
+the checksum path is wider than 22 bits. The frame goes out once the UDP sum is through, always 9 cycles after the
+request, whatever its kind.
 
 Ports
 -----
@@ -44,16 +45,35 @@ Ports
      - PTP restart pulse. It has no effect here (see Reset and restart).
    * - ``i_dreq_req``
      - in
-     - one-cycle request for a Delay_Req, taken only while ``o_dreq_busy`` is low
+     - one-cycle request for a Delay_Req
    * - ``o_dreq_busy``
      - out
-     - high from the cycle after a taken request through the cycle of its outcome report
+     - high from the cycle after a taken request of any kind through the cycle of its report
    * - ``o_dreq_sent_valid``, ``o_dreq_sent_seq``
      - out
-     - one-cycle pulse in the cycle after a taken request, with the sequenceId put into the frame
+     - one-cycle pulse in the cycle after a taken Delay_Req, with the sequenceId put into the frame
    * - ``o_dreq_done_valid``, ``o_dreq_done``
      - out
-     - one-cycle pulse with the outcome (``dreq_done_t``: seq_id, t3, epoch, ok)
+     - one-cycle pulse with a Delay_Req's outcome (``dreq_done_t``: seq_id, t3, epoch, ok)
+   * - ``i_pd_log_interval``
+     - in
+     - logMessageInterval of our Pdelay_Req, signed (the ``PDELAY_INTERVAL`` register)
+   * - ``i_preq_valid``, ``o_preq_ready``
+     - in, out
+     - our own Pdelay_Req, valid held until ready, ready a one-cycle pulse in the cycle the request is taken
+   * - ``i_resp_valid``, ``i_resp``, ``o_resp_ready``
+     - in, in, out
+     - a Pdelay_Resp (``tx_answer_t``), same handshake, fields held while valid
+   * - ``i_fup_valid``, ``i_fup``, ``o_fup_ready``
+     - in, in, out
+     - a Pdelay_Resp_Follow_Up (``tx_answer_t``), same handshake
+   * - ``o_pd_sent_valid``, ``o_pd_sent_kind``, ``o_pd_sent_seq``
+     - out
+     - one-cycle pulse in the cycle after a taken peer delay request, with its kind (``tx_kind_e``) and the
+       sequenceId put into the frame
+   * - ``o_pd_done_valid``, ``o_pd_done``
+     - out
+     - one-cycle pulse with a peer delay frame's outcome (``tx_done_t``: kind, seq_id, egress, epoch, ok)
    * - ``o_tx_tvalid``, ``i_tx_tready``, ``o_tx_tdata``, ``o_tx_tkeep``, ``o_tx_tlast``, ``o_tx_tuser``
      - out/in
      - AXI4-Stream to the MAC, 16 bytes per beat, byte 0 of the frame in ``tdata[7:0]``. ``tuser`` is always 0.
@@ -62,19 +82,96 @@ Ports
      - transmit PCS sideband: a pulse when the frame's SFD leaves the PCS, with its byte lane (0 to 15)
    * - ``o_sts``
      - out
-     - busy, next sequenceId, counters and the abandon pulse (``tstx_sts_t``)
+     - busy, next sequenceIds, counters and the abandon pulse (``tstx_sts_t``)
+
+Requests
+--------
+
+While it holds no frame, the transmitter takes one waiting request in each cycle, in this order:
+
+1. the Pdelay_Resp_Follow_Up,
+2. our own request, a Delay_Req before a Pdelay_Req,
+3. the Pdelay_Resp.
+
+The Delay_Req request is a pulse. A pulse that is not taken, because a frame is held or a Follow_Up is taken in the
+same cycle, is refused, counted in ``CNT_REFUSED`` and forgotten. The three peer delay requests are held with their
+fields until their ready pulse. A request that is taken gives exactly one frame and one report, and its sent pulse
+comes in the next cycle, on ``o_dreq_sent_valid`` for a Delay_Req and on ``o_pd_sent_valid`` for the others. The
+outcome likewise comes on ``o_dreq_done_valid`` or ``o_pd_done_valid``.
+
+The Follow_Up is taken only while the last answer the transmitter reported was a Pdelay_Resp with ``ok`` set and no
+answer has been taken since. The responder asks for it only then, and a Follow_Up that waits at any other time is
+left waiting until such a report comes. Our own frames may be sent between a Pdelay_Resp and its Follow_Up, for
+example a Pdelay_Req that was due while the Pdelay_Resp was in flight.
+
+Each kind takes these fields. The body timestamp is the originTimestamp, requestReceiptTimestamp or
+responseOriginTimestamp of the table under Frame layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Kind
+     - sequenceId
+     - body timestamp
+     - correction and requestingPortIdentity
+   * - Delay_Req
+     - the Delay_Req counter, 0 after reset, then one more per Delay_Req, wrapping
+     - seconds and ns of the bus time of the request cycle
+     - none
+   * - Pdelay_Req
+     - a counter of its own, 0 after reset, then one more per Pdelay_Req, wrapping
+     - seconds and ns of the bus time of the request cycle
+     - none (correction 0, 10 reserved bytes of zero)
+   * - Pdelay_Resp
+     - ``i_resp.seq_id``
+     - ``i_resp.body_sec``, ``i_resp.body_ns``
+     - ``i_resp.correction``, ``i_resp.req_port``
+   * - Follow_Up
+     - ``i_fup.seq_id``
+     - ``i_fup.body_sec``, ``i_fup.body_ns``
+     - ``i_fup.correction``, ``i_fup.req_port``
+
+A Delay_Req, a Pdelay_Req and a Pdelay_Resp carry the frame registers of their request cycle. A Follow_Up carries
+the copy made for the last Pdelay_Resp the transmitter took, so both frames have the same sourcePortIdentity,
+domainNumber, transport, VLAN tag, source addresses, DSCP and UDP source port, whatever was written between them.
+``TX_LATENCY`` and ``TIMEOUT`` are not part of the copy and act on every frame as they are when it is sent.
 
 Frame layout
 ------------
 
-The transport register selects L2 (EtherType 0x88F7), IPv4/UDP or IPv6/UDP. Both UDP transports send to port
-319. With the VLAN enable set, a tag (TPID 0x8100) is placed in front of the EtherType and every later byte
-moves four bytes on. The table gives the byte offsets of the untagged frames. All multi-byte fields are in
-network byte order, and a register value's most significant byte goes first.
+The transport register selects L2 (EtherType 0x88F7), IPv4/UDP or IPv6/UDP. With the VLAN enable set, a tag (TPID
+0x8100) is placed in front of the EtherType and every later byte moves four bytes on. A Delay_Req goes to the
+destination registers. The peer delay kinds go to the link-local peer delay destinations of IEEE 1588 with a TTL or
+hop limit of 1, whatever the registers hold:
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 8 8 8 6 38
+   :widths: 16 28 28 28
+
+   * - Transport
+     - destination MAC
+     - destination IP
+     - UDP destination port
+   * - L2
+     - 01-80-C2-00-00-0E
+     -
+     -
+   * - IPv4
+     - 01-00-5E-00-00-6B
+     - 224.0.0.107
+     - 319, or 320 for a Follow_Up
+   * - IPv6
+     - 33-33-00-00-00-6B
+     - FF02::6B
+     - 319, or 320 for a Follow_Up
+
+The table gives the byte offsets of the untagged frames. All multi-byte fields are in network byte order, and a
+register value's most significant byte goes first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 7 7 7 6 43
 
    * - Field
      - L2
@@ -87,7 +184,7 @@ network byte order, and a register value's most significant byte goes first.
      - 0
      - 0
      - 6
-     - ``DST_MAC``
+     - ``DST_MAC`` for a Delay_Req, else the table above
    * - source MAC
      - 6
      - 6
@@ -123,7 +220,7 @@ network byte order, and a register value's most significant byte goes first.
      - 16
      -
      - 2
-     - 72
+     - 72 for a Delay_Req, 82 for the others
    * - IPv4 identification
      -
      - 18
@@ -141,7 +238,7 @@ network byte order, and a register value's most significant byte goes first.
      - 22
      -
      - 1
-     - ``HOP_LIMIT``
+     - ``HOP_LIMIT`` for a Delay_Req, else 1
    * - IPv4 protocol
      -
      - 23
@@ -159,7 +256,7 @@ network byte order, and a register value's most significant byte goes first.
      - 26, 30
      -
      - 4, 4
-     - ``SRC_IP4``, ``DST_IP4``
+     - ``SRC_IP4``, then ``DST_IP4`` for a Delay_Req, else 224.0.0.107
    * - IPv6 version, traffic class, flow label
      -
      -
@@ -171,19 +268,19 @@ network byte order, and a register value's most significant byte goes first.
      -
      - 18
      - 2
-     - 52
+     - 52 for a Delay_Req, 62 for the others
    * - IPv6 next header, hop limit
      -
      -
      - 20, 21
      - 1, 1
-     - 17, ``HOP_LIMIT``
+     - 17, then ``HOP_LIMIT`` for a Delay_Req, else 1
    * - IPv6 source, destination
      -
      -
      - 22, 38
      - 16, 16
-     - ``SRC_IP6``, ``DST_IP6``
+     - ``SRC_IP6``, then ``DST_IP6`` for a Delay_Req, else FF02::6B
    * - UDP source port
      -
      - 34
@@ -195,13 +292,13 @@ network byte order, and a register value's most significant byte goes first.
      - 36
      - 56
      - 2
-     - 319
+     - 320 for a Follow_Up, else 319
    * - UDP length
      -
      - 38
      - 58
      - 2
-     - 52
+     - 52 for a Delay_Req, 62 for the others
    * - UDP checksum
      -
      - 40
@@ -213,7 +310,7 @@ network byte order, and a register value's most significant byte goes first.
      - 42
      - 62
      - 1
-     - 0x01 (Delay_Req)
+     - 0x01 Delay_Req, 0x02 Pdelay_Req, 0x03 Pdelay_Resp, 0x0A Follow_Up
    * - PTP versionPTP
      - 15
      - 43
@@ -225,7 +322,7 @@ network byte order, and a register value's most significant byte goes first.
      - 44
      - 64
      - 2
-     - 44
+     - 44 for a Delay_Req, 54 for the others
    * - PTP domainNumber
      - 18
      - 46
@@ -243,13 +340,13 @@ network byte order, and a register value's most significant byte goes first.
      - 48
      - 68
      - 2
-     - 0
+     - 0x0200 (twoStepFlag) for a Pdelay_Resp, else 0
    * - PTP correctionField
      - 22
      - 50
      - 70
      - 8
-     - 0
+     - the answer's correction for a Pdelay_Resp or Follow_Up, else 0
    * - PTP messageTypeSpecific
      - 30
      - 58
@@ -267,37 +364,43 @@ network byte order, and a register value's most significant byte goes first.
      - 72
      - 92
      - 2
-     - 0 for the first request after reset, then one more per request, wrapping
+     - see Requests
    * - PTP controlField
      - 46
      - 74
      - 94
      - 1
-     - 0x01
+     - 0x01 for a Delay_Req, else 0x05
    * - PTP logMessageInterval
      - 47
      - 75
      - 95
      - 1
-     - 0x7F
-   * - PTP originTimestamp seconds
+     - ``i_pd_log_interval`` of the request cycle for a Pdelay_Req, else 0x7F
+   * - PTP body timestamp, seconds
      - 48
      - 76
      - 96
      - 6
-     - bus time seconds of the request cycle
-   * - PTP originTimestamp nanoseconds
+     - see Requests
+   * - PTP body timestamp, nanoseconds
      - 54
      - 80
      - 100
      - 4
-     - bus time nanoseconds of the request cycle
-   * - padding
+     - see Requests
+   * - PTP requestingPortIdentity (not in a Delay_Req)
+     - 58
+     - 86
+     - 106
+     - 10
+     - the answer's ``req_port`` for a Pdelay_Resp or Follow_Up, zeros for a Pdelay_Req
+   * - padding (untagged L2 Delay_Req only)
      - 58
      -
      -
      - 2
-     - zeros (untagged L2 frames only)
+     - zeros
 
 The frame lengths without FCS, the beat counts and the valid bytes of the last beat are:
 
@@ -305,17 +408,25 @@ The frame lengths without FCS, the beat counts and the valid bytes of the last b
    :header-rows: 1
 
    * - Transport
-     - Untagged
-     - Tagged
+     - Delay_Req, untagged
+     - Delay_Req, tagged
+     - peer delay, untagged
+     - peer delay, tagged
    * - L2
-     - 60 bytes, 4 beats, last beat 12 bytes
-     - 62 bytes, 4 beats, last beat 14 bytes
+     - 60 bytes, 4 beats, last 12
+     - 62 bytes, 4 beats, last 14
+     - 68 bytes, 5 beats, last 4
+     - 72 bytes, 5 beats, last 8
    * - IPv4
-     - 86 bytes, 6 beats, last beat 6 bytes
-     - 90 bytes, 6 beats, last beat 10 bytes
+     - 86 bytes, 6 beats, last 6
+     - 90 bytes, 6 beats, last 10
+     - 96 bytes, 6 beats, last 16
+     - 100 bytes, 7 beats, last 4
    * - IPv6
-     - 106 bytes, 7 beats, last beat 10 bytes
-     - 110 bytes, 7 beats, last beat 14 bytes
+     - 106 bytes, 7 beats, last 10
+     - 110 bytes, 7 beats, last 14
+     - 116 bytes, 8 beats, last 4
+     - 120 bytes, 8 beats, last 8
 
 Every beat but the last has all 16 ``tkeep`` bits set, and the last has the low bits set for its valid bytes.
 The MAC appends the FCS. The transport value 3 is reserved and sends L2 frames.
@@ -330,16 +441,16 @@ always 0 and the don't-fragment flag is always set. Over IPv4 the UDP checksum i
 which IPv4 allows.
 
 Over IPv6 the UDP checksum is mandatory. It covers the pseudo-header (source and destination address, the
-upper-layer length 52 as a 32-bit word and the next header 17 as a 32-bit word), the UDP header with the
-checksum field taken as zero, and the 44-byte PTP message. A computed value of 0x0000 is sent as 0xFFFF.
-The sum uses the originTimestamp and sequenceId that are in the frame.
+upper-layer length, 52 or 62, as a 32-bit word and the next header 17 as a 32-bit word), the UDP header with the
+checksum field taken as zero, and the PTP message of 44 or 54 bytes. A computed value of 0x0000 is sent as 0xFFFF.
+The sum uses the fields that are in the frame, the destination of a peer delay frame included.
 
 Timing
 ------
 
 Cycle 0 is the first cycle with ``i_rst_n`` high. The *bus time of cycle c* is the time on ``i_tod`` in cycle
 c - 1, except that the cycle after a reset cycle has bus time 0 in epoch 0. A pulse "in cycle c" is high during
-cycle c.
+cycle c. The table holds for every kind.
 
 .. list-table::
    :header-rows: 1
@@ -348,11 +459,11 @@ cycle c.
    * - Cycle
      - Event
    * - r
-     - ``i_dreq_req`` high with ``o_dreq_busy`` low: the request is taken. The originTimestamp is the seconds
-       and nanoseconds of the bus time of cycle r (subns dropped), and the other fields are the frame registers
-       of cycle r (see Register writes).
+     - a request is taken: ``i_dreq_req`` high, or the ready pulse of a peer delay request, with ``o_dreq_busy`` low.
+       The body timestamp of our own request is the seconds and nanoseconds of the bus time of cycle r (subns
+       dropped), and the frame registers are those of cycle r (see Register writes).
    * - r + 1
-     - ``o_dreq_sent_valid`` with the sequenceId. ``o_dreq_busy`` goes high.
+     - ``o_dreq_sent_valid`` or ``o_pd_sent_valid`` with the sequenceId. ``o_dreq_busy`` goes high.
    * - f = r + 9
      - the first beat is valid
    * - a >= f
@@ -362,23 +473,24 @@ cycle c.
    * - s
      - the sideband is taken, in any cycle from a to L + T, where T is the ``TIMEOUT`` register
    * - d
-     - ``o_dreq_done_valid``: d = max(s + 8, L + 2) with ok = 1, or d = L + T + 2 with ok = 0 when no sideband
-       was taken by cycle L + T
+     - ``o_dreq_done_valid`` or ``o_pd_done_valid``: d = max(s + 8, L + 2) with ok = 1, or d = L + T + 2 with
+       ok = 0 when no sideband was taken by cycle L + T
    * - d + 1
      - ``o_dreq_busy`` is low and a new request can be taken
 
 With the sideband in cycle s on lane n, the egress time is
 
-   t3 = bus time of s + ((n x byte time + 128) >> 8) + ``TX_LATENCY``
+   t = bus time of s + ((n x byte time + 128) >> 8) + ``TX_LATENCY``
 
 in 2\ :sup:`-16` ns, normalized (ns below 10\ :sup:`9`), and the epoch is the bus epoch of cycle s. This is the
 same lane rounding as in the receive units. ``TX_LATENCY`` is added, because the sideband comes before the SFD
 reaches the wire. The byte time and the latency are read between cycles s - 2 and s + 2 and are meant to stay
-still while a Delay_Req is in flight.
+still while a frame is in flight. An abandoned frame reports time 0, epoch 0 and ok = 0.
 
 As an example, take a sideband on lane 3 in a cycle with bus time 12 s 999,999,998 ns, the default byte time
-(0.32 ns) and a transmit latency of 100 ns (0x0064_0000). The lane adds 62,915 units (0.96 ns), so t3 is
-13 s 98 ns with subns 62,915 (13 s 98.96 ns).
+(0.32 ns) and a transmit latency of 100 ns (0x0064_0000). The lane adds 62,915 units (0.96 ns), so the egress
+time is 13 s 98 ns with subns 62,915 (13 s 98.96 ns). For a Delay_Req this is the engine's t3, and for our
+Pdelay_Req it is t1.
 
 A sideband outside the window (before the first beat is accepted, a second one, or after L + T) is counted as
 stray and changes nothing else. After the last beat the transmitter keeps ``tvalid`` low until the next request.
@@ -392,18 +504,20 @@ stall, and the timeout only starts at the last beat.
 
 Unless a reset ends it, every taken request gives exactly one frame and one report, within a bound that no
 register write can stretch. The first beat is valid in cycle r + 9. The frame then needs one cycle with ``tready``
-high for each of its 4 to 7 beats, and the report comes by cycle L + T + 8, where T is the ``TIMEOUT`` value of
-cycle L - 1. So the report comes at most T + 23 cycles after the request, not counting the cycles in which
-``tvalid`` is high and ``tready`` low. With the reset value of ``TIMEOUT`` and a MAC that never stalls, that is
+high for each of its n beats (4 to 8), and the report comes by cycle L + T + 8, where T is the ``TIMEOUT`` value of
+cycle L - 1. So the report comes at most T + 16 + n cycles after the request, not counting the cycles in which
+``tvalid`` is high and ``tready`` low. That is T + 23 for a Delay_Req, which has at most 7 beats, and T + 24 for a
+peer delay frame. With the reset value of ``TIMEOUT`` and a MAC that never stalls, a Delay_Req reports within
 33,356 cycles (about 100.2 us).
 
 Register writes
 ---------------
 
-A frame carries the frame registers as they were in cycle r, the cycle in which its request was taken. The copy
-is not loaded again until the next request, so a value that reaches ``i_cfg`` in cycle r + 1 or later goes into
-the next frame and neither delays nor changes the one in flight. This holds at any write rate, a write in every cycle included.
-Both checksums always match the fields in the frame.
+A frame carries the frame registers as they were in cycle r, the cycle in which its request was taken, except that
+a Follow_Up carries those of its Pdelay_Resp (see Requests). The copy is not loaded again until the next request, so
+a value that reaches ``i_cfg`` in cycle r + 1 or later goes into the next frame and neither delays nor changes the
+one in flight. This holds at any write rate, a write in every cycle included. Both checksums always match the
+fields in the frame.
 
 At the block's ports, the register block changes the transmitter's configuration in cycle h + 2, where h is the
 cycle of the write's later AXI4-Lite handshake. That is the cycle in which ``BVALID`` rises (see the register
@@ -416,19 +530,45 @@ the staged words reach the transmitter only with it.
 As an example, take a write of ``DOMAIN`` whose address and data are both accepted in cycle 100, so that
 ``BVALID`` rises in cycle 102. A request taken in cycle 102 sends the new domainNumber, with its first beat valid in
 cycle 111. A request taken in cycle 101 sends the old one, with its first beat valid in cycle 110, even though the
-new value is in force while that frame is built.
+new value is in force while that frame is built. If that request was a Pdelay_Resp, its Follow_Up sends the old
+domainNumber too.
+
+Where two events meet
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - events
+     - outcome
+   * - a Delay_Req pulse in the cycle a Follow_Up is taken
+     - the Follow_Up is taken and the pulse is refused
+   * - a Delay_Req pulse and a waiting Pdelay_Req
+     - the Delay_Req is taken, and the Pdelay_Req waits
+   * - a request in the cycle of a report
+     - not taken in that cycle, since a frame is still held. It can be taken in the next.
+   * - a Follow_Up waiting with no ok Pdelay_Resp report since the last answer taken
+     - it waits, and the other requests are taken past it
+   * - a frame register write in the cycle of a request
+     - the write goes into the next frame
+   * - a PTP restart while a frame is held
+     - no effect, the frame is sent and reported
 
 Reset and restart
 -----------------
 
-Reset ends everything in flight: ``tvalid`` is low from the cycle after the first reset cycle, a frame in the middle is cut off
-(the MAC sees no ``tlast``), no outcome is reported for the request, the sequenceId starts again at 0 and the
-counters clear. A request in cycle 0 is taken, with originTimestamp 0 and the frame registers at their reset values
-(the register group is reset with the transmitter). Its first beat comes in cycle 9.
+Reset ends everything in flight: ``tvalid`` is low from the cycle after the first reset cycle, a frame in the middle
+is cut off (the MAC sees no ``tlast``), no outcome is reported for it, both sequenceIds start again at 0, the
+Follow_Up permission is withdrawn and the counters clear. No request is taken and no ready pulse goes out while
+``i_rst_n`` is low. A request in cycle 0 is taken, with a body timestamp of 0 for our own kinds and the frame
+registers at their reset values (the register group is reset with the transmitter). Its first beat comes in cycle 9.
+Peer delay requests held through the reset are taken from cycle 0 on, in the usual order, and a Follow_Up among them
+waits for the next ok Pdelay_Resp report.
 
-``i_restart`` has no effect. A request in flight runs to its outcome, and the engine, which has cleared its own
-state, drops that report. The sequenceId keeps counting, so a late Delay_Resp to a request from before the
-restart can never be mistaken for one sent after it.
+``i_restart`` has no effect. A frame in flight runs to its outcome, and the engine, which has cleared its own
+state, drops that report. The sequenceIds keep counting, so a late answer to a request from before the restart can
+never be mistaken for one sent after it.
 
 Status
 ------
@@ -442,31 +582,45 @@ Status
    * - ``busy``
      - ``o_dreq_busy``
    * - ``next_seq``
-     - the sequenceId the next request will get
+     - the sequenceId the next Delay_Req will get
    * - ``cnt_requests``
-     - requests taken
+     - Delay_Req requests taken
    * - ``cnt_refused``
-     - requests while busy, which are ignored
+     - Delay_Req pulses not taken, which are ignored
    * - ``cnt_frames``
-     - frames whose last beat was accepted
+     - Delay_Req frames whose last beat was accepted
    * - ``cnt_sidebands``
-     - sidebands taken for a frame
+     - sidebands taken for a Delay_Req frame
    * - ``cnt_abandoned``
-     - requests abandoned for want of a sideband
+     - Delay_Req frames abandoned for want of a sideband
    * - ``cnt_stray``
-     - sidebands outside the window
+     - sidebands outside the window, for a frame of any kind
    * - ``evt_abandon``
-     - one-cycle pulse with each abandon report, in cycle d
+     - one-cycle pulse with each Delay_Req abandon report, in cycle d
+   * - ``next_pd_seq``
+     - the sequenceId the next Pdelay_Req will get
+   * - ``cnt_pd_req_frames``, ``cnt_pd_resp_frames``, ``cnt_pd_fup_frames``
+     - Pdelay_Req, Pdelay_Resp and Follow_Up frames whose last beat was accepted
+   * - ``cnt_pd_abandoned``
+     - peer delay frames of any kind abandoned for want of a sideband
 
-Counters are 32 bits and wrap. An event in cycle c shows in its counter from cycle c + 2, where the event is
-the request (cycle r), the last beat acceptance (L), the sideband (s) or the abandon report (d - 1).
+The Delay_Req counters keep to Delay_Req frames, so the end-to-end figures read the same whatever the peer delay
+side does. Counters are 32 bits and wrap. An event in cycle c shows in its counter from cycle c + 2, where the event
+is the request (cycle r), the refused pulse, the last beat acceptance (L), the sideband (s) or the abandon report
+(d - 1). The peer delay group of registers shows ``next_pd_seq`` and the four peer delay counters.
 
 Registers
 ---------
 
-The group sits at ``CSR_TSTX_BASE`` (0x0780). Offsets are relative to it. The MAC, IPv6 and clockIdentity
-values are multi-word groups: the lower words are staged and the highest word commits the whole value, and every
-word reads back the value in force. Register values are numbers whose most significant byte goes first on the
+The group sits at ``CSR_TSTX_BASE`` (0x0780). Offsets are relative to it. The MAC, IPv6 and clockIdentity values
+are multi-word groups. A write to a lower word of a group only stages it. A write to the highest word of the group
+(its commit word) puts the staged words and its own value in force together, so the transmitter never sees half of
+an address or identity. Every word reads back the value in force, so a staged word reads its old value until the
+commit. Byte strobes merge a lower word with its staged value and the commit word with the value in force.
+
+As an example, writing ``CLOCK_ID_LO`` = 0x0000_0001 stages it and ``CLOCK_ID_LO`` still reads the old value. The
+next frame still carries the old clockIdentity. Writing ``CLOCK_ID_HI`` = 0x0011_2233 then puts 0x0011_2233_0000_0001
+in force, and both words read it back. Register values are numbers whose most significant byte goes first on the
 wire (for example ``DST_MAC_HI`` = 0x011B and ``DST_MAC_LO`` = 0x1900_0000 send 01:1B:19:00:00:00).
 
 .. list-table::
@@ -492,7 +646,7 @@ wire (for example ``DST_MAC_HI`` = 0x011B and ``DST_MAC_LO`` = 0x1900_0000 send 
      - ``DST_MAC_LO``, ``DST_MAC_HI``
      - GRP, GRP commit
      - 0x19000000, 0x011B
-     - destination MAC bits 31:0 and 47:32
+     - destination MAC of Delay_Req frames, bits 31:0 and 47:32
    * - 0x10, 0x14
      - ``SRC_MAC_LO``, ``SRC_MAC_HI``
      - GRP, GRP commit
@@ -507,7 +661,7 @@ wire (for example ``DST_MAC_HI`` = 0x011B and ``DST_MAC_LO`` = 0x1900_0000 send 
      - ``DST_IP4``
      - RW
      - 0xE0000181
-     - IPv4 destination address (224.0.1.129)
+     - IPv4 destination address of Delay_Req frames (224.0.1.129)
    * - 0x20 to 0x2C
      - ``SRC_IP6_0`` to ``SRC_IP6_3``
      - GRP, word 3 commits
@@ -517,12 +671,12 @@ wire (for example ``DST_MAC_HI`` = 0x011B and ``DST_MAC_LO`` = 0x1900_0000 send 
      - ``DST_IP6_0`` to ``DST_IP6_3``
      - GRP, word 3 commits
      - 0x00000181, 0, 0, 0xFF0E0000
-     - IPv6 destination address (ff0e::181)
+     - IPv6 destination address of Delay_Req frames (ff0e::181)
    * - 0x40
      - ``IP_TRAFFIC``
      - RW
      - 0x00000100
-     - DSCP [5:0], HOP_LIMIT [15:8] (IPv4 TTL or IPv6 hop limit)
+     - DSCP [5:0], HOP_LIMIT [15:8] (IPv4 TTL or IPv6 hop limit of Delay_Req frames)
    * - 0x44
      - ``UDP_SRC_PORT``
      - RW
@@ -547,7 +701,7 @@ wire (for example ``DST_MAC_HI`` = 0x011B and ``DST_MAC_LO`` = 0x1900_0000 send 
      - ``TX_LATENCY``
      - RW
      - 0
-     - transmit latency in 2\ :sup:`-16` ns, unsigned, added to t3
+     - transmit latency in 2\ :sup:`-16` ns, unsigned, added to the egress time
    * - 0x5C
      - ``TIMEOUT``
      - RW
@@ -562,27 +716,27 @@ wire (for example ``DST_MAC_HI`` = 0x011B and ``DST_MAC_LO`` = 0x1900_0000 send 
      - ``CNT_REQUESTS``
      - RO
      - 0
-     - requests taken
+     - Delay_Req requests taken
    * - 0x68
      - ``CNT_FRAMES``
      - RO
      - 0
-     - frames sent
+     - Delay_Req frames sent
    * - 0x6C
      - ``CNT_SIDEBANDS``
      - RO
      - 0
-     - sidebands taken
+     - sidebands taken for Delay_Req frames
    * - 0x70
      - ``CNT_ABANDONED``
      - RO
      - 0
-     - requests abandoned
+     - Delay_Req frames abandoned
    * - 0x74
      - ``CNT_REFUSED``
      - RO
      - 0
-     - requests while busy
+     - Delay_Req pulses not taken
    * - 0x78
      - ``CNT_STRAY``
      - RO
@@ -590,5 +744,5 @@ wire (for example ``DST_MAC_HI`` = 0x011B and ``DST_MAC_LO`` = 0x1900_0000 send 
      - sidebands outside the window
 
 The port identity {``CLOCK_ID``, ``PORT_NUMBER``} goes out on ``tstx_cfg_t.own_port`` (clockIdentity in bits
-79:16) and ``DOMAIN`` on ``tstx_cfg_t.domain``, so the engine matches Delay_Resp messages against the identity
-the transmitter sends.
+79:16) and ``DOMAIN`` on ``tstx_cfg_t.domain``, so the engine matches answers against the identity the
+transmitter sends.
