@@ -79,10 +79,7 @@ module lh_ts_tx
   logic                       req_any;
   tx_kind_e                   pick_kind;
   logic     [  PTP_SEQ_W-1:0] pick_seq;
-  logic     [           47:0] pick_sec;
-  logic     [           31:0] pick_ns;
-  ival_t                      pick_correction;
-  logic     [  PORT_ID_W-1:0] pick_req_port;
+  logic                       take_open;
   logic                       fup_armed_r;
 
   // Request and frame
@@ -221,7 +218,8 @@ module lh_ts_tx
   // taken in reset, so no ready pulse goes out while the unit is held.
   assign fup_wanted = i_fup_valid && fup_armed_r;
   assign req_any = fup_wanted || i_dreq_req || i_preq_valid || i_resp_valid;
-  assign req_take = req_any && !busy_r && i_rst_n;
+  assign take_open = !busy_r && i_rst_n;
+  assign req_take = req_any && take_open;
   assign dreq_take = req_take && pick_kind == TX_DELAY_REQ;
 
   always_comb begin
@@ -238,40 +236,18 @@ module lh_ts_tx
 
   always_comb begin
     case (pick_kind)
-      TX_PDELAY_FUP: begin
-        pick_seq = i_fup.seq_id;
-        pick_sec = i_fup.body_sec;
-        pick_ns = i_fup.body_ns;
-        pick_correction = i_fup.correction;
-        pick_req_port = i_fup.req_port;
-      end
-      TX_PDELAY_RESP: begin
-        pick_seq = i_resp.seq_id;
-        pick_sec = i_resp.body_sec;
-        pick_ns = i_resp.body_ns;
-        pick_correction = i_resp.correction;
-        pick_req_port = i_resp.req_port;
-      end
-      TX_PDELAY_REQ: begin
-        pick_seq = next_pd_seq_r;
-        pick_sec = bus_time.sec;
-        pick_ns = bus_time.ns;
-        pick_correction = '0;
-        pick_req_port = '0;
-      end
-      default: begin
-        pick_seq = next_seq_r;
-        pick_sec = bus_time.sec;
-        pick_ns = bus_time.ns;
-        pick_correction = '0;
-        pick_req_port = '0;
-      end
+      TX_PDELAY_FUP:  pick_seq = i_fup.seq_id;
+      TX_PDELAY_RESP: pick_seq = i_resp.seq_id;
+      TX_PDELAY_REQ:  pick_seq = next_pd_seq_r;
+      default:        pick_seq = next_seq_r;
     endcase
   end
 
-  assign o_fup_ready  = req_take && pick_kind == TX_PDELAY_FUP;
-  assign o_preq_ready = req_take && pick_kind == TX_PDELAY_REQ;
-  assign o_resp_ready = req_take && pick_kind == TX_PDELAY_RESP;
+  // The ready pulses are written out rather than decoded from the choice, which fans out to the whole frame
+  // copy, to keep them short from the valids
+  assign o_fup_ready  = take_open && fup_wanted;
+  assign o_preq_ready = take_open && i_preq_valid && !i_dreq_req && !fup_wanted;
+  assign o_resp_ready = take_open && i_resp_valid && !i_preq_valid && !i_dreq_req && !fup_wanted;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,10 +304,10 @@ module lh_ts_tx
       .i_cfg         (i_cfg),
       .i_load        (req_take),
       .i_kind        (pick_kind),
-      .i_body_sec    (pick_sec),
-      .i_body_ns     (pick_ns),
-      .i_correction  (pick_correction),
-      .i_req_port    (pick_req_port),
+      .i_own_sec     (bus_time.sec),
+      .i_own_ns      (bus_time.ns),
+      .i_resp        (i_resp),
+      .i_fup         (i_fup),
       .i_log_interval(i_pd_log_interval),
       .i_start       (start_r),
       .i_seq         (seq_r),

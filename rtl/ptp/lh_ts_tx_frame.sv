@@ -15,10 +15,13 @@ module lh_ts_tx_frame
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                 i_load,
     input  tx_kind_e                             i_kind,
-    input  logic        [                  47:0] i_body_sec,
-    input  logic        [                  31:0] i_body_ns,
-    input  ival_t                                i_correction,
-    input  logic        [         PORT_ID_W-1:0] i_req_port,
+    input  logic        [                  47:0] i_own_sec,
+    input  logic        [                  31:0] i_own_ns,
+    // The sequenceIds of the answers go into the frame through i_seq
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tx_answer_t                           i_resp,
+    input  tx_answer_t                           i_fup,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed [                   7:0] i_log_interval,
     input  logic                                 i_start,
     input  logic        [         PTP_SEQ_W-1:0] i_seq,
@@ -149,10 +152,10 @@ module lh_ts_tx_frame
   ival_t                                       correction_r;
   logic        [    PORT_ID_W-1:0]             req_port_r;
   logic        [              7:0]             log_r;
-  logic        [              7:0]             control_in;
-  logic        [              7:0]             log_in;
-  logic        [             15:0]             fixed_in;
-  logic        [  FIELD_WORDS-1:0][      15:0] field_words;
+  logic        [   PAIR_TERMS-1:0][PAIR_W-1:0] dreq_pairs;
+  logic        [   PAIR_TERMS-1:0][PAIR_W-1:0] preq_pairs;
+  logic        [   PAIR_TERMS-1:0][PAIR_W-1:0] resp_pairs;
+  logic        [   PAIR_TERMS-1:0][PAIR_W-1:0] fup_pairs;
   logic        [   PAIR_TERMS-1:0][PAIR_W-1:0] pair_r;
 
   // Header values of the frame in flight
@@ -234,60 +237,105 @@ module lh_ts_tx_frame
     end
   end
 
-  // Message fields and their checksum pairs, loaded with the copy
-  always_comb begin
-    case (i_kind)
-      TX_DELAY_REQ: begin
-        control_in = DREQ_CONTROL;
-        log_in = NO_INTERVAL;
-        fixed_in = DREQ_FIXED;
-      end
-      TX_PDELAY_REQ: begin
-        control_in = PDELAY_CONTROL;
-        log_in = i_log_interval;
-        fixed_in = PREQ_FIXED;
-      end
-      TX_PDELAY_RESP: begin
-        control_in = PDELAY_CONTROL;
-        log_in = NO_INTERVAL;
-        fixed_in = RESP_FIXED;
-      end
-      default: begin
-        control_in = PDELAY_CONTROL;
-        log_in = NO_INTERVAL;
-        fixed_in = FUP_FIXED;
-      end
-    endcase
-  end
-
-  always_comb begin
-    field_words[0] = i_body_sec[47:32];
-    field_words[1] = i_body_sec[31:16];
-    field_words[2] = i_body_sec[15:0];
-    field_words[3] = i_body_ns[31:16];
-    field_words[4] = i_body_ns[15:0];
+  // Message fields and their checksum pairs, loaded with the copy. The pairs of each source are added before
+  // the choice of kind, so the adders do not wait for the request order.
+  function automatic logic [FIELD_WORDS-1:0][15:0] words_of(
+      input logic [47:0] sec, input logic [31:0] ns, input ival_t correction,
+      input logic [PORT_ID_W-1:0] req_port, input logic [15:0] control_log,
+      input logic [15:0] fixed);
+    logic [FIELD_WORDS-1:0][15:0] words;
+    words[0] = sec[47:32];
+    words[1] = sec[31:16];
+    words[2] = sec[15:0];
+    words[3] = ns[31:16];
+    words[4] = ns[15:0];
     for (int word = 0; word < 4; word++) begin
-      field_words[5+word] = i_correction[(3-word)*16+:16];
+      words[5+word] = correction[(3-word)*16+:16];
     end
     for (int word = 0; word < PORT_ID_W / 16; word++) begin
-      field_words[9+word] = i_req_port[(PORT_ID_W/16-1-word)*16+:16];
+      words[9+word] = req_port[(PORT_ID_W/16-1-word)*16+:16];
     end
-    field_words[14] = {control_in, log_in};
-    field_words[15] = fixed_in;
+    words[14] = control_log;
+    words[15] = fixed;
+    return words;
+  endfunction
+
+  function automatic logic [PAIR_TERMS-1:0][PAIR_W-1:0] pairs_of(
+      input logic [FIELD_WORDS-1:0][15:0] words);
+    logic [PAIR_TERMS-1:0][PAIR_W-1:0] pairs;
+    for (int pair = 0; pair < PAIR_TERMS; pair++) begin
+      pairs[pair] = PAIR_W'(words[2*pair]) + PAIR_W'(words[2*pair+1]);
+    end
+    return pairs;
+  endfunction
+
+  always_comb begin
+    dreq_pairs =
+        pairs_of(words_of(i_own_sec, i_own_ns, '0, '0, {DREQ_CONTROL, NO_INTERVAL}, DREQ_FIXED));
+    preq_pairs = pairs_of(
+        words_of(i_own_sec, i_own_ns, '0, '0, {PDELAY_CONTROL, i_log_interval}, PREQ_FIXED));
+    resp_pairs = pairs_of(
+      words_of(
+        i_resp.body_sec,
+        i_resp.body_ns,
+        i_resp.correction,
+        i_resp.req_port,
+        {
+          PDELAY_CONTROL, NO_INTERVAL
+        },
+        RESP_FIXED)
+    );
+    fup_pairs = pairs_of(
+      words_of(
+        i_fup.body_sec,
+        i_fup.body_ns,
+        i_fup.correction,
+        i_fup.req_port,
+        {
+          PDELAY_CONTROL, NO_INTERVAL
+        },
+        FUP_FIXED)
+    );
   end
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      cfg_r <= cfg_in;
+      cfg_r  <= cfg_in;
       kind_r <= i_kind;
-      body_sec_r <= i_body_sec;
-      body_ns_r <= i_body_ns;
-      correction_r <= i_correction;
-      req_port_r <= i_req_port;
-      log_r <= log_in;
-      for (int pair = 0; pair < PAIR_TERMS; pair++) begin
-        pair_r[pair] <= PAIR_W'(field_words[2*pair]) + PAIR_W'(field_words[2*pair+1]);
-      end
+      case (i_kind)
+        TX_PDELAY_FUP: begin
+          body_sec_r <= i_fup.body_sec;
+          body_ns_r <= i_fup.body_ns;
+          correction_r <= i_fup.correction;
+          req_port_r <= i_fup.req_port;
+          log_r <= NO_INTERVAL;
+          pair_r <= fup_pairs;
+        end
+        TX_PDELAY_RESP: begin
+          body_sec_r <= i_resp.body_sec;
+          body_ns_r <= i_resp.body_ns;
+          correction_r <= i_resp.correction;
+          req_port_r <= i_resp.req_port;
+          log_r <= NO_INTERVAL;
+          pair_r <= resp_pairs;
+        end
+        TX_PDELAY_REQ: begin
+          body_sec_r <= i_own_sec;
+          body_ns_r <= i_own_ns;
+          correction_r <= '0;
+          req_port_r <= '0;
+          log_r <= i_log_interval;
+          pair_r <= preq_pairs;
+        end
+        default: begin
+          body_sec_r <= i_own_sec;
+          body_ns_r <= i_own_ns;
+          correction_r <= '0;
+          req_port_r <= '0;
+          log_r <= NO_INTERVAL;
+          pair_r <= dreq_pairs;
+        end
+      endcase
     end
     if (i_load && i_kind == TX_PDELAY_RESP) begin
       answer_r <= answer_in;
