@@ -4,7 +4,9 @@ Servo (lh_servo)
 ``lh_servo`` disciplines the time-of-day counter from the PTP engine's measurements. Each measurement
 gives the master-to-slave difference ms = t2 - t1 and, now and then, a fresh slave-to-master difference
 sm = t4 - t3. From these the servo keeps a filtered path delay, forms the offset, and writes a new rate
-addend to ``lh_tod``, or commands a phase step when the offset is too large to pull in by rate.
+addend to ``lh_tod``, or commands a phase step when the offset is too large to pull in by rate. In
+peer-to-peer mode the filtered delay is the link delay instead, fed by the engine's peer delay requester
+apart from the Sync measurements (see Peer-to-peer mode).
 
 The servo runs once per Sync, so the arithmetic is done on a small sequential datapath: one adder that
 works on 68-bit operands in two 34-bit halves, and one multiplier that builds exact products of up to
@@ -40,6 +42,13 @@ Ports
    * - ``i_meas_valid``, ``i_meas``
      - logic, ``ptp_meas_t``
      - One measurement per pulse, from the engine
+   * - ``i_p2p``
+     - logic
+     - Delay mechanism in force, 0 for end-to-end and 1 for peer-to-peer, from the engine. Taken when the
+       servo re-initializes
+   * - ``i_link_valid``, ``i_link``
+     - logic, ``link_sample_t``
+     - One link delay sample per pulse, from the engine's peer delay requester. ``seq_id`` is not used
    * - ``o_cmd``
      - ``servo_cmd_t``
      - Addend and step commands to ``lh_tod``, registered
@@ -136,6 +145,10 @@ State
    * - ``e``
      - 0
      - Last offset
+   * - ``link_seen``, ``link_clean``
+     - 0, 0
+     - Link samples taken since the first frequency estimate: at least one, and the one that started the
+       filter again
 
 Reset sets these values with ``fbase`` = ``favg`` = 3.0 ns (the counter's reset addend). A restart pulse,
 and ``enable`` going from 0 to 1, set them again with the addend in use at that cycle. Both abandon an update
@@ -304,6 +317,88 @@ bus step then puts the servo in START as above, so ``holdover`` ends at 0 and ``
 ``favg`` gave it. A restart or ``enable`` going low abandons the entry instead, and nothing of it is written
 or counted.
 
+Peer-to-peer mode
+-----------------
+
+In peer-to-peer mode ms already carries the upstream link delays and residence times through the Sync and
+Follow_Up corrections, and the servo subtracts the delay of our own link, which the engine measures with
+Pdelay_Req. Each link delay sample s enters the delay filter on its own, in a short run of the datapath
+between updates:
+
+* ``d`` = s if the sample starts the filter (see below), otherwise ``d`` = wrap64(d + ((s - d) >> W_d)).
+* ``d_valid`` = 1, and ``cnt_link`` counts one. We say the sample is taken.
+
+The update is the one of end-to-end mode with ``m.sm_fresh`` read as 0, so step 3 never changes ``d`` and
+step 4 gives e = wrap64(ms - d) once a link sample has been taken. The servo therefore waits in DELAY after
+its frequency estimate until the first link sample, and ``link_wait`` (``d_valid`` = 0 in peer-to-peer mode)
+shows that wait. Bus steps, step waits and holdover leave link samples alone. A sample taken in holdover
+updates ``d``, and the servo stays in HOLDOVER. When samples stop, ``d`` keeps its value and every update
+goes on using it.
+
+The mode is taken from ``i_p2p`` as the servo acts on a restart pulse or a rising ``enable``, one cycle later
+(see State). For a restart pulse in cycle r it is ``i_p2p`` of cycle r + 1, so the engine may switch its
+registered mode with the pulse or one cycle after it. Reset sets end-to-end mode. The re-initialization clears
+``d`` and ``d_valid``, so the filter never mixes the two mechanisms. In end-to-end mode every link sample is
+counted in ``cnt_link_drop`` and changes nothing else.
+
+Filter start
+~~~~~~~~~~~~
+
+A sample starts the filter when ``d_valid`` is 0, and once more at the second sample taken after the first
+frequency estimate since the re-initialization:
+
+* a sample taken with ``trig_valid`` = 1, ``link_seen`` = 1 and ``link_clean`` = 0 starts the filter and sets
+  ``link_clean``,
+* every sample taken with ``trig_valid`` = 1 sets ``link_seen``.
+
+The reason is the one of the end-to-end filter, on a smaller scale. A link delay measured before the frequency
+estimate carries our frequency error times half the peer's turnaround t3 - t2. At 50 ppm that is 0.05 ns for a
+hardware responder that answers in 2 us, but 250 ns for a peer that takes the 10 ms that IEEE 802.1AS allows,
+and the filter would still hold about 4 ns of it after 64 samples. The servo cannot see when an exchange
+began. The requester releases a sample when its request closes, which is before it sends its next Pdelay_Req
+(see Requester in Peer delay), so the second sample taken after the estimate comes from an exchange that began
+no earlier than about one update (160 cycles) before the estimate was committed, which leaves an error of
+femtoseconds. Until then the earlier samples serve, so the servo does not have to wait for a clean sample to
+leave DELAY.
+
+Link sample timing
+~~~~~~~~~~~~~~~~~~
+
+A sample in cycle x is seen under the same conditions as a measurement: ``enable`` is 1 in cycles x - 1 and x,
+and no restart pulse comes in cycle x. In peer-to-peer mode a seen sample is placed in a one-entry waiting
+slot, where it waits from cycle x + 2. A waiting sample starts its run in the first cycle s in which the
+datapath is idle, that is, no update, holdover entry or other link run holds it. An update of a measurement of
+cycle a holds the datapath from its start in cycle a + 1 to its commit cycle a + 159, and a holdover entry
+that starts in cycle h holds it from h to h + 15. A link run holds it from s + 1 to s + 6. The run commits in
+cycle s + 6, so ``d``, ``d_valid``, ``link_wait`` and ``cnt_link`` show the sample in cycle s + 7. On an idle
+datapath a sample of cycle x shows in cycle x + 9.
+
+An update or holdover entry that starts in cycles s + 1 to s + 5 ends the run without effect, and the sample
+waits again. A link run therefore never delays an update or a holdover entry, nor makes a measurement busy, and
+the timing of both is the same in the two modes. An update uses ``d`` as the status shows it in cycle a + 2, which includes a run that commits in
+the update's start cycle. Samples come at most once per peer delay interval and Syncs at least 5,086 cycles
+apart, so a sample normally waits for at most one update.
+
+Samples that are not taken are counted in ``cnt_link_drop``, which shows each count two cycles after the
+cycle of the decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Sample counted
+   * - Seen in end-to-end mode (decided in x + 1, shown in x + 3)
+     - That sample
+   * - Seen while another waits, and the waiting one does not start its run in that cycle
+     - The waiting one, which the newer one replaces
+   * - A run ended by an update or holdover entry while a newer sample waits or is seen in that cycle
+     - The sample of the ended run
+   * - A restart pulse, or ``enable`` low, as the servo acts on it (see State)
+     - The waiting sample and the sample of a run in progress
+
+A restart pulse in cycle r empties the slot and ends the run in cycle r + 1, so a run that commits in cycle
+r is taken, and the samples lost show in cycle r + 3. The count can rise by two in one cycle.
+
 Timing
 ------
 
@@ -380,6 +475,10 @@ Status
      - Anchors replaced, outliers dropped, updates that clamped
    * - ``cnt_step``, ``cnt_step_refused``, ``cnt_extern_step``, ``cnt_holdover``
      - Steps commanded, steps refused by the counter, steps not commanded, holdover entries
+   * - ``link_wait``
+     - Peer-to-peer mode and no link sample taken since the re-initialization
+   * - ``cnt_link``, ``cnt_link_drop``
+     - Link samples taken into the filter, and link samples not taken (see Peer-to-peer mode)
    * - ``evt_step``, ``evt_lock``, ``evt_holdover``
      - One-cycle pulses for the interrupt status (bits 12, 13, 11)
    * - ``upd_valid``, ``upd_offset``, ``upd_freq``
@@ -389,7 +488,8 @@ Registers
 ---------
 
 The servo registers are at 0x0A00. Pairs of words are read low word first, and reading the low word
-latches the high word.
+latches the high word. ``cnt_link`` and ``cnt_link_drop`` are read as ``SERVO_CNT_LINK`` and
+``SERVO_CNT_LINK_DROP`` in the peer delay group (see Registers in Peer delay).
 
 .. list-table::
    :header-rows: 1
@@ -474,7 +574,7 @@ latches the high word.
      - ``SERVO_DELAY_LO``, ``_HI``
      - RO
      - 0
-     - Filtered delay d, signed, 2^-16 ns
+     - Filtered delay d, signed, 2^-16 ns. The link delay in peer-to-peer mode
    * - 0x54, 0x58
      - ``SERVO_FREQ_FRAC``, ``_NS``
      - RO
@@ -576,6 +676,10 @@ TRACK, and that the multiplier's product equals the plain product of its operand
 they check that no update commits in a cycle with a bus step the servo did not command, that an update held
 back that way is counted with the step, that no update runs during a step wait, that ``step_wait`` rises
 exactly with a step command that goes out, and that it is 0 one cycle after the servo sees ``enable`` low.
+For link samples they check that a link run starts only on an idle datapath and never overlaps an update,
+that one left alone commits six cycles after its start, that an update in peer-to-peer mode leaves ``d``
+as it found it, that the mode changes only as the servo re-initializes, that no sample waits or runs in
+end-to-end mode, and that at most two samples are dropped in one cycle.
 
 Unit testbench
 --------------
@@ -592,6 +696,16 @@ enable, refused steps, busy drops, and a reset while locked followed by a measur
 Directed cases place a bus step in each cycle around an update's commit cycle and in the cycle of a
 measurement, with and without an update in flight. Others send the counter's answers to a servo step after a
 restart and while ``enable`` is low, and take ``enable`` low while a step waits and in a step's commit cycle.
+
+The peer-to-peer cases take their expected values from the bit-exact servo with the link sample rules of
+Peer-to-peer mode, written into the testbench from this section, and check each link sample's show cycle and
+filtered delay, and each update's offset, against a separate computation of those rules. They cover a lock from
++50 ppm at a 1 s interval and from -50 ppm at 2^-16 s, the wait in DELAY for the first sample and the delay kept
+when samples stop, a sample in every cycle from 9 before a measurement to 171 after it, pairs of samples that
+replace one another or meet an ended run, a sample in every cycle around a holdover entry, restarts that change
+the mode (with ``i_p2p`` following the pulse by a cycle once) and that meet a waiting or running sample, samples
+while ``enable`` is low, and a peer with a 10 ms turnaround. The measurements of the cases around updates and
+holdover entries carry ``sm_fresh`` = 1, which must be ignored.
 
 The servo registers have a smoke test of their own, ``make test-servo_csr`` on seeds 1 and 2. It checks the
 reset values against the C header, random writes with byte strobes against the read-back and the settings
