@@ -2,9 +2,13 @@ PTP parser (lh_ptp_parse)
 =========================
 
 The parser watches the timing receive stream, the same beats that the timing receive unit (port 4) stamps, and turns
-every PTP Sync, Follow_Up and Delay_Resp that it finds into one message descriptor for the PTP engine. It takes one
-beat per cycle and never stalls, so back-to-back minimum frames pass at line rate. Every frame is counted once, in
-the counter of the outcome it had, whether it gave a descriptor or not.
+every PTP Sync, Follow_Up, Delay_Resp, Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up that it finds into one
+message descriptor for the PTP engine. It takes one beat per cycle and never stalls, so back-to-back minimum frames
+pass at line rate. Every frame is counted once, in the counter of the outcome it had, whether it gave a descriptor or
+not.
+
+The parser does not know which delay mechanism is in force. It hands the engine the end-to-end and the peer delay
+messages alike, and the engine decides what to use and what to count as ignored.
 
 The unit first reads the Ethernet, VLAN and IP headers of a frame, which sit in its first two beats, and works out the
 byte offset at which the PTP header starts. Every offset the unit accepts is 2 modulo 4, so the PTP header starts in
@@ -152,11 +156,12 @@ The message bytes are numbered from 0 at H. The unit reads these fields, all of 
      - nanoseconds of the body timestamp
      - ``body_ns``
    * - 44 to 53
-     - requestingPortIdentity (Delay_Resp only, zero for the other types)
+     - requestingPortIdentity (Delay_Resp, Pdelay_Resp and Pdelay_Resp_Follow_Up, zero for the other types)
      - ``req_port``
 
-The body timestamp is the originTimestamp of a Sync, the preciseOriginTimestamp of a Follow_Up and the
-receiveTimestamp of a Delay_Resp. The unit ignores the other header bytes, including majorSdoId, minorSdoId,
+The body timestamp is the originTimestamp of a Sync or a Pdelay_Req, the preciseOriginTimestamp of a Follow_Up, the
+receiveTimestamp of a Delay_Resp, the requestReceiptTimestamp of a Pdelay_Resp and the responseOriginTimestamp of a
+Pdelay_Resp_Follow_Up. Bytes 44 to 53 of a Pdelay_Req are reserved, and its ``req_port`` is zero. The unit ignores the other header bytes, including majorSdoId, minorSdoId,
 messageTypeSpecific and controlField. It does not check the domain, which is left to the engine.
 
 Outcomes
@@ -213,36 +218,37 @@ Each frame gets exactly one outcome, the first of this list that applies:
      - ignored
      - ``CNT_MANAGEMENT``
    * - 11
-     - messageType Pdelay_Req (0x2), Pdelay_Resp (0x3) or Pdelay_Resp_Follow_Up (0xA)
-     - ignored
-     - ``CNT_PDELAY``
-   * - 12
-     - any other messageType but Sync (0x0), Follow_Up (0x8) and Delay_Resp (0x9). That is Delay_Req (0x1) and the
-       reserved values 0x4 to 0x7, 0xE and 0xF.
+     - any messageType but Sync (0x0), Follow_Up (0x8), Delay_Resp (0x9), Pdelay_Req (0x2), Pdelay_Resp (0x3) and
+       Pdelay_Resp_Follow_Up (0xA). That is Delay_Req (0x1) and the reserved values 0x4 to 0x7, 0xE and 0xF.
      - ignored
      - ``CNT_OTHER_TYPE``
-   * - 13
-     - messageLength below the type's length (44 for Sync and Follow_Up, 54 for Delay_Resp), or A below
-       messageLength
+   * - 12
+     - messageLength below the type's length (44 for Sync and Follow_Up, 54 for Delay_Resp and the three peer delay
+       types), or A below messageLength
      - truncated
      - ``CNT_TRUNCATED``
-   * - 14
-     - body nanoseconds 1,000,000,000 or more
+   * - 13
+     - body nanoseconds 1,000,000,000 or more, in any type but Pdelay_Req
      - bad timestamp
      - ``CNT_BAD_NS``
-   * - 15
+   * - 14
      - none of the above
      - descriptor
-     - ``CNT_SYNC``, ``CNT_FOLLOW_UP`` or ``CNT_DELAY_RESP``
+     - ``CNT_SYNC``, ``CNT_FOLLOW_UP``, ``CNT_DELAY_RESP``, or ``CNT_PDELAY`` for the three peer delay types
 
-``CNT_FRAMES`` counts every frame, so it equals the sum of the other counters. The Announce, Signaling, Management,
-Pdelay and other-type frames are counted whatever their length. The transport enables in force are the values on
+``CNT_FRAMES`` counts every frame, so it equals the sum of the other counters. The Announce, Signaling, Management
+and other-type frames are counted whatever their length.
+
+A peer delay message therefore becomes a descriptor only when its messageLength is 54 or more and the frame holds
+that many bytes from H on. Otherwise it counts as truncated. The nanoseconds of a Pdelay_Req are not checked, because
+nothing uses its originTimestamp and 802.1AS peers send those bytes as reserved. The transport enables in force are the values on
 ``i_cfg`` in the cycle three cycles after the last beat.
 
 As an example, a Sync over IPv4 with one 0x88A8 tag and an IHL of 6 has H = 22 + 4 + 24 = 50. Its messageType is
 byte 50 of the frame (beat 3, lane 2) and its sequenceId is bytes 80 and 81 (beat 5, lanes 0 and 1). A 44-byte Sync
-there makes a frame of 94 bytes. Cut to 93 bytes it counts as truncated by step 13, and cut to 83 bytes (A = 33) by
-step 6.
+there makes a frame of 94 bytes. Cut to 93 bytes it counts as truncated by step 12, and cut to 83 bytes (A = 33) by
+step 6. A Pdelay_Resp over Ethernet without tags (H = 14) with a messageLength of 54 needs a frame of 68 bytes or
+more, and with a messageLength of 53 it counts as truncated by step 12 whatever the frame length.
 
 SOF time
 --------
@@ -336,7 +342,7 @@ read-only, 32 bits wide, wrap and are never cleared except by reset.
      - ``CNT_TRUNCATED``
      - RO
      - 0
-     - truncated PTP messages (steps 6 and 13)
+     - truncated PTP messages (steps 6 and 12)
    * - 0x71C
      - ``CNT_VERSION``
      - RO
@@ -381,7 +387,7 @@ read-only, 32 bits wide, wrap and are never cleared except by reset.
      - ``CNT_PDELAY``
      - RO
      - 0
-     - Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up messages
+     - Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up descriptors handed to the engine
    * - 0x740
      - ``CNT_OTHER_TYPE``
      - RO

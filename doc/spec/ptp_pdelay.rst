@@ -195,6 +195,27 @@ counts ``CNT_NO_FUP``, so the peer times out rather than taking a wrong turnarou
 waiting request answered. A request therefore waits from the cycle it is taken until its answer ends, and at most two
 wait.
 
+The responder keeps the waiting requests in two slots and works on one answer at a time. A request counts in
+``o_waiting`` from the cycle after its descriptor through the cycle of the report that ends its answer. The full
+check uses the count of the descriptor's own cycle, so a request whose answer ends in that cycle does not make room
+for it. The Pdelay_Resp is asked for two cycles after its request is taken, or two cycles after the report that
+ended the answer before it, whichever is later. The Follow_Up is asked for three cycles after the report of t3,
+because the correction is added in two 32-bit halves. For example, a Pdelay_Req in cycle 0 with nothing waiting
+raises ``o_resp_valid`` in cycle 2, and an ok report of t3 in cycle 40 raises ``o_fup_valid`` in cycle 43. Each
+counter pulse comes in the cycle after its event.
+
+The responder recognises a report by its kind alone, because the transmitter holds one frame at a time. A report of
+kind ``TX_PDELAY_RESP`` is taken only while a Pdelay_Resp of ours is out, and one of kind ``TX_PDELAY_FUP`` only
+while a Follow_Up of ours is out. Every other report is ignored, which includes those of our own Pdelay_Req.
+
+A clear (``i_clear``) empties both slots at the end of its cycle, and a descriptor, a take or a report in that cycle
+is ignored. A frame that the transmitter takes in the clear cycle therefore counts as taken before the clear, so its
+report is ignored and it never gets a Follow_Up. A pending ``o_resp_valid`` or ``o_fup_valid`` falls in the cycle
+after a clear even though it was not taken, which is the only case in which a valid falls without its ready. The
+pulse of an event in the cycle before a clear still comes, in the clear cycle. A hard reset empties the slots in
+the same way. A valid can still be high in the first cycle of a reset, and the transmitter, held in reset too, does
+not take it.
+
 Transmitter order
 -----------------
 
@@ -330,8 +351,23 @@ Inside the engine the responder has this interface, which the wrapper drives.
 Registers
 ---------
 
-The peer delay group sits at 0xC00. The 32-bit words of one exchange (``PDELAY_LINK``, ``PDELAY_T1`` to
-``PDELAY_T4``, ``PDELAY_CORR`` and the responder) all change in one cycle.
+The peer delay group sits at 0xC00 to 0xCFF in the register block, and offsets not listed read as zero and ignore
+writes. The three settings reach the engine on ``pdelay_cfg_t`` (``mech``, ``log_interval``, ``timeout``) in the
+cycle in which the write's ``BVALID`` rises, with the timing of the register block's section, and the engine acts on
+them as described above. Every other word is read only, and its value is the unit status in the read's decode cycle.
+The counters are 32 bits wide and wrap.
+
+The engine changes every word of one exchange in the same cycle, but software reads them one at a time, so they are
+read through a latch. A read of ``PDELAY_LAST_SEQ`` returns the live sequenceId and, in the same cycle, copies the
+whole exchange: the link delay, t1 to t4, the correction and the responder. The words marked latched below return
+that copy until the next read of ``PDELAY_LAST_SEQ``, however many samples are released in between, so they always
+belong to the exchange whose sequenceId was read. For example, software that wants only the link delay reads
+``PDELAY_LAST_SEQ``, ``PDELAY_LINK_LO`` and ``PDELAY_LINK_HI`` in that order, and it learns from the sequenceId
+whether the sample is new. A latched word read before any ``PDELAY_LAST_SEQ`` read since reset returns 0.
+
+Two interrupt bits of the global group belong to the mechanism. ``IRQ_STATUS`` bit 16 (``PDELAY_DISCARD``) is set
+by ``pdelay_sts.evt_discard`` and bit 17 (``PDELAY_SAMPLE``) by ``pdelay_sts.evt_sample``, with enables in the same
+bits of ``IRQ_ENABLE``. The map version (``VERSION``) is 0x00010100 from this group on.
 
 .. list-table::
    :header-rows: 1
@@ -351,12 +387,13 @@ The peer delay group sits at 0xC00. The 32-bit words of one exchange (``PDELAY_L
      - ``DELAY_MECH_CUR``
      - RO
      - 0
-     - bit 0: the mechanism in force
+     - bit 0: the mechanism in force (``pdelay_sts.mech_cur``)
    * - 0xC08
      - ``PDELAY_INTERVAL``
      - RW
      - 0
-     - bits 7:0, L, signed: a request every 2^(28+L) cycles, k = 28 + L limited to 0..32
+     - bits 7:0, L as a signed byte: a request every 2^(28+L) cycles, k = 28 + L limited to
+       0..32. Bits 31:8 read as zero, so L = -16 reads 0xF0
    * - 0xC0C
      - ``PDELAY_TIMEOUT``
      - RW
@@ -372,32 +409,35 @@ The peer delay group sits at 0xC00. The 32-bit words of one exchange (``PDELAY_L
      - ``PDELAY_LAST_SEQ``
      - RO
      - 0
-     - bits 15:0, sequenceId of the last released exchange
+     - bits 15:0, sequenceId of the last released exchange, read live. The read latches every
+       exchange word below
    * - 0xC18, 0xC1C
      - ``PDELAY_LINK_LO``, ``_HI``
      - RO
      - 0
-     - the last released sample, interval bits 31:0 and 63:32
+     - the last released sample, interval bits 31:0 and 63:32 (latched)
    * - 0xC20 to 0xC2C
      - ``PDELAY_T1_NS``, ``_SEC_LO``, ``_SEC_HI``, ``_SUBNS``
      - RO
      - 0
-     - t1 of the last released exchange: ns, seconds 31:0, seconds 47:32 in bits 15:0, subns in bits 15:0
+     - t1 of the last released exchange: ns, seconds 31:0, seconds 47:32 in bits 15:0, subns in
+       bits 15:0 (latched)
    * - 0xC30, 0xC40, 0xC50
      - ``PDELAY_T2_*``, ``PDELAY_T3_*``, ``PDELAY_T4_*``
      - RO
      - 0
-     - t2, t3 and t4, four words each in the same order
+     - t2, t3 and t4, four words each in the same order (latched)
    * - 0xC60, 0xC64
      - ``PDELAY_CORR_LO``, ``_HI``
      - RO
      - 0
-     - c1 + c2 of the last released exchange, interval
+     - c1 + c2 of the last released exchange, interval (latched)
    * - 0xC68, 0xC6C, 0xC70
      - ``PDELAY_RESP_CLOCK_LO``, ``_HI``, ``PDELAY_RESP_PORT``
      - RO
      - 0
      - the responder's clockIdentity bits 31:0 and 63:32, and portNumber in bits 15:0
+       (latched)
    * - 0xC80 + 4 i
      - counters
      - RO
@@ -422,3 +462,8 @@ The peer delay group sits at 0xC00. The 32-bit words of one exchange (``PDELAY_L
      - RO
      - 0
      - link delay samples the servo took into its filter, and samples it did not take
+
+In the C header every name of the group carries the prefix ``LH_PDELAY_``, and the names that begin with
+``PDELAY_`` drop it: ``LH_PDELAY_DELAY_MECH``, ``LH_PDELAY_INTERVAL``, ``LH_PDELAY_T1_NS``,
+``LH_PDELAY_CNT_REQ_SENT``, ``LH_PDELAY_TSTX_CNT_PD_REQ_FRAMES``. ``LH_PDELAY_CNT(i)`` gives the offset of counter
+i.
