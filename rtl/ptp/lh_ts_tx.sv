@@ -653,18 +653,16 @@ module lh_ts_tx
       o_pd_done_valid && o_pd_done.kind == TX_PDELAY_RESP && o_pd_done.ok
   ));
 
-  // Waiting peer delay requests stay asserted with their fields until taken
-  a_preq_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_preq_valid && !o_preq_ready |=> i_preq_valid);
+  // A waiting answer keeps its fields. The engine withdraws waiting requests at a PTP restart, so a valid may
+  // fall without its ready, and nothing here depends on a request before it is taken.
   a_resp_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_resp_valid && !o_resp_ready |=> i_resp_valid && $stable(
+      i_rst_n && i_resp_valid && !o_resp_ready |=> !i_resp_valid || $stable(
       i_resp
   ));
   a_fup_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_fup_valid && !o_fup_ready |=> i_fup_valid && $stable(
+      i_rst_n && i_fup_valid && !o_fup_ready |=> !i_fup_valid || $stable(
       i_fup
   ));
 
