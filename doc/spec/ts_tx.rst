@@ -95,7 +95,8 @@ While it holds no frame, the transmitter takes one waiting request in each cycle
 
 The Delay_Req request is a pulse. A pulse that is not taken, because a frame is held or a Follow_Up is taken in the
 same cycle, is refused, counted in ``CNT_REFUSED`` and forgotten. The three peer delay requests are held with their
-fields until their ready pulse. A request that is taken gives exactly one frame and one report, and its sent pulse
+fields until their ready pulse. The engine withdraws a waiting request at a PTP restart, and a request withdrawn
+before its ready pulse is not sent. A request that is taken gives exactly one frame and one report, and its sent pulse
 comes in the next cycle, on ``o_dreq_sent_valid`` for a Delay_Req and on ``o_pd_sent_valid`` for the others. The
 outcome likewise comes on ``o_dreq_done_valid`` or ``o_pd_done_valid``.
 

@@ -513,6 +513,19 @@ async def test_request_order(dut):
     order = [request.kind for request in bench.requests[-5:]]
     assert order == [PREQ, PREQ, PREQ, PREQ, RESP], [KIND_NAMES[kind] for kind in order]
 
+    # Requests withdrawn before they are taken, as the engine does at a PTP restart, are never sent
+    bench.request()
+    await bench.step()
+    held = bench.current
+    bench.want_preq()
+    bench.want_resp(Message.random_answer(rng, RESP))
+    bench.pending_restart = True
+    await bench.step()
+    bench.preq_waiting = False
+    bench.resp_waiting = None
+    await bench.until_idle(extra=20)
+    assert bench.requests[-1] is held and held.kind == DREQ, "a withdrawn request was taken"
+
     # A Follow_Up after an abandoned Pdelay_Resp waits until the next ok report, and a Pdelay_Resp is taken past it
     await bench.exchange(rng)
     bench.withhold_sideband = True
