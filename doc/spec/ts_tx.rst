@@ -87,7 +87,7 @@ Ports
 Requests
 --------
 
-While it holds no frame, the transmitter takes one waiting request in each cycle, in this order:
+While it holds no frame, the transmitter takes the first waiting request in this order:
 
 1. the Pdelay_Resp_Follow_Up,
 2. our own request, a Delay_Req before a Pdelay_Req,
