@@ -80,29 +80,15 @@ module lh_ts_tx_frame
   localparam int WAIT_W = $clog2(SUM_WAIT + 1);
 
   // UDP checksum words that are fixed for a kind: the pseudo-header length and next header, the UDP destination
-  // port and length, and the PTP words that no register or request field touches
-  function automatic logic [15:0] fixed_words(input logic [3:0] msg_type, input int ptp_bytes,
-                                              input logic [15:0] dst_port,
-                                              input logic [15:0] flag_field);
-    logic [19:0] total;
-    total = 20'(2 * (UDP_BYTES + ptp_bytes)) + 20'(IP_UDP) + 20'(dst_port) +
-        20'({4'h0, msg_type, PTP_VERSION_BYTE}) + 20'(ptp_bytes) + 20'(flag_field);
-    total = 20'(total[15:0]) + 20'(total[19:16]);
-    return total[15:0];
-  endfunction
-
-  localparam logic [15:0] DREQ_FIXED = fixed_words(
-      PTP_DELAY_REQ, DREQ_BYTES, PTP_EVENT_PORT, 16'h0
-  );
-  localparam logic [15:0] PREQ_FIXED = fixed_words(
-      PTP_PDELAY_REQ, PDELAY_BYTES, PTP_EVENT_PORT, 16'h0
-  );
-  localparam logic [15:0] RESP_FIXED = fixed_words(
-      PTP_PDELAY_RESP, PDELAY_BYTES, PTP_EVENT_PORT, TWO_STEP_FLAG
-  );
-  localparam logic [15:0] FUP_FIXED = fixed_words(
-      PTP_PDELAY_RESP_FU, PDELAY_BYTES, PTP_GENERAL_PORT, 16'h0
-  );
+  // port and length, and the PTP words that no register or request field touches. Each sum stays below 2^16.
+  localparam logic [15:0] DREQ_FIXED = 16'(2 * (UDP_BYTES + DREQ_BYTES) + DREQ_BYTES) + 16'(IP_UDP) +
+      PTP_EVENT_PORT + {4'h0, PTP_DELAY_REQ, PTP_VERSION_BYTE};
+  localparam logic [15:0] PREQ_FIXED = 16'(2 * (UDP_BYTES + PDELAY_BYTES) + PDELAY_BYTES) + 16'(IP_UDP) +
+      PTP_EVENT_PORT + {4'h0, PTP_PDELAY_REQ, PTP_VERSION_BYTE};
+  localparam logic [15:0] RESP_FIXED = 16'(2 * (UDP_BYTES + PDELAY_BYTES) + PDELAY_BYTES) + 16'(IP_UDP) +
+      PTP_EVENT_PORT + {4'h0, PTP_PDELAY_RESP, PTP_VERSION_BYTE} + TWO_STEP_FLAG;
+  localparam logic [15:0] FUP_FIXED = 16'(2 * (UDP_BYTES + PDELAY_BYTES) + PDELAY_BYTES) + 16'(IP_UDP) +
+      PTP_GENERAL_PORT + {4'h0, PTP_PDELAY_RESP_FU, PTP_VERSION_BYTE};
 
   // Register copy of the fields that shape the frame
   typedef struct packed {
@@ -536,49 +522,67 @@ module lh_ts_tx_frame
     return KEEP_W'((2 ** (((padded(bytes) - 1) % BEAT_BYTES) + 1)) - 1);
   endfunction
 
-  function automatic logic [3:0] beats_for(input logic ip6, input logic ip4, input logic tag,
-                                           input int ptp_bytes);
-    int tag_bytes;
-    tag_bytes = tag ? TAG_BYTES : 0;
-    if (ip6) return beats_of(IP6_HEAD_BYTES + tag_bytes + ptp_bytes);
-    if (ip4) return beats_of(IP4_HEAD_BYTES + tag_bytes + ptp_bytes);
-    return beats_of(L2_HEAD_BYTES + tag_bytes + ptp_bytes);
-  endfunction
+  localparam int L2_DREQ_BYTES = L2_HEAD_BYTES + DREQ_BYTES;
+  localparam int L2_PDELAY_BYTES = L2_HEAD_BYTES + PDELAY_BYTES;
+  localparam int IP4_DREQ_BYTES = IP4_HEAD_BYTES + DREQ_BYTES;
+  localparam int IP4_PDELAY_BYTES = IP4_HEAD_BYTES + PDELAY_BYTES;
+  localparam int IP6_DREQ_BYTES = IP6_HEAD_BYTES + DREQ_BYTES;
+  localparam int IP6_PDELAY_BYTES = IP6_HEAD_BYTES + PDELAY_BYTES;
 
-  function automatic logic [KEEP_W-1:0] keep_for(input logic ip6, input logic ip4, input logic tag,
-                                                 input int ptp_bytes);
-    int tag_bytes;
-    tag_bytes = tag ? TAG_BYTES : 0;
-    if (ip6) return keep_of(IP6_HEAD_BYTES + tag_bytes + ptp_bytes);
-    if (ip4) return keep_of(IP4_HEAD_BYTES + tag_bytes + ptp_bytes);
-    return keep_of(L2_HEAD_BYTES + tag_bytes + ptp_bytes);
-  endfunction
-
-  // Beat counts and last keeps, by message size, transport and tag
-  localparam int SHAPES = 16;
-
-  function automatic logic [SHAPES-1:0][3:0] beats_table();
-    for (int entry = 0; entry < SHAPES; entry++) begin
-      beats_table[entry] =
-          beats_for(entry[2], entry[1], entry[0], entry[3] ? PDELAY_BYTES : DREQ_BYTES);
-    end
-  endfunction
-
-  function automatic logic [SHAPES-1:0][KEEP_W-1:0] keep_table();
-    for (int entry = 0; entry < SHAPES; entry++) begin
-      keep_table[entry] =
-          keep_for(entry[2], entry[1], entry[0], entry[3] ? PDELAY_BYTES : DREQ_BYTES);
-    end
-  endfunction
-
-  localparam logic [SHAPES-1:0][3:0] BEATS = beats_table();
-  localparam logic [SHAPES-1:0][KEEP_W-1:0] LAST_KEEP = keep_table();
-
-  logic [3:0] shape;
-
-  assign shape = {peer, is_ip6, is_ip4, cfg_r.vlan_en};
-  assign o_beats = BEATS[shape];
-  assign o_last_keep = LAST_KEEP[shape];
+  always_comb begin
+    case ({
+      peer, is_ip6, is_ip4, cfg_r.vlan_en
+    })
+      4'b0010: begin
+        o_beats = beats_of(IP4_DREQ_BYTES);
+        o_last_keep = keep_of(IP4_DREQ_BYTES);
+      end
+      4'b0011: begin
+        o_beats = beats_of(IP4_DREQ_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(IP4_DREQ_BYTES + TAG_BYTES);
+      end
+      4'b0100: begin
+        o_beats = beats_of(IP6_DREQ_BYTES);
+        o_last_keep = keep_of(IP6_DREQ_BYTES);
+      end
+      4'b0101: begin
+        o_beats = beats_of(IP6_DREQ_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(IP6_DREQ_BYTES + TAG_BYTES);
+      end
+      4'b0001: begin
+        o_beats = beats_of(L2_DREQ_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(L2_DREQ_BYTES + TAG_BYTES);
+      end
+      4'b1010: begin
+        o_beats = beats_of(IP4_PDELAY_BYTES);
+        o_last_keep = keep_of(IP4_PDELAY_BYTES);
+      end
+      4'b1011: begin
+        o_beats = beats_of(IP4_PDELAY_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(IP4_PDELAY_BYTES + TAG_BYTES);
+      end
+      4'b1100: begin
+        o_beats = beats_of(IP6_PDELAY_BYTES);
+        o_last_keep = keep_of(IP6_PDELAY_BYTES);
+      end
+      4'b1101: begin
+        o_beats = beats_of(IP6_PDELAY_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(IP6_PDELAY_BYTES + TAG_BYTES);
+      end
+      4'b1000: begin
+        o_beats = beats_of(L2_PDELAY_BYTES);
+        o_last_keep = keep_of(L2_PDELAY_BYTES);
+      end
+      4'b1001: begin
+        o_beats = beats_of(L2_PDELAY_BYTES + TAG_BYTES);
+        o_last_keep = keep_of(L2_PDELAY_BYTES + TAG_BYTES);
+      end
+      default: begin
+        o_beats = beats_of(L2_DREQ_BYTES);
+        o_last_keep = keep_of(L2_DREQ_BYTES);
+      end
+    endcase
+  end
 
 `ifndef SYNTHESIS
   // Checksums recomputed from the image
