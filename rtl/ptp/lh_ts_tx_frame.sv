@@ -505,84 +505,34 @@ module lh_ts_tx_frame
     end
   end
 
-  // Length and last beat
-  localparam int L2_HEAD_BYTES = MAC_BYTES + 2;
-  localparam int IP4_HEAD_BYTES = MAC_BYTES + 2 + IP4_BYTES + UDP_BYTES;
-  localparam int IP6_HEAD_BYTES = MAC_BYTES + 2 + IP6_BYTES + UDP_BYTES;
+  // Length and last beat. The frame length is at most 120, so seven bits hold it.
+  localparam int LENGTH_W = 7;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam logic [LENGTH_W-1:0] L2_HEAD_BYTES = LENGTH_W'(MAC_BYTES + 2);
+  localparam logic [LENGTH_W-1:0] IP4_HEAD_BYTES = LENGTH_W'(MAC_BYTES + 2 + IP4_BYTES + UDP_BYTES);
+  localparam logic [LENGTH_W-1:0] IP6_HEAD_BYTES = LENGTH_W'(MAC_BYTES + 2 + IP6_BYTES + UDP_BYTES);
 
-  function automatic int padded(input int bytes);
-    return (bytes < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES : bytes;
-  endfunction
-
-  function automatic logic [3:0] beats_of(input int bytes);
-    return 4'((padded(bytes) + BEAT_BYTES - 1) / BEAT_BYTES);
-  endfunction
-
-  function automatic logic [KEEP_W-1:0] keep_of(input int bytes);
-    return KEEP_W'((2 ** (((padded(bytes) - 1) % BEAT_BYTES) + 1)) - 1);
-  endfunction
-
-  localparam int L2_DREQ_BYTES = L2_HEAD_BYTES + DREQ_BYTES;
-  localparam int L2_PDELAY_BYTES = L2_HEAD_BYTES + PDELAY_BYTES;
-  localparam int IP4_DREQ_BYTES = IP4_HEAD_BYTES + DREQ_BYTES;
-  localparam int IP4_PDELAY_BYTES = IP4_HEAD_BYTES + PDELAY_BYTES;
-  localparam int IP6_DREQ_BYTES = IP6_HEAD_BYTES + DREQ_BYTES;
-  localparam int IP6_PDELAY_BYTES = IP6_HEAD_BYTES + PDELAY_BYTES;
+  logic [LENGTH_W-1:0] head_bytes;
+  logic [LENGTH_W-1:0] frame_bytes;
+  logic [LENGTH_W-1:0] sent_bytes;
+  logic [LENGTH_W-1:0] last_index;
 
   always_comb begin
-    case ({
-      peer, is_ip6, is_ip4, cfg_r.vlan_en
-    })
-      4'b0010: begin
-        o_beats = beats_of(IP4_DREQ_BYTES);
-        o_last_keep = keep_of(IP4_DREQ_BYTES);
-      end
-      4'b0011: begin
-        o_beats = beats_of(IP4_DREQ_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(IP4_DREQ_BYTES + TAG_BYTES);
-      end
-      4'b0100: begin
-        o_beats = beats_of(IP6_DREQ_BYTES);
-        o_last_keep = keep_of(IP6_DREQ_BYTES);
-      end
-      4'b0101: begin
-        o_beats = beats_of(IP6_DREQ_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(IP6_DREQ_BYTES + TAG_BYTES);
-      end
-      4'b0001: begin
-        o_beats = beats_of(L2_DREQ_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(L2_DREQ_BYTES + TAG_BYTES);
-      end
-      4'b1010: begin
-        o_beats = beats_of(IP4_PDELAY_BYTES);
-        o_last_keep = keep_of(IP4_PDELAY_BYTES);
-      end
-      4'b1011: begin
-        o_beats = beats_of(IP4_PDELAY_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(IP4_PDELAY_BYTES + TAG_BYTES);
-      end
-      4'b1100: begin
-        o_beats = beats_of(IP6_PDELAY_BYTES);
-        o_last_keep = keep_of(IP6_PDELAY_BYTES);
-      end
-      4'b1101: begin
-        o_beats = beats_of(IP6_PDELAY_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(IP6_PDELAY_BYTES + TAG_BYTES);
-      end
-      4'b1000: begin
-        o_beats = beats_of(L2_PDELAY_BYTES);
-        o_last_keep = keep_of(L2_PDELAY_BYTES);
-      end
-      4'b1001: begin
-        o_beats = beats_of(L2_PDELAY_BYTES + TAG_BYTES);
-        o_last_keep = keep_of(L2_PDELAY_BYTES + TAG_BYTES);
-      end
-      default: begin
-        o_beats = beats_of(L2_DREQ_BYTES);
-        o_last_keep = keep_of(L2_DREQ_BYTES);
-      end
-    endcase
+    if (is_ip6) begin
+      head_bytes = IP6_HEAD_BYTES;
+    end else if (is_ip4) begin
+      head_bytes = IP4_HEAD_BYTES;
+    end else begin
+      head_bytes = L2_HEAD_BYTES;
+    end
   end
+
+  assign frame_bytes = head_bytes + (peer ? LENGTH_W'(PDELAY_BYTES) : LENGTH_W'(DREQ_BYTES)) +
+      (cfg_r.vlan_en ? LENGTH_W'(TAG_BYTES) : '0);
+  assign sent_bytes = (frame_bytes < LENGTH_W'(MIN_FRAME_BYTES)) ? LENGTH_W'(MIN_FRAME_BYTES) : frame_bytes;
+  assign last_index = sent_bytes - 1'b1;
+  assign o_beats = 4'(last_index >> BEAT_SHIFT) + 4'd1;
+  assign o_last_keep = {KEEP_W{1'b1}} >> (BEAT_BYTES - 1 - int'(last_index[BEAT_SHIFT-1:0]));
 
 `ifndef SYNTHESIS
   // Checksums recomputed from the image
