@@ -50,6 +50,8 @@ def units_of(path):
         return "lane_route", "lane_route"
     if folder == "ts":
         return ("ts_rx" if name == "lh_ts_rx" else "msg_stamp"), "ts"
+    if folder == "ptp" and name.startswith("lh_ptp_pdelay"):
+        return "ptp_pdelay", ("pdelay_resp" if name.startswith("lh_ptp_pdelay_resp") else "pdelay_req")
     if folder == "ptp":
         unit = next(prefix for prefix in ("ptp_parse", "ptp_engine", "ts_tx") if name.startswith("lh_" + prefix))
         return unit, unit
