@@ -92,7 +92,8 @@ def table(drawn, out, seed):
     notes = [line for line in lines if line.startswith("#")] or [NOTE]
     rows = [line for line in lines if line and not line.startswith("#")] or [HEADER]
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in rows[1:]}
-    next_id = len(rows)
+    # Rows that left the table keep their ids retired, so numbering goes on from the highest id
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows[1:]], default=0) + 1
     for entry in Path(drawn).read_text().splitlines():
         _, file, line = entry.split("\t")
         if (file, line) in taken:
