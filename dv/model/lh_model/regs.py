@@ -118,10 +118,10 @@ def _row(offset, name, access, reset, bits=FULL, **extra):
 
 GLOBAL_REGS = [
     _row(0x000, "ID", "RO", 0x4C48_5453),
-    _row(0x004, "VERSION", "RO", 0x0001_0000),
+    _row(0x004, "VERSION", "RO", 0x0001_0100),
     _row(0x008, "SCRATCH", "RW", 0),
-    _row(0x010, "IRQ_STATUS", "W1C", 0, 0xFFFF),
-    _row(0x014, "IRQ_ENABLE", "RW", 0, 0xFFFF),
+    _row(0x010, "IRQ_STATUS", "W1C", 0, 0x3FFFF),
+    _row(0x014, "IRQ_ENABLE", "RW", 0, 0x3FFFF),
     _row(0x020, "BYTE_TIME", "RW", 5_368_709),
     _row(0x024, "LINE_SEL", "RW", 0xA, 0xF),
 ]
@@ -334,7 +334,7 @@ SERVO_REGS = [
     _row(0xA24, "OUTLIER", "RW", 0x0440, 0xFFFF),
     _row(0xA28, "OUTLIER_FLOOR", "RW", 50),
     _row(0xA2C, "HOLDOVER_TIMEOUT", "RW", 0),
-    _row(0xA40, "STATUS", "RO", 0, 0xF7),
+    _row(0xA40, "STATUS", "RO", 0, 0x1F7),
     _row(0xA44, "OFFSET_LO", "RO", 0),
     _row(0xA48, "OFFSET_HI", "RO", 0),
     _row(0xA4C, "DELAY_LO", "RO", 0),
@@ -367,6 +367,42 @@ PPS_REGS = [
     _row(0xB38, "CNT_OVERFLOW", "RO", 0),
 ]
 
+PDELAY_REGS = [
+    _row(0xC00, "DELAY_MECH", "RW", 0, 0x1),
+    _row(0xC04, "DELAY_MECH_CUR", "RO", 0, 0x1),
+    _row(0xC08, "INTERVAL", "RW", 0, 0xFF),
+    _row(0xC0C, "TIMEOUT", "RW", 0),
+    _row(0xC10, "STATUS", "RO", 0, 0x33),
+    _row(0xC14, "LAST_SEQ", "RO", 0, 0xFFFF),
+    _row(0xC18, "LINK_LO", "RO", 0),
+    _row(0xC1C, "LINK_HI", "RO", 0),
+] + [
+    _row(0xC20 + 0x10 * index + offset, f"T{index + 1}_{name}", "RO", 0, bits)
+    for index in range(4)
+    for offset, name, bits in ((0x0, "NS", FULL), (0x4, "SEC_LO", FULL), (0x8, "SEC_HI", 0xFFFF),
+                               (0xC, "SUBNS", 0xFFFF))
+] + [
+    _row(0xC60, "CORR_LO", "RO", 0),
+    _row(0xC64, "CORR_HI", "RO", 0),
+    _row(0xC68, "RESP_CLOCK_LO", "RO", 0),
+    _row(0xC6C, "RESP_CLOCK_HI", "RO", 0),
+    _row(0xC70, "RESP_PORT", "RO", 0, 0xFFFF),
+] + [
+    _row(0xC80 + 4 * index, f"CNT_{name}", "RO", 0)
+    for index, name in enumerate(("REQ_SENT", "REQ_ABANDONED", "RESP", "FUP", "SAMPLE", "LOST", "STALE", "DUPLICATE",
+                                  "MULTI", "REQ_PORT", "DOMAIN", "FUP_NO_RESP", "EPOCH", "SOF_BAD", "RQ_ANSWER",
+                                  "RQ_FULL", "RQ_SOF_BAD", "RQ_LOOP", "RESP_SENT", "FUP_SENT", "NO_FUP",
+                                  "FUP_ABANDONED", "E2E_IGNORED", "P2P_DELAY_RESP"))
+] + [
+    _row(0xCE0, "TSTX_CNT_PD_REQ_FRAMES", "RO", 0),
+    _row(0xCE4, "TSTX_CNT_PD_RESP_FRAMES", "RO", 0),
+    _row(0xCE8, "TSTX_CNT_PD_FUP_FRAMES", "RO", 0),
+    _row(0xCEC, "TSTX_CNT_PD_ABANDONED", "RO", 0),
+    _row(0xCF0, "TSTX_NEXT_PD_SEQ", "RO", 0, 0xFFFF),
+    _row(0xCF4, "SERVO_CNT_LINK", "RO", 0),
+    _row(0xCF8, "SERVO_CNT_LINK_DROP", "RO", 0),
+]
+
 # (name prefix, base, stride, copies, rows, header block, header offset macro prefix)
 BLOCKS = [
     ("GLOBAL", 0x000, 0, 1, GLOBAL_REGS, None, "LH_GLOBAL_"),
@@ -381,6 +417,7 @@ BLOCKS = [
     ("ENGINE", 0x000, 0, 1, ENGINE_REGS, None, "LH_ENGINE_"),
     ("SERVO", 0x000, 0, 1, SERVO_REGS, None, "LH_SERVO_"),
     ("PPS", 0x000, 0, 1, PPS_REGS, None, "LH_PPS_"),
+    ("PDELAY", 0x000, 0, 1, PDELAY_REGS, None, "LH_PDELAY_"),
 ]
 
 

@@ -124,7 +124,7 @@ def test_lost_source_macro():
 def test_documented_reset_values():
     r = regs()
     assert r.LH_GLOBAL_ID_RESET == 0x4C485453
-    assert r.LH_GLOBAL_VERSION_RESET == 0x00010000
+    assert r.LH_GLOBAL_VERSION_RESET == 0x00010100
     assert r.LH_GLOBAL_BYTE_TIME_RESET == 5_368_709
     assert r.LH_GLOBAL_LINE_SEL_RESET == 0xA
     # 2.9 ns and 3.1 ns rounded to 2^-32 ns

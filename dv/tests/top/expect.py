@@ -2,7 +2,7 @@
 
 from env import N_FEED_PORTS
 
-from lh_model.regs import regs
+from lh_model.regs import PDELAY_REGS, regs
 
 R = regs()
 
@@ -27,7 +27,7 @@ def reset_values():
     """Every register of the register reference with its reset value (TIME_NS is live and checked apart)."""
     values = {
         "LH_GLOBAL_ID": 0x4C485453,
-        "LH_GLOBAL_VERSION": 0x00010000,
+        "LH_GLOBAL_VERSION": 0x00010100,
         "LH_GLOBAL_SCRATCH": 0,
         "LH_GLOBAL_IRQ_STATUS": 0,
         "LH_GLOBAL_IRQ_ENABLE": 0,
@@ -120,4 +120,6 @@ def reset_values():
                             ("SKEW_BASE", 0xFFFFE000), ("SKEW_SHIFT", 10), ("STATUS", 0), ("CNT_SNAPSHOTS", 0),
                             ("CNT_MERGED", 0), ("CNT_LAT_SAMPLES", 0), ("CNT_SKEW_SAMPLES", 0)):
             table[hist(feed, name)] = (f"HIST{feed}_{name}", value)
+    for row in PDELAY_REGS:
+        table[getattr(R, f"LH_PDELAY_{row['name']}")] = (f"PDELAY_{row['name']}", row["reset"])
     return table

@@ -12,7 +12,7 @@ from lh_model.tod import Ts
 
 PATTERNS = (0xA5C3_5A3C, 0x5A3C_A5C3)
 OKAY = 0
-MAP_END = 0xC00
+MAP_END = 0xD00
 UTC_OFFSET = 37
 
 
