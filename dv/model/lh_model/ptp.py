@@ -136,7 +136,7 @@ class PtpMsg:
         if len(body) >= 10:
             body[0:6] = (self.body_sec & (1 << 48) - 1).to_bytes(6, "big")
             body[6:10] = (self.body_ns & 0xFFFF_FFFF).to_bytes(4, "big")
-        if len(body) >= 20 and self.msg_type in (DELAY_RESP, PDELAY_RESP):
+        if len(body) >= 20 and self.msg_type in (DELAY_RESP, PDELAY_RESP, PDELAY_RESP_FU):
             body[10:20] = self.req_port.to_bytes(10, "big")
         if self.msg_type == SIGNALING:
             body[0:10] = self.req_port.to_bytes(10, "big")  # targetPortIdentity
@@ -156,7 +156,7 @@ def decode(data):
     if msg.msg_type != SIGNALING:
         msg.body_sec = int.from_bytes(body[0:6], "big")
         msg.body_ns = int.from_bytes(body[6:10], "big")
-    if msg.msg_type in (DELAY_RESP, PDELAY_RESP):
+    if msg.msg_type in (DELAY_RESP, PDELAY_RESP, PDELAY_RESP_FU):
         msg.req_port = int.from_bytes(body[10:20], "big")
     if msg.msg_type == SIGNALING:
         msg.req_port = int.from_bytes(body[0:10], "big")

@@ -28,6 +28,8 @@ STATE_NAMES = ("START", "FREQ", "DELAY", "TRACK", "HOLDOVER")
 
 COUNTERS = ("cnt_update", "cnt_drop_epoch", "cnt_drop_interval", "cnt_drop_busy", "cnt_freq_skip", "cnt_outlier",
             "cnt_clamp", "cnt_step", "cnt_step_refused", "cnt_extern_step", "cnt_holdover")
+# SERVO_CNT_LINK and SERVO_CNT_LINK_DROP, kept apart from the update counters above
+LINK_COUNTERS = ("cnt_link", "cnt_link_drop")
 
 
 @dataclass
@@ -139,15 +141,19 @@ class Servo:
     silence of holdover_timeout * 1024 cycles with holdover_expire(), a restart or a rising enable with
     restart(), and enable going low with disable(). Every value is an integer in the exact servo and a float in
     the other.
+
+    With ``p2p`` set (the peer-to-peer mode in force) a measurement's sm is never used. Each link delay sample
+    enters the delay filter through link() instead, and the offset is ms less the filtered link delay.
     """
 
     def __init__(self, cfg=None, addend=ADDEND_NOMINAL, addend_min=ADDEND_MIN_DEFAULT, addend_max=ADDEND_MAX_DEFAULT,
-                 exact=True):
+                 exact=True, p2p=False):
         self.cfg = cfg or ServoCfg()
         self.exact = exact
+        self.p2p = p2p
         self.addend_min = addend_min
         self.addend_max = addend_max
-        for name in COUNTERS:
+        for name in COUNTERS + LINK_COUNTERS:
             setattr(self, name, 0)
         self.freq = addend
         self.freq_out = addend << FBASE_SHIFT
@@ -274,7 +280,8 @@ class Servo:
             return result
 
         # Delay average, from exchanges sent after the frequency correction
-        if m.sm_fresh and self.trig_valid and 1 <= (m.sm_seq_id - self.trig_seq) % SEQ_MOD <= 0x7FFF:
+        fresh = m.sm_fresh and self.trig_valid and 1 <= (m.sm_seq_id - self.trig_seq) % SEQ_MOD <= 0x7FFF
+        if fresh and not self.p2p:
             sample = self._shr(m.ms + m.sm, 1)
             if self.d_valid:
                 self.d = self._wrap(self.d + self._shr(sample - self.d, cfg.delay_shift))
@@ -327,6 +334,15 @@ class Servo:
             self.state = TRACK
         self._track(result, e, ae, L)
         return result
+
+    def link(self, sample):
+        """One released link delay sample (2^-16 ns) into the delay filter."""
+        if self.d_valid:
+            self.d = self._wrap(self.d + self._shr(sample - self.d, self.cfg.delay_shift))
+        else:
+            self.d = sample
+        self.d_valid = True
+        self.cnt_link += 1
 
     def _track(self, result, e, ae, L):
         cfg = self.cfg
@@ -439,7 +455,9 @@ class ServoOrder:
                 setattr(servo, name, getattr(servo, name) - delta[name])
             if state:
                 for name in STATE_FIELDS:
-                    setattr(servo, name, before[name])
+                    # a measurement never changes the link delay filter, which samples may have moved since
+                    if not (servo.p2p and name in ("d", "d_valid")):
+                        setattr(servo, name, before[name])
 
     def _commit(self, flight, sent):
         if sent:
@@ -507,6 +525,16 @@ class ServoOrder:
         if flight is not None and c == flight.cycle + UPDATE_COMMIT:
             return self._commit(flight, True)
         return None
+
+    def link(self, c, sample):
+        """A released link delay sample in cycle c. Every servo takes it while the servo is live, and counts it
+        as dropped otherwise. Returns True when it was taken."""
+        for servo in self.servos:
+            if self.live:
+                servo.link(sample)
+            else:
+                servo.cnt_link_drop += 1
+        return self.live
 
     def measure(self, c, m, epoch):
         """A measurement in cycle c: the Result of each servo, or None when the servo does not see it. An
@@ -688,6 +716,16 @@ class Plant:
         event.meas = meas
         return event
 
+    def link_exchange(self, turnaround_ns=10_000):
+        """A peer delay exchange that the slave starts half an interval before the next Sync arrives: the link
+        delay sample it gives, ((t4 - t1) - (t3 - t2)) >> 1, with the turnaround timed by the master's clock."""
+        start = self.next_send + self.delay_ms - self.interval // 2
+        receipt = start + self.delay_sm + self._vary(self.var_sm)
+        reply = receipt + int(Fraction(turnaround_ns) * 65536)
+        t1, t2 = self.slave_at(start), self.master_at(receipt)
+        t3, t4 = self.master_at(reply), self.slave_at(reply + self.delay_ms + self._vary(self.var_ms))
+        return ((t4 - t1) - (t3 - t2)) >> 1
+
     def true_delay(self):
         """Mean path delay, 2^-16 ns, in master time units as the servo sees it."""
         return (self.delay_ms + self.delay_sm) / 2
@@ -704,14 +742,20 @@ class LoopRecord:
 
 
 def run_loop(cfg, plant, syncs, lost=(), cmd_latency=200, step_latency=7, addend_latency=8, meas_latency=40,
-             addend_min=ADDEND_MIN_DEFAULT, addend_max=ADDEND_MAX_DEFAULT, real=True):
+             addend_min=ADDEND_MIN_DEFAULT, addend_max=ADDEND_MAX_DEFAULT, real=True, p2p=False):
     """Close the loop: the bit-exact servo drives the plant, and the real-number servo is fed the same
-    measurements alongside. Commands reach the counter cmd_latency cycles after the measurement."""
+    measurements alongside. Commands reach the counter cmd_latency cycles after the measurement. With `p2p`
+    both servos run in peer-to-peer mode and take one link delay sample ahead of every Sync."""
     addend = plant.addend_at(0)
-    servo = Servo(cfg, addend, addend_min, addend_max, exact=True)
-    shadow = Servo(cfg, addend, addend_min, addend_max, exact=False) if real else None
+    servo = Servo(cfg, addend, addend_min, addend_max, exact=True, p2p=p2p)
+    shadow = Servo(cfg, addend, addend_min, addend_max, exact=False, p2p=p2p) if real else None
     records = []
     for _ in range(syncs):
+        if p2p:
+            sample = plant.link_exchange()
+            servo.link(sample)
+            if real:
+                shadow.link(sample)
         event = plant.sync(lost=(plant.seq in lost))
         if event.lost:
             continue

@@ -319,3 +319,64 @@ def test_order_enable_low_before_the_commit_abandons_the_update():
     commit = _commanded_step(order, servo)
     assert order.cycle(commit - 1, False) is None
     assert servo.cnt_step == 0 and servo.cnt_update == 0 and not servo.after_step and order.abandoned
+
+
+# Peer-to-peer mode
+
+
+def test_p2p_takes_its_delay_from_link_samples_only():
+    servo = Servo(ServoCfg(delay_shift=4), p2p=True)
+    servo.trig_valid, servo.trig_seq = True, 0
+    servo.measure(Meas(ms=ns(500), sm=ns(300), sm_fresh=1, sm_seq_id=1, seq_id=1, log_interval=-16), 0)
+    assert not servo.d_valid and servo.last_offset == ns(500)
+    servo.link(ns(100))
+    assert servo.d == ns(100) and servo.d_valid
+    servo.link(ns(100) + 35)
+    assert servo.d == ns(100) + (35 >> 4)
+    servo.link(ns(100) - 35)
+    assert servo.d == ns(100) + (35 >> 4) + ((-35 - (35 >> 4)) >> 4)
+    assert servo.cnt_link == 3
+
+
+def test_p2p_waits_in_delay_until_the_first_sample():
+    servo = Servo(ServoCfg(), p2p=True)
+    for seq in range(3):
+        servo.measure(Meas(ms=ns(400) + seq * 100, seq_id=seq, log_interval=-16), 0)
+    assert servo.state == DELAY
+    servo.measure(Meas(ms=ns(400), seq_id=3, log_interval=-16), 0)
+    assert servo.state == DELAY and servo.cnt_update == 4
+    servo.link(ns(390))
+    result = servo.measure(Meas(ms=ns(400), seq_id=4, log_interval=-16), 0)
+    assert servo.state == TRACK and result.upd[0] == ns(10)
+
+
+def test_p2p_order_keeps_link_samples_through_a_discarded_update():
+    order = ServoOrder([Servo(ServoCfg(), p2p=True), Servo(ServoCfg(), p2p=True, exact=False)])
+    order.cycle(0, True)
+    assert not order.link(0, ns(50))
+    order.cycle(1, True)
+    assert order.link(1, ns(50))
+    order.measure(2, Meas(ms=ns(60), log_interval=-16), 0)
+    order.cycle(3, True)
+    order.link(3, ns(70))
+    order.cycle(4, True, stepped=True)
+    fixed, real = order.servos
+    assert fixed.d == ns(50) + (ns(20) >> 4) and real.d == ns(50) + ns(20) / 16
+    assert fixed.cnt_link == 2 and fixed.cnt_link_drop == 1 and fixed.state == START
+
+
+def test_p2p_targets_in_the_model():
+    """Targets 2, 3 and 4 in peer-to-peer mode with the plant at -16 for both intervals."""
+    for ppm in (50, -50):
+        plant = Plant(ppm=ppm, master_start_ns=3000, delay_ms_ns=400, delay_sm_ns=400, log_interval=-16)
+        records, servo, _ = run_loop(ServoCfg(), plant, 200, real=False, p2p=True)
+        assert servo.locked and max(abs(r.offset) for r in records[64:]) < ns(2), ppm
+    plant = Plant(ppm=50, master_start_ns=3000, delay_ms_ns=400, delay_sm_ns=400, var_ms_ns=8, var_sm_ns=8,
+                  log_interval=-16, seed=1)
+    records, servo, shadow = run_loop(ServoCfg(), plant, 384, p2p=True)
+    tail = [r.offset / 65536 for r in records[128:]]
+    assert math.sqrt(sum(v * v for v in tail) / len(tail)) < 1.5
+    assert abs(servo.d - ns(400)) < ns(2)
+    for record in records:
+        if record.result.upd is not None:
+            assert abs(record.result.upd[0] - record.real.upd[0]) < ns(0.25)
