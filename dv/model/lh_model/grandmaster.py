@@ -26,6 +26,20 @@ Delay path (slave to master)
     receiveTimestamp minus its correctionField, addressed to the Delay_Req's sourcePortIdentity, ``resp_delay``
     cycles later. ``resp_policy(dreq)`` may return a list of PtpMsg to send instead (empty: no answer).
 
+Peer delay (the block in peer-to-peer mode)
+    The grandmaster is the block's link peer. It answers each Pdelay_Req of the block with a Pdelay_Resp, one-step
+    or two-step (``peer_two_step``), and a Pdelay_Resp_Follow_Up when two-step. Its t2 is the master time of the
+    request's arrival (the Delay_Req rule: departure from the slave plus the slave-to-master delay and variation),
+    and its t3 the master time of the answer's departure (the Sync rule: arrival at the slave less the
+    master-to-slave delay and variation). A two-step answer carries t2 and t3 in whole ns, with the fractions in the
+    corrections: all of them in the Follow_Up (``peer_corr_style`` "follow_up", as the block answers) or t2's in the
+    Pdelay_Resp and t3's in the Follow_Up ("split"). A one-step answer carries the turnaround in its correction.
+    ``pdelay_policy(record)`` may return a PeerFaults for that request (lost or duplicate answers, changed fields,
+    a slow second responder). ``start_pdelay()`` sends the grandmaster's own Pdelay_Req every interval, and every
+    answer of the block is checked as it arrives (``peer_problems``, ``check_peer_answers()``). With
+    ``slave_stamp(kind, cycle, lane)`` set (kind "rx" for a first beat in `cycle`, "tx" for a transmit sideband in
+    `cycle`), the answers' timestamps and turnaround are checked exactly against the block's own time.
+
 Use
     gm = Grandmaster(dut, freq_ppb=20.0, offset=..., delay_ms=..., log_interval=-14, two_step=True)
     gm.start()                     # drivers and monitors
@@ -35,6 +49,9 @@ Use
     gm.master_time_at_cycle(k)     # the true master time at the start of cycle k
     gm.bus_error(ts, k)            # slave minus master for the time bus value ts seen on u_tod.o_tod in cycle k
     gm.check_delay_reqs(name, clock_id, port_number)   # every transmitted frame through tshark, at the end
+    gm.start_pdelay(count=None)    # the grandmaster's own Pdelay_Req every ``peer_interval`` cycles
+    gm.pdelay_reqs, gm.peer_reqs   # the block's Pdelay_Req with our answers, our Pdelay_Req with its answers
+    gm.check_frames(name, clock_id, port_number, pdelay_log_interval)   # the same, for frames of every kind
 
 Times, delays, variations and the offset are in 2^-16 ns. Everything the grandmaster sends goes through
 ``gm.rx.send``, which tests use as well for raw frames.
@@ -56,7 +73,8 @@ from cocotb.triggers import Event, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from .ptp import (
-    DELAY_REQ, DELAY_RESP, FOLLOW_UP, SYNC, TWO_STEP_FLAG, PtpMsg, Transport, decode, frame_for, port_id,
+    DELAY_REQ, DELAY_RESP, FOLLOW_UP, LOG_INTERVAL_UNSPECIFIED, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU,
+    PDELAY_TYPES, SYNC, TWO_STEP_FLAG, TYPE_NAMES, PtpMsg, Transport, decode, frame_for, port_id, split_port_id,
 )
 from .tod import BYTE_TIME_DEFAULT, SUBNS_BITS, Ts
 
@@ -441,13 +459,78 @@ class DelayReqRecord:
     responses: list = field(default_factory=list)  # RxFrame of each Delay_Resp sent
 
 
+@dataclass
+class PeerFaults:
+    """What goes wrong in the grandmaster's answer to one Pdelay_Req of the block. ``resp_changes`` and
+    ``fup_changes`` set PtpMsg fields of the frames (``req_port``, ``domain``, ``src_port``, ``seq_id`` ...).
+    ``second`` is (port identity, cycles after the first answer's last frame starts, two-step): a second, slow
+    responder that answers the same request. ``two_step`` and ``turnaround`` (cycles from the request's transmit
+    sideband to the earliest start of the Pdelay_Resp) override the grandmaster's settings."""
+
+    drop_resp: bool = False
+    drop_fup: bool = False
+    duplicate_resp: bool = False
+    duplicate_fup: bool = False
+    resp_changes: dict = field(default_factory=dict)
+    fup_changes: dict = field(default_factory=dict)
+    second: tuple | None = None
+    two_step: bool | None = None
+    turnaround: int | None = None
+
+
+@dataclass
+class PeerAnswer:
+    """One responder's answer as sent: its messages, frames, and t3 in master time."""
+
+    port: int
+    two_step: bool
+    resp: PtpMsg | None = None
+    fup: PtpMsg | None = None
+    t3: int | None = None
+    frames: list = field(default_factory=list)
+
+
+@dataclass
+class PdelayReqRecord:
+    """A Pdelay_Req of the block and the answers it got. t2 is its master time of arrival."""
+
+    frame: TxFrame
+    msg: PtpMsg
+    t2: int | None = None
+    faults: PeerFaults | None = None
+    sent: list = field(default_factory=list)  # PeerAnswer of each responder
+
+
+@dataclass
+class PeerReqRecord:
+    """A Pdelay_Req of the grandmaster and the block's answer to it."""
+
+    seq: int
+    domain: int
+    port: int
+    correction: int
+    answerable: bool = True
+    frame: RxFrame | None = None
+    msg: PtpMsg | None = None
+    t1: int | None = None  # master time of departure
+    arrival: Fraction | None = None
+    delay_ms: int | None = None
+    answers: list = field(default_factory=list)  # (TxFrame, PtpMsg) of the block
+    turnaround: int | None = None
+    link: float | None = None  # the link delay the grandmaster measures from the answer, 2^-16 ns
+    checked: bool = False
+    problems: list = field(default_factory=list)
+
+
 class Grandmaster:
     """See the module docstring."""
 
     def __init__(self, dut, seed=1, freq_ppb=0.0, offset=0, delay_ms=500 << 16, delay_sm=500 << 16, var_ms=0,
                  var_sm=0, log_interval=-14, two_step=True, domain=0, port=DEFAULT_GM_PORT, transport=None,
                  byte_time=BYTE_TIME_DEFAULT, tx_latency=0, sideband_delay=(1, 4), tx_backpressure=0.0,
-                 resp_delay=(40, 120), fu_delay=(20, 60), rx_gap=2, rx_lanes=(0, 15), correction_max=0):
+                 resp_delay=(40, 120), fu_delay=(20, 60), rx_gap=2, rx_lanes=(0, 15), correction_max=0,
+                 peer_two_step=True, peer_corr_style="follow_up", peer_turnaround=(60, 200), peer_interval=4096,
+                 peer_log_interval=-16, peer_req_correction=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.freq = Fraction(freq_ppb).limit_denominator(1 << 20) / 1_000_000_000
@@ -476,6 +559,20 @@ class Grandmaster:
         self.answer = True
         self.frame_listeners = []  # callables(TxFrame) after each transmitted frame is handled
         self._sync_task = None
+        self.peer_two_step = peer_two_step
+        self.peer_corr_style = peer_corr_style
+        self.peer_turnaround = peer_turnaround
+        self.peer_interval = peer_interval
+        self.peer_log_interval = peer_log_interval
+        self.peer_req_correction = peer_req_correction
+        self.answer_pdelay = True
+        self.pdelay_policy = None
+        self.slave_stamp = None
+        self.pdelay_reqs = []
+        self.peer_reqs = []
+        self.peer_problems = []
+        self.peer_next_seq = self.rng.randrange(0, 1 << 16)
+        self._pdelay_task = None
 
     # Time
     def master_time(self, sim_units):
@@ -623,6 +720,11 @@ class Grandmaster:
             msg = decode(_ptp_payload(frame.data))
         except ValueError:
             msg = None
+        if msg is not None and msg.msg_type in PDELAY_TYPES:
+            self._on_pdelay_frame(frame, msg)
+            for listener in self.frame_listeners:
+                listener(frame)
+            return
         record = DelayReqRecord(frame, msg)
         self.dreqs.append(record)
         for listener in self.frame_listeners:
@@ -671,6 +773,287 @@ class Grandmaster:
                       req_port=record.msg.src_port)
         fields.update(changes)
         return PtpMsg(DELAY_RESP, **fields)
+
+    # Peer delay: answers to the block's Pdelay_Req
+    def _on_pdelay_frame(self, frame, msg):
+        if msg.msg_type == PDELAY_REQ:
+            record = PdelayReqRecord(frame, msg)
+            self.pdelay_reqs.append(record)
+            if frame.sideband_cycle is None or not self.answer_pdelay:
+                return
+            record.t2 = self.t4_of(frame)
+            faults = (self.pdelay_policy(record) if self.pdelay_policy is not None else None) or PeerFaults()
+            record.faults = faults
+            turnaround = self.rng.randint(*self.peer_turnaround) if faults.turnaround is None else faults.turnaround
+            two_step = self.peer_two_step if faults.two_step is None else faults.two_step
+            cocotb.start_soon(self._answer(record, frame.sideband_cycle + turnaround, self.port, two_step, faults))
+            return
+        for record in self.peer_reqs:
+            if record.seq == msg.seq_id:
+                record.answers.append((frame, msg))
+                if msg.msg_type == PDELAY_RESP_FU:
+                    self._check_answer(record)
+                return
+        self.peer_problems.append(f"{TYPE_NAMES[msg.msg_type]} {msg.seq_id} answers no Pdelay_Req of ours")
+
+    async def _answer(self, record, at, port, two_step, faults, second=False):
+        """Queue one answer (a Pdelay_Resp and, two-step, its Follow_Up) from `port`, the Pdelay_Resp starting no
+        earlier than cycle `at`. The frames are queued only shortly before they are due, so that a late answer
+        holds no Sync back."""
+        req = record.msg
+        transport = self.transport
+        answer = PeerAnswer(port, two_step)
+        record.sent.append(answer)
+        drop_resp = faults.drop_resp and not second
+        drop_fup = faults.drop_fup and not second
+
+        def build_resp(cycle, lane):
+            arrival = wire_time(cycle, lane, self.byte_time)
+            delay = self.delay_ms + (self.rng.randint(0, self.var_ms) if self.var_ms else 0)
+            t2 = record.t2
+            t3 = self.master_time(arrival) - delay
+            answer.t3 = t3
+            answer.resp, answer.fup = self.peer_answer(req, t2, t3, port, two_step)
+            if not second:
+                for key, value in faults.resp_changes.items():
+                    setattr(answer.resp, key, value)
+                if answer.fup is not None:
+                    for key, value in faults.fup_changes.items():
+                        setattr(answer.fup, key, value)
+            return frame_for(answer.resp, transport)
+
+        await until_cycle(self.dut.clk, max(at - 1, cycle_now()))
+        if drop_resp:
+            ghost = RxFrame(build=build_resp)
+            ghost.cycle, ghost.lane = at, 0
+            ghost.data = build_resp(at, 0)
+            resp = ghost
+        else:
+            resp = self.rx.send(build=build_resp, earliest=at, label=f"Pdelay_Resp {req.seq_id}")
+            answer.frames.append(resp)
+            if faults.duplicate_resp and not second:
+                copy = self.rx.send(build=lambda cycle, lane: frame_for(answer.resp, transport),
+                                    label=f"Pdelay_Resp {req.seq_id} again")
+                answer.frames.append(copy)
+        last = resp
+        if two_step and not drop_fup:
+            while resp.cycle is None:
+                await RisingEdge(self.dut.clk)
+            await until_cycle(self.dut.clk, resp.cycle + self.rng.randint(*self.fu_delay) - 1)
+            last = self.rx.send(build=lambda cycle, lane: frame_for(answer.fup, transport),
+                                label=f"Pdelay_Resp_Follow_Up {req.seq_id}")
+            answer.frames.append(last)
+            if faults.duplicate_fup and not second:
+                answer.frames.append(self.rx.send(build=lambda cycle, lane: frame_for(answer.fup, transport),
+                                                  label=f"Pdelay_Resp_Follow_Up {req.seq_id} again"))
+        if faults.second is not None and not second:
+            other, after, other_two_step = faults.second
+            while last.cycle is None:
+                await RisingEdge(self.dut.clk)
+            await self._answer(record, last.cycle + after, other, other_two_step, faults, second=True)
+
+    def peer_answer(self, req, t2, t3, port, two_step):
+        """The Pdelay_Resp and Follow_Up (None when one-step) that answer the Pdelay_Req `req` from `port` with
+        t2 and t3 in master time."""
+        if not two_step:
+            resp = PtpMsg(PDELAY_RESP, req.seq_id, self.domain, port, 0, req.correction + t3 - t2, 0x7F,
+                          req_port=req.src_port)
+            return resp, None
+        fraction2, fraction3 = t2 & 0xFFFF, t3 & 0xFFFF
+        if self.peer_corr_style == "split":
+            c1, c2 = req.correction - fraction2, fraction3
+        else:
+            c1, c2 = 0, req.correction + fraction3 - fraction2
+        body2, body3 = t2 >> SUBNS_BITS, t3 >> SUBNS_BITS
+        resp = PtpMsg(PDELAY_RESP, req.seq_id, self.domain, port, TWO_STEP_FLAG, c1, 0x7F, body_sec=body2 // 10**9,
+                      body_ns=body2 % 10**9, req_port=req.src_port)
+        fup = PtpMsg(PDELAY_RESP_FU, req.seq_id, self.domain, port, 0, c2, 0x7F, body_sec=body3 // 10**9,
+                     body_ns=body3 % 10**9, req_port=req.src_port)
+        return resp, fup
+
+    # Peer delay: the grandmaster's own Pdelay_Req
+    def start_pdelay(self, count=None, first_cycle=None, **kwargs):
+        """Send a Pdelay_Req every ``peer_interval`` cycles from `first_cycle` (default: now)."""
+
+        async def run():
+            start = cycle_now() + 1 if first_cycle is None else first_cycle
+            index = 0
+            while count is None or index < count:
+                self.pdelay_req_nowait(at_cycle=start + index * self.peer_interval, **kwargs)
+                index += 1
+                await until_cycle(self.dut.clk, start + index * self.peer_interval - 2)
+
+        self._pdelay_task = cocotb.start_soon(run())
+        return self._pdelay_task
+
+    def stop_pdelay(self):
+        if self._pdelay_task is not None:
+            self._pdelay_task.cancel()
+            self._pdelay_task = None
+
+    def pdelay_req_nowait(self, at_cycle=0, seq_id=None, domain=None, port=None, correction=None, sideband=True,
+                          lane=None):
+        """Queue one Pdelay_Req of the grandmaster. Returns its PeerReqRecord, whose t1 is filled in when the
+        frame starts. A request from a foreign domain or from the block's own identity, or without the receive
+        sideband, should get no answer, which check_peer_answers() then expects."""
+        seq = self.peer_next_seq if seq_id is None else seq_id
+        if seq_id is None:
+            self.peer_next_seq = (self.peer_next_seq + 1) & 0xFFFF
+        record = PeerReqRecord(seq, self.domain if domain is None else domain, self.port if port is None else port,
+                               self.peer_req_correction if correction is None else correction)
+        record.answerable = sideband and record.domain == self.domain
+        self.peer_reqs.append(record)
+
+        def build(cycle, lane_used):
+            arrival = wire_time(cycle, lane_used, self.byte_time)
+            delay = self.delay_ms + (self.rng.randint(0, self.var_ms) if self.var_ms else 0)
+            record.arrival = arrival
+            record.delay_ms = delay
+            record.t1 = self.master_time(arrival) - delay
+            body = record.t1 >> SUBNS_BITS
+            record.msg = PtpMsg(PDELAY_REQ, seq, record.domain, record.port, 0, record.correction,
+                                self.peer_log_interval, body_sec=body // 10**9, body_ns=body % 10**9)
+            return frame_for(record.msg, self.transport)
+
+        record.frame = self.rx.send(build=build, earliest=at_cycle, lane=lane, label=f"Pdelay_Req {seq}")
+        record.frame.sideband = sideband
+        return record
+
+    def _check_answer(self, record):
+        """Check the block's answer to one of our Pdelay_Req: the fields, the Follow_Up against its Pdelay_Resp,
+        and the turnaround under both readings of the corrections."""
+        problems = record.problems
+        where = f"answer to our Pdelay_Req {record.seq}"
+        resps = [(frame, msg) for frame, msg in record.answers if msg.msg_type == PDELAY_RESP]
+        fups = [(frame, msg) for frame, msg in record.answers if msg.msg_type == PDELAY_RESP_FU]
+        if len(resps) != 1 or len(fups) > 1 or (fups and record.answers[0][1].msg_type != PDELAY_RESP):
+            problems.append(f"{where}: frames {[TYPE_NAMES[msg.msg_type] for _, msg in record.answers]}")
+            return
+        if not fups:
+            return
+        (resp_frame, resp), (fup_frame, fup) = resps[0], fups[0]
+        for name, msg in (("Pdelay_Resp", resp), ("Pdelay_Resp_Follow_Up", fup)):
+            if (msg.domain, msg.req_port, msg.length) != (record.domain, record.port, 54):
+                problems.append(f"{where}: {name} domain {msg.domain}, requestingPortIdentity {msg.req_port:#x}, "
+                                f"messageLength {msg.length}")
+        if not resp.two_step or fup.two_step:
+            problems.append(f"{where}: twoStepFlag {resp.two_step} in the Pdelay_Resp, {fup.two_step} in the "
+                            "Follow_Up")
+        if resp.correction != 0:
+            problems.append(f"{where}: Pdelay_Resp correction {resp.correction}, expected 0")
+        if fup.src_port != resp.src_port or _addresses(fup_frame.data) != _addresses(resp_frame.data):
+            problems.append(f"{where}: the Follow_Up's identity or addresses differ from its Pdelay_Resp's")
+        if resp_frame.sideband_cycle is None:
+            problems.append(f"{where}: the Pdelay_Resp got no transmit sideband, yet a Follow_Up came")
+            return
+        reading_1588 = _body_units(fup) - _body_units(resp) + resp.correction + fup.correction - record.correction
+        reading_as = _body_units(fup) - _body_units(resp) + fup.correction - resp.correction - record.correction
+        record.turnaround = reading_1588
+        if reading_1588 != reading_as:
+            problems.append(f"{where}: turnaround {reading_1588} (1588) and {reading_as} (802.1AS) differ")
+        departure = self.departure(resp_frame)
+        if self.slave_stamp is not None:
+            t2 = self.slave_stamp("rx", record.frame.cycle, record.frame.lane)
+            t3 = self.slave_stamp("tx", resp_frame.sideband_cycle, resp_frame.lane)
+            whole = (t2 >> SUBNS_BITS << SUBNS_BITS, t3 >> SUBNS_BITS << SUBNS_BITS)
+            if (_body_units(resp), _body_units(fup)) != whole:
+                problems.append(f"{where}: bodies {Ts.from_units(_body_units(resp))} and "
+                                f"{Ts.from_units(_body_units(fup))}, block times {Ts.from_units(t2)} and "
+                                f"{Ts.from_units(t3)}")
+            if reading_1588 != t3 - t2:
+                problems.append(f"{where}: turnaround {reading_1588}, block time {t3 - t2}")
+        else:
+            # the block's clock runs within 100 ppm of the simulation's
+            true = float(departure - record.arrival)
+            if abs(reading_1588 - true) > UNITS_PER_NS + true * 1e-4:
+                problems.append(f"{where}: turnaround {reading_1588 / UNITS_PER_NS:.3f} ns, "
+                                f"{true / UNITS_PER_NS:.3f} ns on the wire")
+        delay_sm = self.delay_sm + (self.rng.randint(0, self.var_sm) if self.var_sm else 0)
+        t4 = self.master_time(departure) + delay_sm
+        record.link = ((t4 - record.t1) - reading_1588) / 2
+        expected = (record.delay_ms + delay_sm) / 2
+        if abs(record.link - expected) > UNITS_PER_NS + float(departure - record.arrival) * 1e-4:
+            problems.append(f"{where}: link delay {record.link / UNITS_PER_NS:.3f} ns, the link's "
+                            f"{expected / UNITS_PER_NS:.3f} ns")
+        record.checked = True
+
+    def check_peer_answers(self, settle_cycles=0):
+        """Every Pdelay_Req of the grandmaster that the block should answer has exactly one checked answer, and
+        the others none. Requests sent within the last `settle_cycles` cycles are left out. Returns the problems."""
+        problems = list(self.peer_problems)
+        horizon = cycle_now() - settle_cycles if settle_cycles else None
+        for record in self.peer_reqs:
+            problems += record.problems
+            if record.frame.cycle is None or (horizon is not None and record.frame.cycle > horizon):
+                continue
+            if record.answerable and not record.checked:
+                problems.append(f"our Pdelay_Req {record.seq} got no complete answer: "
+                                f"{[TYPE_NAMES[msg.msg_type] for _, msg in record.answers]}")
+            elif not record.answerable and record.answers:
+                problems.append(f"our Pdelay_Req {record.seq} should get no answer, got {len(record.answers)} frames")
+        return problems
+
+    def check_frames(self, name, clock_id, port_number, pdelay_log_interval, domain=None, answers=None):
+        """Every frame taken from the transmit port through tshark, as check_delay_reqs does, with each kind's
+        fields: a Pdelay_Req with `pdelay_log_interval`, an answer with the requestingPortIdentity it carries and
+        its correction. `answers` (kind, tx_answer fields) in the order of the answer frames, as the peer delay
+        model asked for them, adds the expected sequenceId, identity, timestamp and correction of each. Returns the
+        count of frames by kind."""
+        frames = [frame.data for frame in self.tx.frames]
+        assert frames, "no frame was taken from the timing transmit port"
+        domain = self.domain if domain is None else domain
+        expected = []
+        kinds = {}
+        pending = list(answers or [])
+        for data in frames:
+            try:
+                msg = decode(_ptp_payload(data))
+            except (ValueError, IndexError):
+                msg = None
+            exp = dict(seq=None if msg is None else msg.seq_id, domain=domain, clock=clock_id, port=port_number)
+            kind = DELAY_REQ if msg is None else msg.msg_type
+            exp["msg_type"] = kind
+            kinds[kind] = kinds.get(kind, 0) + 1
+            if kind == PDELAY_REQ:
+                exp.update(log_interval=pdelay_log_interval, correction=0, two_step=0)
+            elif kind in (PDELAY_RESP, PDELAY_RESP_FU):
+                exp.update(req_port=msg.req_port, correction=msg.correction,
+                           two_step=int(kind == PDELAY_RESP))
+                if answers is not None:
+                    fields = pending.pop(0)[1] if pending else None
+                    if fields is None:
+                        exp["seq"] = -1
+                    else:
+                        stamp = ("receipt" if kind == PDELAY_RESP else "response")
+                        exp.update(seq=fields["seq_id"], req_port=fields["req_port"],
+                                   correction=fields["correction"], **{f"{stamp}_sec": fields["body_sec"],
+                                                                       f"{stamp}_ns": fields["body_ns"]})
+            expected.append(exp)
+        problems = tshark_check(frames, expected, capture_path(name))
+        if pending:
+            problems.append(f"{len(pending)} answers the model asked for were never sent")
+        assert not problems, f"{len(problems)} problems in the tshark decode of {len(frames)} frames; first: " + \
+            " | ".join(problems[:12])
+        return kinds
+
+
+
+def _body_units(msg):
+    return (msg.body_sec * 10**9 + msg.body_ns) << SUBNS_BITS
+
+
+def _addresses(data):
+    """The MAC addresses, tags and IP addresses of a frame built by the transmitter."""
+    offset = 12
+    while int.from_bytes(data[offset:offset + 2], "big") in (0x8100, 0x88A8):
+        offset += 4
+    ethertype = int.from_bytes(data[offset:offset + 2], "big")
+    head = data[:offset + 2]
+    if ethertype == 0x0800:
+        return head + data[offset + 14:offset + 22]
+    if ethertype == 0x86DD:
+        return head + data[offset + 10:offset + 42]
+    return head
 
 
 def _ptp_payload(data):
@@ -744,7 +1127,21 @@ OPTIONAL_FIELDS = {
     "udp_sport": ("udp", "udp.srcport", 1),
     "udp_dport": ("udp", "udp.dstport", 1),
     "udp_checksum": ("udp", "udp.checksum", 1),
+    "two_step": ("ptp", "ptp.v2.flags.twostep", 1),
+    "pdreq_origin_sec": ("ptp", "ptp.v2.pdrq.origintimestamp.seconds", 1),
+    "pdreq_origin_ns": ("ptp", "ptp.v2.pdrq.origintimestamp.nanoseconds", 1),
+    "receipt_sec": ("ptp", "ptp.v2.pdrs.requestreceipttimestamp.seconds", 1),
+    "receipt_ns": ("ptp", "ptp.v2.pdrs.requestreceipttimestamp.nanoseconds", 1),
+    "response_sec": ("ptp", "ptp.v2.pdfu.responseorigintimestamp.seconds", 1),
+    "response_ns": ("ptp", "ptp.v2.pdfu.responseorigintimestamp.nanoseconds", 1),
 }
+# The requestingPortIdentity of the two answer kinds, under the names of the expectation
+REQ_PORT_FIELDS = {
+    PDELAY_RESP: ("ptp.v2.pdrs.requestingportidentity", "ptp.v2.pdrs.requestingsourceportid"),
+    PDELAY_RESP_FU: ("ptp.v2.pdfu.requestingportidentity", "ptp.v2.pdfu.requestingsourceportid"),
+}
+# messageLength and controlField of each kind the block sends
+KIND_FIELDS = {DELAY_REQ: (44, 1), PDELAY_REQ: (54, 5), PDELAY_RESP: (54, 5), PDELAY_RESP_FU: (54, 5)}
 
 
 def _number(text):
@@ -771,14 +1168,28 @@ def _number(text):
 TRANSPORT_LAYERS = {"L2": [], "IPv4": ["ip", "udp"], "IPv6": ["ipv6", "udp"]}
 
 
+def _correction(fields):
+    """correctionField in 2^-16 ns from tshark's whole ns and fraction of a ns, or None."""
+    whole, fraction = fields.get("ptp.v2.correction.ns"), fields.get("ptp.v2.correction.subns")
+    if whole is None or fraction is None:
+        return None
+    try:
+        return (int(whole) << SUBNS_BITS) + round(Fraction(fraction) * UNITS_PER_NS)
+    except ValueError:
+        return None
+
+
 def tshark_check(frames, expected, path):
-    """Write `frames` to the capture `path` and decode each with tshark's PTP dissector as a Delay_Req, comparing
-    its fields with `expected` (a dict per frame with seq, domain, clock and port, and optionally the transport and
-    any of OPTIONAL_FIELDS) and checking the IPv4 and UDP checksums. Returns a list of problems. A missing tshark, a
-    failed run, an undecoded or malformed frame and a missing or unparsed field are problems."""
+    """Write `frames` to the capture `path` and decode each with tshark's PTP dissector, comparing its fields with
+    `expected` (a dict per frame with seq, domain, clock and port, and optionally the transport and any of
+    OPTIONAL_FIELDS) and checking the IPv4 and UDP checksums. A frame is taken as a Delay_Req unless its
+    expectation gives msg_type (Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up). log_interval (0x7F unless
+    given) is checked in every kind, req_port (80 bits) in the answers, and correction (2^-16 ns, whole) wherever
+    given. Returns a list of problems. A missing tshark, a failed run, an undecoded or malformed frame and a
+    missing or unparsed field are problems."""
     tshark = shutil.which("tshark")
     if tshark is None:
-        return ["tshark is not installed, so the Delay_Req frames could not be decoded"]
+        return ["tshark is not installed, so the transmitted frames could not be decoded"]
     from scapy.layers.l2 import Ether
     from scapy.utils import wrpcap
 
@@ -798,21 +1209,33 @@ def tshark_check(frames, expected, path):
         problems.append(f"tshark decoded {len(packets)} packets of {len(frames)}")
     for index, (packet, exp) in enumerate(zip(packets, expected)):
         layers = packet.get("_source", {}).get("layers", {})
-        where = f"Delay_Req {index} (seq {exp['seq']})"
+        msg_type = exp.get("msg_type", DELAY_REQ)
+        where = f"{TYPE_NAMES.get(msg_type, msg_type)} {index} (seq {exp['seq']})"
         if _malformed(layers):
             problems.append(f"{where}: tshark marked the frame malformed")
         if "ptp" not in layers:
             problems.append(f"{where}: tshark found no PTP layer (layers {list(layers)})")
             continue
         fields = {"ptp": _flatten(layers["ptp"])}
+        if msg_type not in KIND_FIELDS:
+            problems.append(f"{where}: no checks for message type {msg_type}")
+            continue
+        length, control = KIND_FIELDS[msg_type]
         want = {
-            "ptp.v2.messagetype": 1, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": 44,
+            "ptp.v2.messagetype": msg_type, "ptp.v2.versionptp": 2, "ptp.v2.messagelength": length,
             "ptp.v2.domainnumber": exp["domain"], "ptp.v2.sequenceid": exp["seq"],
-            "ptp.v2.clockidentity": exp["clock"], "ptp.v2.sourceportid": exp["port"], "ptp.v2.controlfield": 1,
-            "ptp.v2.logmessageperiod": 127,
+            "ptp.v2.clockidentity": exp["clock"], "ptp.v2.sourceportid": exp["port"], "ptp.v2.controlfield": control,
+            "ptp.v2.logmessageperiod": exp.get("log_interval", LOG_INTERVAL_UNSPECIFIED),
         }
+        if "req_port" in exp:
+            if msg_type in REQ_PORT_FIELDS:
+                clock_field, number_field = REQ_PORT_FIELDS[msg_type]
+                want[clock_field], want[number_field] = split_port_id(exp["req_port"])
+            else:
+                problems.append(f"{where}: a {TYPE_NAMES.get(msg_type)} has no requestingPortIdentity")
         checks = [("ptp", name, 1, value) for name, value in want.items()]
-        unknown = set(exp) - {"seq", "domain", "clock", "port", "transport"} - set(OPTIONAL_FIELDS)
+        unknown = set(exp) - {"seq", "domain", "clock", "port", "transport", "msg_type", "log_interval",
+                              "req_port", "correction"} - set(OPTIONAL_FIELDS)
         if unknown:
             problems.append(f"{where}: no tshark field for the expectation {sorted(unknown)}")
         for key, (layer, name, scale) in OPTIONAL_FIELDS.items():
@@ -829,6 +1252,12 @@ def tshark_check(frames, expected, path):
                 problems.append(f"{where}: tshark gave {name} as {seen!r}, not a number")
             elif number * scale != value:
                 problems.append(f"{where}: {name} is {seen}, expected {value}")
+        if "correction" in exp:
+            seen = _correction(fields["ptp"])
+            if seen is None:
+                problems.append(f"{where}: tshark gave no correctionField as a number")
+            elif seen != exp["correction"]:
+                problems.append(f"{where}: correctionField is {seen} units, expected {exp['correction']}")
         if "transport" in exp:
             carried = sorted(name for name in ("ip", "ipv6", "udp") if name in layers)
             if carried != TRANSPORT_LAYERS[exp["transport"]]:
