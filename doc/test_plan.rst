@@ -114,6 +114,17 @@ Cases
    * - targets 2, 3 and 4 through real PTP frames at a Sync interval of 2^-16 s
      - ``sync:test_target2`` (both signs of 50 ppm, with the target 4 comparison), ``sync_var:test_target3``,
        ``sync_reset:test_reset_locked.test_reset_while_locked``
+   * - targets 2, 3 and 4 in peer-to-peer mode at Sync and peer delay intervals of 2^-16 s, through a peer that
+       answers our Pdelay_Req (two-step from both signs of 50 ppm, one-step under +-8 ns in each direction) and
+       sends its own. Every released link delay sample and every counter of the peer delay group are compared
+       with the peer delay model, every answer of the block with the responder model and with its own t2 and t3
+       under both readings of the corrections, and every frame the block sends is decoded by tshark
+     - ``sync_p2p:test_p2p_plus``, ``sync_p2p_neg:test_p2p_minus``, ``sync_p2p_var:test_p2p_var``
+   * - the peer delay model: the worked link delay example, every discard reason, exactly one outcome per request
+       on random exchanges, the responder's corrections under both readings, the servo's peer-to-peer mode, the
+       grandmaster's answers and its check of ours, and tshark on the three peer delay kinds
+     - ``model:test_pdelay_model``, ``model:test_servo_model`` (its peer-to-peer cases),
+       ``model:test_grandmaster_peer``, ``model:test_tshark_check``
    * - the servo's commands meeting register commands on the counter
      - ``tod:test_lh_tod`` (the servo tests of that testbench)
    * - the pulse per second and event capture, and the wrap of the seconds at 2^48

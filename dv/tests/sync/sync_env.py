@@ -146,12 +146,17 @@ class SyncBench:
                 taken, refused = bool(flags["evt_servo_taken"]), bool(flags["evt_servo_refused"])
                 addend = flags["addend"]
         order.cycle(cycle, enable, restart, bool(bus["stepped"]), taken, refused, addend)
+        self.on_servo_cycle(cycle, bus)
         if read_int(top.meas_valid) != 1:
             return
         meas = Meas(**unpack(int(top.meas.value), MEAS_FIELDS))
         results = order.measure(cycle, meas, bus["epoch"])
         if results is not None:
             cocotb.start_soon(self._trace(cycle, meas, *results))
+
+    def on_servo_cycle(self, cycle, bus):
+        """Called in every cycle out of reset, after the servo models took the cycle's events and before its
+        measurement, with the bus of that cycle."""
 
     async def _trace(self, cycle, meas, fixed, real):
         # right after the edge that ends the commit cycle
@@ -207,6 +212,10 @@ SAMPLES_PER_INTERVAL = 8
 TARGET2_NS = 2.0
 TARGET3_RMS_NS = 1.5
 TARGET4_NS = 0.25
+# Syncs of a target 2 run, and the first steady-state interval and updates of a target 3 run
+TARGET2_SYNCS = 196
+TARGET3_STEADY_FROM = 128
+TARGET3_UPDATES = 260
 
 
 def gm_settings(freq_ppb, variation_ns=0):
@@ -219,11 +228,11 @@ def gm_settings(freq_ppb, variation_ns=0):
                 two_step=True)
 
 
-async def closed_loop(dut, syncs, total_syncs=None, **gm):
+async def closed_loop(dut, syncs, total_syncs=None, bench_class=SyncBench, **gm):
     """Bring the block up with the grandmaster, run `syncs` Syncs and return. The cycle watchdog allows
     `total_syncs` intervals (default `syncs`) plus some margin for the whole test."""
     watchdog = ((total_syncs or syncs) + 40) * INTERVAL_CYCLES
-    bench = await SyncBench.create(dut, watchdog, **gm)
+    bench = await bench_class.create(dut, watchdog, **gm)
     bench.start_probes(INTERVAL_CYCLES // SAMPLES_PER_INTERVAL)
     first = bench.env.cycle() + 4
     bench.gm.start_syncs(count=syncs, first_cycle=first)
@@ -250,8 +259,14 @@ def check_trace(bench):
 
 
 async def target2(dut, freq_ppb, label, name):
-    syncs = 196
-    bench, first = await closed_loop(dut, syncs, **gm_settings(freq_ppb))
+    bench, first = await closed_loop(dut, TARGET2_SYNCS, **gm_settings(freq_ppb))
+    await check_target2(bench, first, label)
+    check_delay_reqs(bench, name)
+    bench.env.finish()
+
+
+async def check_target2(bench, first, label):
+    """Target 2 (and target 4) of a run started at `first`, with the figures printed."""
     tail = bench.offsets_from(first + 64 * INTERVAL_CYCLES)
     worst = max(abs(value) for value in tail)
     intervals = len(tail) // SAMPLES_PER_INTERVAL
@@ -263,7 +278,20 @@ async def target2(dut, freq_ppb, label, name):
     assert status & 0x10, f"not locked, status {status:#x}"
     assert intervals >= 128
     assert worst < TARGET2_NS, f"max |true offset| {worst:.3f} ns"
-    check_delay_reqs(bench, name)
-    bench.env.finish()
+
+
+def check_target3(bench, first, label, steady_from=TARGET3_STEADY_FROM):
+    """Target 3 (and target 4) of a run started at `first`: the RMS of the true offset from Sync interval
+    `steady_from` on, with the figures printed."""
+    start = first + steady_from * INTERVAL_CYCLES
+    tail = bench.offsets_from(start)
+    value = rms(tail)
+    steady = sum(1 for cycle, *_ in bench.updates if cycle >= start)
+    print(f"FIGURE target 3{label}: RMS true offset {value:.3f} ns over {steady} steady-state updates, max "
+          f"{max(abs(v) for v in tail):.3f} ns, +-8 ns per direction at 2^{LOG_INTERVAL} s (limit {TARGET3_RMS_NS} ns)")
+    check_target4(bench, "+-8 ns variation" + label)
+    check_trace(bench)
+    assert steady >= 256
+    assert value < TARGET3_RMS_NS, f"RMS {value:.3f} ns"
 
 

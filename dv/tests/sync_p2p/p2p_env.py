@@ -1,0 +1,226 @@
+"""Closed-loop bench in peer-to-peer mode: the grandmaster as the block's link peer, the peer delay model fed from
+the frames on both streams, and the checks of samples, answers and counters against it."""
+
+import heapq
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "sync"))
+
+from sync_env import LOG_INTERVAL, SyncBench, closed_loop, gm_settings, unpack  # noqa: E402
+from lh_model.grandmaster import _ptp_payload, clock_cycles  # noqa: E402
+from lh_model.pdelay import (  # noqa: E402
+    PDELAY_COUNTER_OFFSETS, PDELAY_COUNTERS, TX_PDELAY_FUP, TX_PDELAY_REQ, TX_PDELAY_RESP, PdelayModel,
+    interval_cycles,
+)
+from lh_model.ptp import (  # noqa: E402
+    DELAY_RESP, PARSE_MSG_DELAY, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, Descriptor, decode,
+)
+from lh_model.tod import IVAL_PER_SEC, Ts, bytes_to_ival  # noqa: E402
+from probes import read_int  # noqa: E402
+from ptp_env import (  # noqa: E402
+    ENG, ENG_CTRL_ENABLE, ENG_CTRL_LEARN, ENG_CTRL_RESTART, OWN_CLOCK, OWN_PORT, OWN_PORT_NUMBER,
+)
+
+PDELAY = {name: 0x0C00 + offset for name, offset in (
+    ("DELAY_MECH", 0x00), ("DELAY_MECH_CUR", 0x04), ("PDELAY_INTERVAL", 0x08), ("PDELAY_TIMEOUT", 0x0C),
+    ("PDELAY_STATUS", 0x10), ("PDELAY_LAST_SEQ", 0x14), ("PDELAY_LINK_LO", 0x18), ("PDELAY_LINK_HI", 0x1C))}
+LINK_FIELDS = (("delay", 64, True), ("seq_id", 16, False))
+# a request taken in cycle r has its first beat in r + 9, and a frame's outcome comes 8 cycles after its sideband
+TX_FIRST_BEAT = 9
+TX_DONE_AFTER_SIDEBAND = 8
+# the model runs this many cycles behind the simulation, so that every frame it needs has been seen whole
+MODEL_LAG = 200
+# a request is taken within this many cycles of its due time, behind at most one answer frame in flight
+TAKE_WINDOW = 120
+# the grandmaster's own Pdelay_Req, every 2^-16 s of its time
+PEER_INTERVAL = round(1e9 * 2.0**LOG_INTERVAL / 3)
+PEER_DELAY_TYPES = (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, DELAY_RESP)
+
+
+class P2pBench(SyncBench):
+    """SyncBench with the block in peer-to-peer mode. Every cycle's bus is kept for a while, so that the receive
+    and transmit stamps of the peer delay frames can be formed exactly as the block forms them."""
+
+    def __init__(self, env, gm, cfg):
+        super().__init__(env, gm, cfg)
+        for servo in (self.fixed, self.real):
+            servo.p2p = True
+        self.model = PdelayModel(domain=gm.domain, own_port=OWN_PORT, log_interval=LOG_INTERVAL)
+        self.bus_history = {}
+        self.links = []  # (cycle, delay, sequenceId) of each sample the block released
+        self.events = []  # heap of (cycle, order, action)
+        self.order_count = 0
+        self.rx_index = 0
+        self.requests = []  # (take cycle, due time) of each of our Pdelay_Req
+        self.errors_p2p = []
+        self.restart_cycle = None
+        gm.slave_stamp = self.stamp
+        gm.frame_listeners.append(self._on_tx_frame)
+        env.csr_write_hooks.append(self._on_csr_write)
+
+    async def program(self):
+        """Peer-to-peer mode and the peer delay interval, then the end-to-end bring-up, then a PTP restart that
+        puts the mode in force."""
+        await self.write(PDELAY["DELAY_MECH"], 1)
+        await self.write(PDELAY["PDELAY_INTERVAL"], LOG_INTERVAL & 0xFF)
+        await super().program()
+        await self.write(ENG["CTRL"], ENG_CTRL_ENABLE | ENG_CTRL_LEARN | ENG_CTRL_RESTART)
+        await clock_cycles(self.dut.clk, 4)
+        mode = await self.read(PDELAY["DELAY_MECH_CUR"])
+        assert mode == 1, f"DELAY_MECH_CUR reads {mode} after the restart"
+        self.gm.start_pdelay(first_cycle=self.env.cycle() + 100)
+
+    def _on_csr_write(self, wr):
+        if wr.addr & 0xFFFC == ENG["CTRL"] and wr.strb >> 1 & 1 and wr.data & ENG_CTRL_RESTART:
+            self.restart_cycle = wr.cycle + 2
+            self._push(self.restart_cycle, lambda: self.model.restart(self.restart_cycle, p2p=True))
+
+    # Stamps as the block forms them
+    def stamp(self, kind, cycle, lane):
+        """The block's time (2^-16 ns) of an SFD: a first beat in `cycle` (kind "rx") or a transmit sideband in
+        `cycle` (kind "tx"), on `lane`. The receive and transmit latencies are 0 on this bench."""
+        units, _ = self.bus_history[cycle - 1]
+        return units + bytes_to_ival(lane, self.gm.byte_time)
+
+    def epoch(self, cycle):
+        return self.bus_history[cycle - 1][1]
+
+    # Per cycle
+    def on_servo_cycle(self, cycle, bus):
+        self.bus_history[cycle] = (bus["sec"] * IVAL_PER_SEC + (bus["ns"] << 16) + bus["subns"], bus["epoch"])
+        if cycle % 4096 == 0:
+            for old in [c for c in self.bus_history if c < cycle - 40_000]:
+                del self.bus_history[old]
+        engine = self.top.u_ptp_engine
+        if read_int(engine.o_link_valid) == 1:
+            link = unpack(int(engine.o_link.value), LINK_FIELDS)
+            self.links.append((cycle, link["delay"], link["seq_id"]))
+            self.order.link(cycle, link["delay"])
+        self._collect_rx()
+        self._run_model(cycle - MODEL_LAG)
+
+    def _push(self, cycle, action):
+        self.order_count += 1
+        heapq.heappush(self.events, (cycle, self.order_count, action))
+
+    def _run_model(self, until):
+        while self.events and self.events[0][0] <= until:
+            cycle, _, action = heapq.heappop(self.events)
+            self.model.advance(cycle - 1)
+            action()
+
+    def _collect_rx(self):
+        sent = self.gm.rx.sent
+        while self.rx_index < len(sent):
+            frame = sent[self.rx_index]
+            self.rx_index += 1
+            try:
+                msg = decode(_ptp_payload(frame.data))
+            except (ValueError, IndexError):
+                continue
+            if msg.msg_type not in PEER_DELAY_TYPES:
+                continue
+            at = frame.last_cycle + PARSE_MSG_DELAY
+            sof = Ts.from_units(self.stamp("rx", frame.cycle, frame.lane))
+            desc = Descriptor(msg, sof, self.epoch(frame.cycle), frame.sideband)
+            self._push(at, lambda desc=desc, at=at: self._descriptor(desc, at))
+
+    def _descriptor(self, desc, at):
+        self.model.advance(at)
+        self.model.message(desc, at)
+
+    def _on_tx_frame(self, frame):
+        """A frame of the block, with its sideband: the model's take, sequenceId and outcome, and the answer
+        frames against the answers the responder model asks for."""
+        try:
+            msg = decode(_ptp_payload(frame.data))
+        except (ValueError, IndexError):
+            self.errors_p2p.append(f"cycle {frame.first_cycle}: a transmitted frame that is not PTP")
+            return
+        taken = frame.first_cycle - TX_FIRST_BEAT
+        ok = frame.sideband_cycle is not None
+        egress = Ts.from_units(self.stamp("tx", frame.sideband_cycle, frame.lane)) if ok else None
+        epoch = self.epoch(frame.sideband_cycle) if ok else None
+        done = frame.sideband_cycle + TX_DONE_AFTER_SIDEBAND if ok else frame.last_cycle + 2
+        if msg.msg_type == PDELAY_REQ:
+            self._push(taken, lambda: self._request_taken(taken, msg.seq_id))
+            self._push(done, lambda: self.model.done(TX_PDELAY_REQ, msg.seq_id, egress, epoch, ok, done))
+        elif msg.msg_type in (PDELAY_RESP, PDELAY_RESP_FU):
+            kind = TX_PDELAY_RESP if msg.msg_type == PDELAY_RESP else TX_PDELAY_FUP
+            self._push(taken, lambda: self._answer_taken(kind, msg, taken))
+            self._push(done, lambda: self.model.done(kind, msg.seq_id, egress, epoch, ok, done))
+        else:
+            self.errors_p2p.append(f"cycle {frame.first_cycle}: a {msg.msg_type:#x} frame in peer-to-peer mode")
+
+    def _request_taken(self, cycle, seq):
+        # the due time of this request is the latest one at or before its take
+        due = self.model.next_due
+        if due is not None and due <= cycle + TAKE_WINDOW:
+            self.model.advance(due)
+        due = self.model.next_due - interval_cycles(self.model.log_interval)
+        self.requests.append((cycle, due))
+        if not due <= cycle <= due + TAKE_WINDOW:
+            self.errors_p2p.append(f"Pdelay_Req {seq} taken in cycle {cycle}, due in cycle {due}")
+        self.model.taken(cycle)
+        self.model.sent(seq)
+
+    def _answer_taken(self, kind, msg, cycle):
+        responder = self.model.responder
+        fields = responder.pending_resp() if kind == TX_PDELAY_RESP else responder.pending_fup()
+        seen = dict(seq_id=msg.seq_id, req_port=msg.req_port, body_sec=msg.body_sec, body_ns=msg.body_ns,
+                    correction=msg.correction)
+        if fields != seen:
+            self.errors_p2p.append(f"cycle {cycle}: answer frame {seen}, the responder model asks for {fields}")
+            return
+        if kind == TX_PDELAY_RESP:
+            responder.resp_taken()
+        else:
+            responder.fup_taken()
+
+    # End of the run
+    async def finish_p2p(self, name):
+        """Stop the grandmaster's traffic and its answers, let every exchange close, then compare the released
+        samples, the answers and every counter of the peer delay group with the model, and put every frame of the
+        block through tshark."""
+        gm = self.gm
+        gm.stop_syncs()
+        gm.stop_pdelay()
+        gm.answer_pdelay = False
+        interval = interval_cycles(LOG_INTERVAL)
+        await clock_cycles(self.dut.clk, 2 * interval + MODEL_LAG)
+        now = self.env.cycle()
+        due = next(at for at in self.model.due_cycles(now + interval) if at >= now)
+        # every event up to the due time and the take of the request after it reach the model before the reads
+        await clock_cycles(self.dut.clk, due + 2 * MODEL_LAG - now)
+        counts = {name: await self.read(offset) for name, offset in PDELAY_COUNTER_OFFSETS.items()}
+        released = [(delay, seq) for _, delay, seq in self.links]
+        expected = [(sample.delay, sample.seq_id) for sample in self.model.samples]
+        problems = list(self.errors_p2p)
+        if released != expected:
+            first = next((i for i, (a, b) in enumerate(zip(released, expected)) if a != b), None)
+            problems.append(f"{len(released)} samples released, the model {len(expected)}; first difference at "
+                            f"{first}")
+        differ = {name: (counts[name], self.model.counts[name]) for name in PDELAY_COUNTERS
+                  if counts[name] != self.model.counts[name]}
+        if differ:
+            problems.append(f"counters (block, model) {differ}")
+        problems += gm.check_peer_answers(settle_cycles=3 * PEER_INTERVAL)
+        answered = sum(1 for record in gm.peer_reqs if record.checked)
+        kinds = gm.check_frames(name, OWN_CLOCK, OWN_PORT_NUMBER, LOG_INTERVAL, answers=self.model.responder.answers)
+        links = [sample.delay / 65536 for sample in self.model.samples]
+        print(f"peer delay {name}: {len(self.requests)} Pdelay_Req sent, {counts['SAMPLE']} samples (link delay "
+              f"{min(links):.3f} to {max(links):.3f} ns), {answered} grandmaster requests answered and checked, "
+              f"{sum(kinds.values())} frames decoded by tshark into {name}.pcap")
+        print("peer delay counters: " + ", ".join(f"{name} {counts[name]}" for name in PDELAY_COUNTERS
+                                                   if counts[name]))
+        assert not problems, f"{len(problems)} problems; first: " + " | ".join(str(p) for p in problems[:8])
+        assert counts["SAMPLE"] > 0 and answered > 0
+
+
+async def p2p_run(dut, syncs, freq_ppb, variation_ns=0, two_step=True):
+    """A closed-loop run in peer-to-peer mode: the grandmaster answers our Pdelay_Req (two-step or one-step) and
+    sends its own every 2^-16 s."""
+    settings = gm_settings(freq_ppb, variation_ns)
+    settings.update(peer_two_step=two_step, peer_interval=PEER_INTERVAL, peer_log_interval=LOG_INTERVAL)
+    return await closed_loop(dut, syncs, total_syncs=syncs + 8, bench_class=P2pBench, **settings)
