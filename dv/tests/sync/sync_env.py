@@ -115,7 +115,12 @@ class SyncBench:
 
     def start_probes(self, every):
         cocotb.start_soon(self._sampler(every))
-        self.env.cycle_hooks.append(self._on_cycle)
+        self.follow_servo()
+
+    def follow_servo(self):
+        """Start the servo models' per-cycle hook, once."""
+        if self._on_cycle not in self.env.cycle_hooks:
+            self.env.cycle_hooks.append(self._on_cycle)
 
     async def _sampler(self, every):
         while True:

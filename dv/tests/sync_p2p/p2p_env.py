@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "sync"))
 
-from sync_env import LOG_INTERVAL, SyncBench, closed_loop, gm_settings, unpack  # noqa: E402
+from sync_env import MEAS_FIELDS, LOG_INTERVAL, SyncBench, closed_loop, gm_settings, unpack  # noqa: E402
 from lh_model.grandmaster import _ptp_payload, clock_cycles  # noqa: E402
 from lh_model.pdelay import (  # noqa: E402
     PDELAY_COUNTER_OFFSETS, PDELAY_COUNTERS, TX_PDELAY_FUP, TX_PDELAY_REQ, TX_PDELAY_RESP, PdelayModel,
@@ -55,6 +55,7 @@ class P2pBench(SyncBench):
         self.requests = []  # (take cycle, due time) of each of our Pdelay_Req
         self.errors_p2p = []
         self.restart_cycle = None
+        self.stamps_checked = 0
         gm.slave_stamp = self.stamp
         gm.frame_listeners.append(self._on_tx_frame)
         env.csr_write_hooks.append(self._on_csr_write)
@@ -65,6 +66,8 @@ class P2pBench(SyncBench):
         await self.write(PDELAY["DELAY_MECH"], 1)
         await self.write(PDELAY["PDELAY_INTERVAL"], LOG_INTERVAL & 0xFF)
         await super().program()
+        # our first Pdelay_Req follows the restart at once, and its stamps need the bus history
+        self.follow_servo()
         await self.write(ENG["CTRL"], ENG_CTRL_ENABLE | ENG_CTRL_LEARN | ENG_CTRL_RESTART)
         await clock_cycles(self.dut.clk, 4)
         mode = await self.read(PDELAY["DELAY_MECH_CUR"])
@@ -97,8 +100,22 @@ class P2pBench(SyncBench):
             link = unpack(int(engine.o_link.value), LINK_FIELDS)
             self.links.append((cycle, link["delay"], link["seq_id"]))
             self.order.link(cycle, link["delay"])
+        if read_int(self.top.meas_valid) == 1:
+            self._check_stamp_rule(unpack(int(self.top.meas.value), MEAS_FIELDS))
         self._collect_rx()
         self._run_model(cycle - MODEL_LAG)
+
+    def _check_stamp_rule(self, meas):
+        """The bench forms receive stamps as the Sync measurements show the block doing."""
+        if meas["coarse"]:
+            return
+        sync = next((record for record in reversed(self.gm.syncs[-4:]) if record.seq_id == meas["seq_id"]), None)
+        if sync is None or sync.cycle is None:
+            return
+        expected = self.stamp("rx", sync.cycle, sync.lane) - sync.t1
+        if meas["ms"] != expected:
+            self.errors_p2p.append(f"Sync {meas['seq_id']}: ms {meas['ms']}, the bench's stamp rule gives {expected}")
+        self.stamps_checked += 1
 
     def _push(self, cycle, action):
         self.order_count += 1
@@ -122,13 +139,12 @@ class P2pBench(SyncBench):
             if msg.msg_type not in PEER_DELAY_TYPES:
                 continue
             at = frame.last_cycle + PARSE_MSG_DELAY
-            sof = Ts.from_units(self.stamp("rx", frame.cycle, frame.lane))
-            desc = Descriptor(msg, sof, self.epoch(frame.cycle), frame.sideband)
-            self._push(at, lambda desc=desc, at=at: self._descriptor(desc, at))
+            self._push(at, lambda frame=frame, msg=msg, at=at: self._descriptor(frame, msg, at))
 
-    def _descriptor(self, desc, at):
+    def _descriptor(self, frame, msg, at):
+        sof = Ts.from_units(self.stamp("rx", frame.cycle, frame.lane))
         self.model.advance(at)
-        self.model.message(desc, at)
+        self.model.message(Descriptor(msg, sof, self.epoch(frame.cycle), frame.sideband), at)
 
     def _on_tx_frame(self, frame):
         """A frame of the block, with its sideband: the model's take, sequenceId and outcome, and the answer
@@ -140,18 +156,22 @@ class P2pBench(SyncBench):
             return
         taken = frame.first_cycle - TX_FIRST_BEAT
         ok = frame.sideband_cycle is not None
-        egress = Ts.from_units(self.stamp("tx", frame.sideband_cycle, frame.lane)) if ok else None
-        epoch = self.epoch(frame.sideband_cycle) if ok else None
         done = frame.sideband_cycle + TX_DONE_AFTER_SIDEBAND if ok else frame.last_cycle + 2
-        if msg.msg_type == PDELAY_REQ:
-            self._push(taken, lambda: self._request_taken(taken, msg.seq_id))
-            self._push(done, lambda: self.model.done(TX_PDELAY_REQ, msg.seq_id, egress, epoch, ok, done))
-        elif msg.msg_type in (PDELAY_RESP, PDELAY_RESP_FU):
-            kind = TX_PDELAY_RESP if msg.msg_type == PDELAY_RESP else TX_PDELAY_FUP
-            self._push(taken, lambda: self._answer_taken(kind, msg, taken))
-            self._push(done, lambda: self.model.done(kind, msg.seq_id, egress, epoch, ok, done))
+        if msg.msg_type in (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU):
+            kind = {PDELAY_REQ: TX_PDELAY_REQ, PDELAY_RESP: TX_PDELAY_RESP, PDELAY_RESP_FU: TX_PDELAY_FUP}[msg.msg_type]
+            if kind == TX_PDELAY_REQ:
+                self._push(taken, lambda: self._request_taken(taken, msg.seq_id))
+            else:
+                self._push(taken, lambda: self._answer_taken(kind, msg, taken))
+            self._push(done, lambda: self._frame_done(kind, msg.seq_id, frame, ok, done))
         else:
             self.errors_p2p.append(f"cycle {frame.first_cycle}: a {msg.msg_type:#x} frame in peer-to-peer mode")
+
+    def _frame_done(self, kind, seq, frame, ok, cycle):
+        # the bus of the sideband cycle is known by now, which it may not be when the frame is reported
+        egress = Ts.from_units(self.stamp("tx", frame.sideband_cycle, frame.lane)) if ok else None
+        epoch = self.epoch(frame.sideband_cycle) if ok else None
+        self.model.done(kind, seq, egress, epoch, ok, cycle)
 
     def _request_taken(self, cycle, seq):
         # the due time of this request is the latest one at or before its take
@@ -215,7 +235,7 @@ class P2pBench(SyncBench):
         print("peer delay counters: " + ", ".join(f"{name} {counts[name]}" for name in PDELAY_COUNTERS
                                                    if counts[name]))
         assert not problems, f"{len(problems)} problems; first: " + " | ".join(str(p) for p in problems[:8])
-        assert counts["SAMPLE"] > 0 and answered > 0
+        assert counts["SAMPLE"] > 0 and answered > 0 and self.stamps_checked > 0
 
 
 async def p2p_run(dut, syncs, freq_ppb, variation_ns=0, two_step=True):
