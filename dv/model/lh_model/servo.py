@@ -178,6 +178,8 @@ class Servo:
         self.after_step = False
         self.holdover = False
         self.last_offset = 0
+        self.link_seen = False
+        self.link_clean = False
 
     # Arithmetic: floor shifts, wraps and table reciprocals, or plain real numbers
     def _shr(self, value, bits):
@@ -336,13 +338,25 @@ class Servo:
         return result
 
     def link(self, sample):
-        """One released link delay sample (2^-16 ns) into the delay filter."""
-        if self.d_valid:
-            self.d = self._wrap(self.d + self._shr(sample - self.d, self.cfg.delay_shift))
-        else:
+        """One link delay sample (2^-16 ns) taken into the delay filter. The filter starts again at the second
+        sample taken after the first frequency estimate, because samples from before it carry our frequency error
+        times half the peer's turnaround."""
+        start = not self.d_valid
+        if self.trig_valid and self.link_seen and not self.link_clean:
+            start = True
+            self.link_clean = True
+        if self.trig_valid:
+            self.link_seen = True
+        if start:
             self.d = sample
+        else:
+            self.d = self._wrap(self.d + self._shr(sample - self.d, self.cfg.delay_shift))
         self.d_valid = True
         self.cnt_link += 1
+
+    @property
+    def link_wait(self):
+        return self.p2p and not self.d_valid
 
     def _track(self, result, e, ae, L):
         cfg = self.cfg
@@ -404,6 +418,11 @@ UPDATE_COMMIT = 159
 STATE_FIELDS = ("state", "fbase", "integ", "favg", "d", "d_valid", "dev", "locked", "lock_cnt", "out_cnt", "ms_a",
                 "seq_a", "trig_seq", "trig_valid", "step_wait", "after_step", "holdover", "last_offset", "freq",
                 "freq_out")
+# fields that only link samples change, which a discarded update leaves as they are
+LINK_FIELDS = ("d", "d_valid", "link_seen", "link_clean")
+# a link sample seen in cycle x waits from x + 2, and a run that starts in cycle s commits in s + 6
+LINK_WAIT = 2
+LINK_RUN = 6
 
 
 @dataclass
@@ -429,8 +448,11 @@ class ServoOrder:
     away, and ``abandoned`` those that a restart or ``enable`` low ended.
     """
 
-    def __init__(self, servos):
+    def __init__(self, servos, p2p=False):
         self.servos = list(servos)
+        self.p2p = p2p  # i_p2p as the servo takes it at a re-initialization
+        self.waiting = None  # (sample, first cycle it may run)
+        self.run = None  # (sample, start cycle)
         self.enable = False
         self.live = False
         self.taken = False
@@ -444,6 +466,7 @@ class ServoOrder:
         """A block reset: the servo models are set up again by their owner."""
         self.enable = self.live = self.taken = False
         self.flight = self.busy_until = None
+        self.waiting = self.run = None
 
     @property
     def step_wait(self):
@@ -455,8 +478,9 @@ class ServoOrder:
                 setattr(servo, name, getattr(servo, name) - delta[name])
             if state:
                 for name in STATE_FIELDS:
-                    # a measurement never changes the link delay filter, which samples may have moved since
-                    if not (servo.p2p and name in ("d", "d_valid")):
+                    # an update in peer-to-peer mode never changes the link delay filter, which samples may have
+                    # moved since
+                    if not (servo.p2p and name in LINK_FIELDS):
                         setattr(servo, name, before[name])
 
     def _commit(self, flight, sent):
@@ -472,6 +496,7 @@ class ServoOrder:
         self.enable = enable
         self.live = was and enable and not restart
         flight = self.flight
+        self._link_commit(c)
         if restart or (enable and not was):
             if flight is not None:
                 self._revert(flight, state=False)
@@ -479,10 +504,13 @@ class ServoOrder:
             self.flight = None
             self.busy_until = None
             self.taken = False
+            self._link_drop_all()
             for servo in self.servos:
                 servo.restart(addend)
+                servo.p2p = self.p2p
             return None
         if was and not enable:
+            self._link_drop_all()
             committed = None
             if flight is not None:
                 if c == flight.cycle + UPDATE_COMMIT:
@@ -522,19 +550,59 @@ class ServoOrder:
         elif taken and self.step_wait:
             self.taken = True
 
+        committed = None
         if flight is not None and c == flight.cycle + UPDATE_COMMIT:
-            return self._commit(flight, True)
-        return None
+            committed = self._commit(flight, True)
+        self._link_start(c)
+        return committed
+
+    # Link delay samples: one waiting slot and short runs of the datapath between updates
+    def _count_drop(self):
+        for servo in self.servos:
+            servo.cnt_link_drop += 1
+
+    def _link_drop_all(self):
+        for held in (self.waiting, self.run):
+            if held is not None:
+                self._count_drop()
+        self.waiting = self.run = None
+
+    def _link_commit(self, c):
+        if self.run is not None and c >= self.run[1] + LINK_RUN:
+            for servo in self.servos:
+                servo.link(self.run[0])
+            self.run = None
+
+    def _link_start(self, c):
+        idle = self.busy_until is None or c > self.busy_until
+        if self.waiting is not None and self.run is None and idle and c >= self.waiting[1]:
+            self.run = (self.waiting[0], c)
+            self.waiting = None
+
+    def _link_end(self, c):
+        """An update that starts in cycle c ends a run that started in c - 5 to c - 1, and the sample waits again
+        unless a newer one waits."""
+        if self.run is None or not 1 <= c - self.run[1] <= LINK_RUN - 1:
+            return
+        if self.waiting is not None:
+            self._count_drop()
+        else:
+            self.waiting = (self.run[0], c)
+        self.run = None
 
     def link(self, c, sample):
-        """A released link delay sample in cycle c. Every servo takes it while the servo is live, and counts it
-        as dropped otherwise. Returns True when it was taken."""
-        for servo in self.servos:
-            if self.live:
-                servo.link(sample)
-            else:
-                servo.cnt_link_drop += 1
-        return self.live
+        """A link delay sample on the servo's input in cycle c, after ``cycle(c, ...)``. Returns False when the
+        servo does not see it, and counts it as dropped when it is seen in end-to-end mode or replaces a waiting
+        sample."""
+        if not self.live:
+            return False
+        if not self.servos[0].p2p:
+            self._count_drop()
+            return True
+        if self.waiting is not None:
+            self._count_drop()
+        self.waiting = (sample, c + LINK_WAIT)
+        return True
 
     def measure(self, c, m, epoch):
         """A measurement in cycle c: the Result of each servo, or None when the servo does not see it. An
@@ -556,11 +624,15 @@ class ServoOrder:
                     result.drop = "busy"
                 results.append(result)
             return results
+        # the update reads d in its second cycle, after a run that commits in its first
+        if self.run is not None and self.run[1] + LINK_RUN == c + 1:
+            self._link_commit(c + 1)
         before = [({name: getattr(servo, name) for name in STATE_FIELDS},
                    {name: getattr(servo, name) for name in COUNTERS}) for servo in self.servos]
         results = [servo.measure(m, epoch) for servo in self.servos]
         if results[0].drop:
             return results
+        self._link_end(c + 1)
         deltas = [{name: getattr(servo, name) - counts[name] for name in COUNTERS}
                   for servo, (_, counts) in zip(self.servos, before)]
         self.flight = Flight(c, m, results, [state for state, _ in before], deltas)

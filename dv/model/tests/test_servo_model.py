@@ -326,16 +326,37 @@ def test_order_enable_low_before_the_commit_abandons_the_update():
 
 def test_p2p_takes_its_delay_from_link_samples_only():
     servo = Servo(ServoCfg(delay_shift=4), p2p=True)
-    servo.trig_valid, servo.trig_seq = True, 0
     servo.measure(Meas(ms=ns(500), sm=ns(300), sm_fresh=1, sm_seq_id=1, seq_id=1, log_interval=-16), 0)
-    assert not servo.d_valid and servo.last_offset == ns(500)
+    assert not servo.d_valid and servo.last_offset == ns(500) and servo.link_wait
     servo.link(ns(100))
-    assert servo.d == ns(100) and servo.d_valid
+    assert servo.d == ns(100) and servo.d_valid and not servo.link_wait
     servo.link(ns(100) + 35)
     assert servo.d == ns(100) + (35 >> 4)
     servo.link(ns(100) - 35)
     assert servo.d == ns(100) + (35 >> 4) + ((-35 - (35 >> 4)) >> 4)
     assert servo.cnt_link == 3
+    # an end-to-end measurement with a fresh exchange leaves the link delay alone
+    servo.trig_valid, servo.trig_seq = True, 0
+    before = servo.d
+    servo.measure(Meas(ms=ns(500), sm=ns(300), sm_fresh=1, sm_seq_id=1, seq_id=2, log_interval=-16), 0)
+    assert servo.d == before
+
+
+def test_p2p_filter_starts_again_at_the_second_sample_after_the_estimate():
+    servo = Servo(ServoCfg(delay_shift=4), p2p=True)
+    servo.link(ns(90))
+    servo.link(ns(110))
+    assert servo.d == ns(90) + (ns(20) >> 4)
+    servo.trig_valid = True
+    before = servo.d
+    servo.link(ns(120))
+    assert servo.link_seen and not servo.link_clean and servo.d == before + ((ns(120) - before) >> 4)
+    servo.link(ns(101))
+    assert servo.d == ns(101) and servo.link_clean
+    servo.link(ns(117))
+    assert servo.d == ns(101) + (ns(16) >> 4)
+    servo.restart(ADDEND_NOMINAL)
+    assert not (servo.d_valid or servo.link_seen or servo.link_clean) and servo.link_wait
 
 
 def test_p2p_waits_in_delay_until_the_first_sample():
@@ -350,19 +371,67 @@ def test_p2p_waits_in_delay_until_the_first_sample():
     assert servo.state == TRACK and result.upd[0] == ns(10)
 
 
-def test_p2p_order_keeps_link_samples_through_a_discarded_update():
-    order = ServoOrder([Servo(ServoCfg(), p2p=True), Servo(ServoCfg(), p2p=True, exact=False)])
+def _order_p2p():
+    order = ServoOrder([Servo(ServoCfg()), Servo(ServoCfg(), exact=False)], p2p=True)
     order.cycle(0, True)
-    assert not order.link(0, ns(50))
-    order.cycle(1, True)
-    assert order.link(1, ns(50))
-    order.measure(2, Meas(ms=ns(60), log_interval=-16), 0)
-    order.cycle(3, True)
-    order.link(3, ns(70))
-    order.cycle(4, True, stepped=True)
-    fixed, real = order.servos
-    assert fixed.d == ns(50) + (ns(20) >> 4) and real.d == ns(50) + ns(20) / 16
-    assert fixed.cnt_link == 2 and fixed.cnt_link_drop == 1 and fixed.state == START
+    return order, order.servos[0]
+
+
+def test_p2p_link_sample_on_an_idle_datapath_commits_eight_cycles_later():
+    order, servo = _order_p2p()
+    _idle(order, 1, 9)
+    assert order.link(10, ns(50))
+    _idle(order, 11, 17)
+    assert not servo.d_valid
+    _idle(order, 18, 18)
+    assert servo.d == ns(50) and order.servos[1].d == ns(50) and servo.cnt_link == 1
+
+
+def test_p2p_update_ends_a_run_and_the_sample_waits_for_the_commit():
+    order, servo = _order_p2p()
+    _idle(order, 1, 9)
+    order.link(10, ns(50))
+    _idle(order, 11, 13)
+    order.measure(13, Meas(ms=ns(60), log_interval=-16), 0)
+    _idle(order, 14, 13 + UPDATE_COMMIT + 6)
+    assert not servo.d_valid
+    _idle(order, 13 + UPDATE_COMMIT + 7, 13 + UPDATE_COMMIT + 7)
+    assert servo.d == ns(50) and servo.cnt_link_drop == 0
+
+
+def test_p2p_run_committing_in_the_update_start_cycle_is_used():
+    order, servo = _order_p2p()
+    _idle(order, 1, 9)
+    order.link(10, ns(50))
+    _idle(order, 11, 17)
+    results = order.measure(17, Meas(ms=ns(60), log_interval=-16), 0)
+    assert servo.d == ns(50) and servo.last_offset == ns(10) and results[1].drop is None
+
+
+def test_p2p_replaced_dropped_and_kept_samples():
+    order, servo = _order_p2p()
+    _idle(order, 1, 9)
+    order.measure(10, Meas(ms=ns(60), log_interval=-16), 0)
+    order.link(20, ns(50))
+    order.cycle(21, True)
+    order.link(21, ns(70))
+    assert servo.cnt_link_drop == 1
+    # a bus step discards the update, which still holds the datapath, and leaves the waiting sample alone
+    _idle(order, 22, 29)
+    order.cycle(30, True, stepped=True)
+    _idle(order, 31, 10 + UPDATE_COMMIT + 6)
+    assert not servo.d_valid and servo.state == START
+    _idle(order, 10 + UPDATE_COMMIT + 7, 10 + UPDATE_COMMIT + 7)
+    assert servo.d == ns(70) and servo.cnt_link == 1
+    # a restart drops a waiting sample, and end-to-end mode drops every sample
+    order.link(200, ns(80))
+    order.p2p = False
+    order.cycle(201, True, restart=True)
+    assert servo.cnt_link_drop == 2 and not servo.p2p and not servo.d_valid
+    order.cycle(202, True)
+    order.link(202, ns(80))
+    _idle(order, 203, 220)
+    assert servo.cnt_link_drop == 3 and not servo.d_valid and servo.cnt_link == 1
 
 
 def test_p2p_targets_in_the_model():

@@ -24,7 +24,8 @@ from ptp_env import (  # noqa: E402
 
 PDELAY = {name: 0x0C00 + offset for name, offset in (
     ("DELAY_MECH", 0x00), ("DELAY_MECH_CUR", 0x04), ("PDELAY_INTERVAL", 0x08), ("PDELAY_TIMEOUT", 0x0C),
-    ("PDELAY_STATUS", 0x10), ("PDELAY_LAST_SEQ", 0x14), ("PDELAY_LINK_LO", 0x18), ("PDELAY_LINK_HI", 0x1C))}
+    ("PDELAY_STATUS", 0x10), ("PDELAY_LAST_SEQ", 0x14), ("PDELAY_LINK_LO", 0x18), ("PDELAY_LINK_HI", 0x1C),
+    ("SERVO_CNT_LINK", 0xF4), ("SERVO_CNT_LINK_DROP", 0xF8))}
 LINK_FIELDS = (("delay", 64, True), ("seq_id", 16, False))
 # a request taken in cycle r has its first beat in r + 9, and a frame's outcome comes 8 cycles after its sideband
 TX_FIRST_BEAT = 9
@@ -44,8 +45,6 @@ class P2pBench(SyncBench):
 
     def __init__(self, env, gm, cfg):
         super().__init__(env, gm, cfg)
-        for servo in (self.fixed, self.real):
-            servo.p2p = True
         self.model = PdelayModel(domain=gm.domain, own_port=OWN_PORT, log_interval=LOG_INTERVAL)
         self.bus_history = {}
         self.links = []  # (cycle, delay, sequenceId) of each sample the block released
@@ -77,6 +76,8 @@ class P2pBench(SyncBench):
     def _on_csr_write(self, wr):
         if wr.addr & 0xFFFC == ENG["CTRL"] and wr.strb >> 1 & 1 and wr.data & ENG_CTRL_RESTART:
             self.restart_cycle = wr.cycle + 2
+            # the servo takes the engine's mode at the re-initialization of this restart
+            self.order.p2p = True
             self._push(self.restart_cycle, lambda: self.model.restart(self.restart_cycle, p2p=True))
 
     # Stamps as the block forms them
@@ -95,9 +96,9 @@ class P2pBench(SyncBench):
         if cycle % 4096 == 0:
             for old in [c for c in self.bus_history if c < cycle - 40_000]:
                 del self.bus_history[old]
-        engine = self.top.u_ptp_engine
-        if read_int(engine.o_link_valid) == 1:
-            link = unpack(int(engine.o_link.value), LINK_FIELDS)
+        servo = self.top.u_servo
+        if read_int(servo.i_link_valid) == 1:
+            link = unpack(int(servo.i_link.value), LINK_FIELDS)
             self.links.append((cycle, link["delay"], link["seq_id"]))
             self.order.link(cycle, link["delay"])
         if read_int(self.top.meas_valid) == 1:
@@ -221,8 +222,11 @@ class P2pBench(SyncBench):
             first = next((i for i, (a, b) in enumerate(zip(released, expected)) if a != b), None)
             problems.append(f"{len(released)} samples released, the model {len(expected)}; first difference at "
                             f"{first}")
-        differ = {name: (counts[name], self.model.counts[name]) for name in PDELAY_COUNTERS
-                  if counts[name] != self.model.counts[name]}
+        for name in ("cnt_link", "cnt_link_drop"):
+            counts[name] = await self.read(PDELAY["SERVO_" + name.upper()])
+        expected_counts = dict(self.model.counts, cnt_link=self.fixed.cnt_link, cnt_link_drop=self.fixed.cnt_link_drop)
+        differ = {name: (counts[name], expected_counts[name]) for name in counts
+                  if counts[name] != expected_counts[name]}
         if differ:
             problems.append(f"counters (block, model) {differ}")
         problems += gm.check_peer_answers(settle_cycles=3 * PEER_INTERVAL)
@@ -232,8 +236,7 @@ class P2pBench(SyncBench):
         print(f"peer delay {name}: {len(self.requests)} Pdelay_Req sent, {counts['SAMPLE']} samples (link delay "
               f"{min(links):.3f} to {max(links):.3f} ns), {answered} grandmaster requests answered and checked, "
               f"{sum(kinds.values())} frames decoded by tshark into {name}.pcap")
-        print("peer delay counters: " + ", ".join(f"{name} {counts[name]}" for name in PDELAY_COUNTERS
-                                                   if counts[name]))
+        print("peer delay counters: " + ", ".join(f"{name} {value}" for name, value in counts.items() if value))
         assert not problems, f"{len(problems)} problems; first: " + " | ".join(str(p) for p in problems[:8])
         assert counts["SAMPLE"] > 0 and answered > 0 and self.stamps_checked > 0
 
