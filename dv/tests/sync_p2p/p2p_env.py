@@ -37,6 +37,7 @@ TAKE_WINDOW = 120
 # the grandmaster's own Pdelay_Req, every 2^-16 s of its time
 PEER_INTERVAL = round(1e9 * 2.0**LOG_INTERVAL / 3)
 PEER_DELAY_TYPES = (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, DELAY_RESP)
+PEER_DELAY_MAC = bytes.fromhex("0180c200000e")
 
 
 class P2pBench(SyncBench):
@@ -160,8 +161,10 @@ class P2pBench(SyncBench):
         done = frame.sideband_cycle + TX_DONE_AFTER_SIDEBAND if ok else frame.last_cycle + 2
         if msg.msg_type in (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU):
             kind = {PDELAY_REQ: TX_PDELAY_REQ, PDELAY_RESP: TX_PDELAY_RESP, PDELAY_RESP_FU: TX_PDELAY_FUP}[msg.msg_type]
+            if frame.data[:6] != PEER_DELAY_MAC:
+                self.errors_p2p.append(f"cycle {frame.first_cycle}: a peer delay frame to {frame.data[:6].hex()}")
             if kind == TX_PDELAY_REQ:
-                self._push(taken, lambda: self._request_taken(taken, msg.seq_id))
+                self._push(taken, lambda: self._request_taken(taken, msg))
             else:
                 self._push(taken, lambda: self._answer_taken(kind, msg, taken))
             self._push(done, lambda: self._frame_done(kind, msg.seq_id, frame, ok, done))
@@ -174,7 +177,12 @@ class P2pBench(SyncBench):
         epoch = self.epoch(frame.sideband_cycle) if ok else None
         self.model.done(kind, seq, egress, epoch, ok, cycle)
 
-    def _request_taken(self, cycle, seq):
+    def _request_taken(self, cycle, msg):
+        seq = msg.seq_id
+        units, _ = self.bus_history[cycle - 1]
+        if (msg.body_sec, msg.body_ns) != divmod(units >> 16, 10**9):
+            self.errors_p2p.append(f"Pdelay_Req {seq}: originTimestamp {msg.body_sec} s {msg.body_ns} ns, bus time "
+                                   f"{Ts.from_units(units)} in its request cycle {cycle}")
         # the due time of this request is the latest one at or before its take
         due = self.model.next_due
         if due is not None and due <= cycle + TAKE_WINDOW:
