@@ -295,7 +295,8 @@ CLASS_SIGNALING = "CNT_SIGNALING"
 CLASS_MANAGEMENT = "CNT_MANAGEMENT"
 CLASS_PDELAY = "CNT_PDELAY"
 CLASS_OTHER = "CNT_OTHER_TYPE"
-DESCRIPTOR_COUNTERS = {SYNC: "CNT_SYNC", FOLLOW_UP: "CNT_FOLLOW_UP", DELAY_RESP: "CNT_DELAY_RESP"}
+DESCRIPTOR_COUNTERS = {SYNC: "CNT_SYNC", FOLLOW_UP: "CNT_FOLLOW_UP", DELAY_RESP: "CNT_DELAY_RESP",
+                       PDELAY_REQ: "CNT_PDELAY", PDELAY_RESP: "CNT_PDELAY", PDELAY_RESP_FU: "CNT_PDELAY"}
 PARSE_COUNTERS = ("CNT_FRAMES", "CNT_SYNC", "CNT_FOLLOW_UP", "CNT_DELAY_RESP", "CNT_MAC_ERR", "CNT_TRUNCATED",
                   "CNT_VERSION", "CNT_BAD_NS", "CNT_FRAGMENT", "CNT_IPV6_EXT", "CNT_NON_PTP", "CNT_ANNOUNCE",
                   "CNT_SIGNALING", "CNT_MANAGEMENT", "CNT_PDELAY", "CNT_OTHER_TYPE")
@@ -309,7 +310,8 @@ SOF_INFO_DELAY = 3
 
 IPV6_EXT_HEADERS = {0, 43, 44, 50, 51, 60, 135, 139, 140, 253, 254}
 IP_PROTO_UDP = 17
-ENGINE_TYPES = {SYNC, FOLLOW_UP, DELAY_RESP}
+ENGINE_TYPES = {SYNC, FOLLOW_UP, DELAY_RESP, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU}
+REQ_PORT_TYPES = {DELAY_RESP, PDELAY_RESP, PDELAY_RESP_FU}
 
 
 @dataclass
@@ -382,8 +384,6 @@ def type_class(msg_type):
         return CLASS_SIGNALING
     if msg_type == MANAGEMENT:
         return CLASS_MANAGEMENT
-    if msg_type in PDELAY_TYPES:
-        return CLASS_PDELAY
     return CLASS_OTHER
 
 
@@ -409,9 +409,10 @@ def parse_frame(data, mac_err=False, sof=None, sof_epoch=0, sof_ok=True, enables
     if length < BODY_LEN[msg_type] or avail < length:
         return ParseResult(TRUNCATED, offset)
     msg = decode(message[:BODY_LEN[msg_type]])
-    if msg.body_ns >= NS_PER_SEC:
+    # nothing uses a Pdelay_Req's originTimestamp, which 802.1AS peers send as reserved bytes
+    if msg.body_ns >= NS_PER_SEC and msg_type != PDELAY_REQ:
         return ParseResult(BAD_NS, offset)
-    if msg.msg_type != DELAY_RESP:
+    if msg.msg_type not in REQ_PORT_TYPES:
         msg.req_port = 0
     return ParseResult(ACCEPTED, offset, Descriptor(msg, sof, sof_epoch, sof_ok))
 
@@ -719,8 +720,9 @@ class EngineModel:
         return d
 
     def message(self, desc, m, bus_epoch=None):
-        """A descriptor pulsed in cycle m. Returns (outcome counter, measurement or None)."""
-        if not self.cfg.enable:
+        """A descriptor pulsed in cycle m. Returns (outcome counter, measurement or None). The peer delay messages
+        belong to the peer delay unit (PdelayModel) and leave this model alone."""
+        if not self.cfg.enable or desc.msg.msg_type in PDELAY_TYPES:
             return None, None
         d = self.decide_cycle(m)
         self.advance(d - 1)
@@ -745,9 +747,8 @@ class EngineModel:
 
     def _decide(self, desc, d, bus_epoch):
         msg = desc.msg
-        # the parser hands the engine these three types only
         if msg.msg_type not in (SYNC, FOLLOW_UP, DELAY_RESP):
-            raise ValueError(f"message type {msg.msg_type} never reaches the engine")
+            raise ValueError(f"message type {msg.msg_type} never reaches the end-to-end engine")
         if msg.domain != self.cfg.domain:
             self.count("DOMAIN")
             return "DOMAIN", None
@@ -905,7 +906,7 @@ def expected_msg(desc):
     return dict(msg_type=msg.msg_type, version=msg.version, msg_len=msg.length, domain=msg.domain,
                 flags=msg.flags, correction=msg.correction, src_port=msg.src_port, seq_id=msg.seq_id,
                 log_interval=msg.log_interval, body_sec=msg.body_sec, body_ns=msg.body_ns,
-                req_port=msg.req_port if msg.msg_type == DELAY_RESP else 0, sof=sof,
+                req_port=msg.req_port if msg.msg_type in REQ_PORT_TYPES else 0, sof=sof,
                 sof_epoch=desc.sof_epoch if desc.sof is not None else 0, sof_ok=int(desc.sof_ok))
 
 

@@ -102,12 +102,34 @@ def test_discard_classes():
     assert parse_frame(frame_for(sync, Transport("ipv4", dport=1234))).outcome == ptp.NON_PTP
     assert parse_frame(frame_for(sync, Transport("l2", ethertype=0x0806))).outcome == ptp.NON_PTP
     for msg_type, outcome in ((ptp.ANNOUNCE, ptp.CLASS_ANNOUNCE), (ptp.SIGNALING, ptp.CLASS_SIGNALING),
-                              (ptp.MANAGEMENT, ptp.CLASS_MANAGEMENT), (ptp.PDELAY_REQ, ptp.CLASS_PDELAY),
-                              (ptp.PDELAY_RESP, ptp.CLASS_PDELAY), (ptp.PDELAY_RESP_FU, ptp.CLASS_PDELAY)):
+                              (ptp.MANAGEMENT, ptp.CLASS_MANAGEMENT)):
         assert parse_frame(frame_for(PtpMsg(msg_type))).outcome == outcome
     # a messageLength shorter than the type's body is truncated as well
     assert parse_frame(frame_for(PtpMsg(SYNC, length=40))).outcome == ptp.TRUNCATED
     assert parse_frame(frame_for(PtpMsg(SYNC, length=46))).outcome == ptp.ACCEPTED
+
+
+def test_peer_delay_descriptors():
+    """The three peer delay types become descriptors counted in CNT_PDELAY, at a messageLength of 54 or more."""
+    for msg_type in (ptp.PDELAY_REQ, ptp.PDELAY_RESP, ptp.PDELAY_RESP_FU):
+        msg = PtpMsg(msg_type, seq_id=9, src_port=GM, body_sec=5, body_ns=6, req_port=OWN)
+        result = parse_frame(frame_for(msg), sof=Ts(1, 2, 3))
+        assert result.outcome == ptp.ACCEPTED and result.counter == ptp.CLASS_PDELAY
+        got = result.descriptor.msg
+        assert (got.seq_id, got.body_sec, got.body_ns) == (9, 5, 6)
+        assert got.req_port == (0 if msg_type == ptp.PDELAY_REQ else OWN)
+        assert parse_frame(frame_for(PtpMsg(msg_type, length=53))).outcome == ptp.TRUNCATED
+    # an untagged L2 Pdelay_Resp needs 68 bytes
+    data = frame_for(PtpMsg(ptp.PDELAY_RESP))
+    assert len(data) == 68 and parse_frame(data[:67]).outcome == ptp.TRUNCATED
+    # the nanoseconds are checked in every type but Pdelay_Req
+    assert parse_frame(frame_for(PtpMsg(ptp.PDELAY_REQ, body_ns=0xFFFF_FFFF))).outcome == ptp.ACCEPTED
+    for msg_type in (ptp.PDELAY_RESP, ptp.PDELAY_RESP_FU):
+        assert parse_frame(frame_for(PtpMsg(msg_type, body_ns=10**9))).outcome == ptp.BAD_NS
+    # and the end-to-end engine leaves them to the peer delay unit
+    engine = EngineModel(EngineConfig())
+    assert engine.message(Descriptor(PtpMsg(ptp.PDELAY_RESP), Ts(1, 0, 0), 0, True), 10) == (None, None)
+    assert engine.last_decide is None
 
 
 def _desc(msg, t2, epoch=0, ok=True):
