@@ -25,7 +25,12 @@ from ptp_env import (  # noqa: E402
 PDELAY = {name: 0x0C00 + offset for name, offset in (
     ("DELAY_MECH", 0x00), ("DELAY_MECH_CUR", 0x04), ("PDELAY_INTERVAL", 0x08), ("PDELAY_TIMEOUT", 0x0C),
     ("PDELAY_STATUS", 0x10), ("PDELAY_LAST_SEQ", 0x14), ("PDELAY_LINK_LO", 0x18), ("PDELAY_LINK_HI", 0x1C),
-    ("SERVO_CNT_LINK", 0xF4), ("SERVO_CNT_LINK_DROP", 0xF8))}
+    ("TSTX_CNT_PD_REQ_FRAMES", 0xE0), ("TSTX_CNT_PD_RESP_FRAMES", 0xE4), ("TSTX_CNT_PD_FUP_FRAMES", 0xE8),
+    ("TSTX_CNT_PD_ABANDONED", 0xEC), ("TSTX_NEXT_PD_SEQ", 0xF0), ("SERVO_CNT_LINK", 0xF4),
+    ("SERVO_CNT_LINK_DROP", 0xF8))}
+# the transmitter's counters of the group, by the message type they count
+TSTX_FRAME_COUNTERS = {PDELAY_REQ: "TSTX_CNT_PD_REQ_FRAMES", PDELAY_RESP: "TSTX_CNT_PD_RESP_FRAMES",
+                       PDELAY_RESP_FU: "TSTX_CNT_PD_FUP_FRAMES"}
 LINK_FIELDS = (("delay", 64, True), ("seq_id", 16, False))
 # a request taken in cycle r has its first beat in r + 9, and a frame's outcome comes 8 cycles after its sideband
 TX_FIRST_BEAT = 9
@@ -230,9 +235,22 @@ class P2pBench(SyncBench):
             first = next((i for i, (a, b) in enumerate(zip(released, expected)) if a != b), None)
             problems.append(f"{len(released)} samples released, the model {len(expected)}; first difference at "
                             f"{first}")
-        for name in ("cnt_link", "cnt_link_drop"):
-            counts[name] = await self.read(PDELAY["SERVO_" + name.upper()])
-        expected_counts = dict(self.model.counts, cnt_link=self.fixed.cnt_link, cnt_link_drop=self.fixed.cnt_link_drop)
+        expected_counts = dict(self.model.counts, SERVO_CNT_LINK=self.fixed.cnt_link,
+                               SERVO_CNT_LINK_DROP=self.fixed.cnt_link_drop, TSTX_CNT_PD_ABANDONED=0)
+        expected_counts.update(dict.fromkeys(TSTX_FRAME_COUNTERS.values(), 0))
+        last_seq = None
+        for frame in gm.tx.frames:
+            msg = decode(_ptp_payload(frame.data))
+            if msg.msg_type not in TSTX_FRAME_COUNTERS:
+                continue
+            expected_counts[TSTX_FRAME_COUNTERS[msg.msg_type]] += 1
+            expected_counts["TSTX_CNT_PD_ABANDONED"] += frame.sideband_cycle is None
+            if msg.msg_type == PDELAY_REQ:
+                last_seq = msg.seq_id
+        expected_counts["TSTX_NEXT_PD_SEQ"] = (last_seq + 1) & 0xFFFF
+        for name in ("TSTX_CNT_PD_REQ_FRAMES", "TSTX_CNT_PD_RESP_FRAMES", "TSTX_CNT_PD_FUP_FRAMES",
+                     "TSTX_CNT_PD_ABANDONED", "TSTX_NEXT_PD_SEQ", "SERVO_CNT_LINK", "SERVO_CNT_LINK_DROP"):
+            counts[name] = await self.read(PDELAY[name])
         differ = {name: (counts[name], expected_counts[name]) for name in counts
                   if counts[name] != expected_counts[name]}
         if differ:
