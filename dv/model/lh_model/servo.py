@@ -28,6 +28,8 @@ STATE_NAMES = ("START", "FREQ", "DELAY", "TRACK", "HOLDOVER")
 
 COUNTERS = ("cnt_update", "cnt_drop_epoch", "cnt_drop_interval", "cnt_drop_busy", "cnt_freq_skip", "cnt_outlier",
             "cnt_clamp", "cnt_step", "cnt_step_refused", "cnt_extern_step", "cnt_holdover")
+# SERVO_CNT_LINK and SERVO_CNT_LINK_DROP, kept apart from the update counters above
+LINK_COUNTERS = ("cnt_link", "cnt_link_drop")
 
 
 @dataclass
@@ -139,15 +141,19 @@ class Servo:
     silence of holdover_timeout * 1024 cycles with holdover_expire(), a restart or a rising enable with
     restart(), and enable going low with disable(). Every value is an integer in the exact servo and a float in
     the other.
+
+    With ``p2p`` set (the peer-to-peer mode in force) a measurement's sm is never used. Each link delay sample
+    enters the delay filter through link() instead, and the offset is ms less the filtered link delay.
     """
 
     def __init__(self, cfg=None, addend=ADDEND_NOMINAL, addend_min=ADDEND_MIN_DEFAULT, addend_max=ADDEND_MAX_DEFAULT,
-                 exact=True):
+                 exact=True, p2p=False):
         self.cfg = cfg or ServoCfg()
         self.exact = exact
+        self.p2p = p2p
         self.addend_min = addend_min
         self.addend_max = addend_max
-        for name in COUNTERS:
+        for name in COUNTERS + LINK_COUNTERS:
             setattr(self, name, 0)
         self.freq = addend
         self.freq_out = addend << FBASE_SHIFT
@@ -172,6 +178,8 @@ class Servo:
         self.after_step = False
         self.holdover = False
         self.last_offset = 0
+        self.link_seen = False
+        self.link_clean = False
 
     # Arithmetic: floor shifts, wraps and table reciprocals, or plain real numbers
     def _shr(self, value, bits):
@@ -274,7 +282,8 @@ class Servo:
             return result
 
         # Delay average, from exchanges sent after the frequency correction
-        if m.sm_fresh and self.trig_valid and 1 <= (m.sm_seq_id - self.trig_seq) % SEQ_MOD <= 0x7FFF:
+        fresh = m.sm_fresh and self.trig_valid and 1 <= (m.sm_seq_id - self.trig_seq) % SEQ_MOD <= 0x7FFF
+        if fresh and not self.p2p:
             sample = self._shr(m.ms + m.sm, 1)
             if self.d_valid:
                 self.d = self._wrap(self.d + self._shr(sample - self.d, cfg.delay_shift))
@@ -327,6 +336,27 @@ class Servo:
             self.state = TRACK
         self._track(result, e, ae, L)
         return result
+
+    def link(self, sample):
+        """One link delay sample (2^-16 ns) taken into the delay filter. The filter starts again at the second
+        sample taken after the first frequency estimate, because samples from before it carry our frequency error
+        times half the peer's turnaround."""
+        start = not self.d_valid
+        if self.trig_valid and self.link_seen and not self.link_clean:
+            start = True
+            self.link_clean = True
+        if self.trig_valid:
+            self.link_seen = True
+        if start:
+            self.d = sample
+        else:
+            self.d = self._wrap(self.d + self._shr(sample - self.d, self.cfg.delay_shift))
+        self.d_valid = True
+        self.cnt_link += 1
+
+    @property
+    def link_wait(self):
+        return self.p2p and not self.d_valid
 
     def _track(self, result, e, ae, L):
         cfg = self.cfg
@@ -388,6 +418,11 @@ UPDATE_COMMIT = 159
 STATE_FIELDS = ("state", "fbase", "integ", "favg", "d", "d_valid", "dev", "locked", "lock_cnt", "out_cnt", "ms_a",
                 "seq_a", "trig_seq", "trig_valid", "step_wait", "after_step", "holdover", "last_offset", "freq",
                 "freq_out")
+# fields that only link samples change, which a discarded update leaves as they are
+LINK_FIELDS = ("d", "d_valid", "link_seen", "link_clean")
+# a link sample seen in cycle x waits from x + 2, and a run that starts in cycle s commits in s + 6
+LINK_WAIT = 2
+LINK_RUN = 6
 
 
 @dataclass
@@ -413,8 +448,11 @@ class ServoOrder:
     away, and ``abandoned`` those that a restart or ``enable`` low ended.
     """
 
-    def __init__(self, servos):
+    def __init__(self, servos, p2p=False):
         self.servos = list(servos)
+        self.p2p = p2p  # i_p2p as the servo takes it at a re-initialization
+        self.waiting = None  # (sample, first cycle it may run)
+        self.run = None  # (sample, start cycle)
         self.enable = False
         self.live = False
         self.taken = False
@@ -428,6 +466,7 @@ class ServoOrder:
         """A block reset: the servo models are set up again by their owner."""
         self.enable = self.live = self.taken = False
         self.flight = self.busy_until = None
+        self.waiting = self.run = None
 
     @property
     def step_wait(self):
@@ -439,7 +478,10 @@ class ServoOrder:
                 setattr(servo, name, getattr(servo, name) - delta[name])
             if state:
                 for name in STATE_FIELDS:
-                    setattr(servo, name, before[name])
+                    # an update in peer-to-peer mode never changes the link delay filter, which samples may have
+                    # moved since
+                    if not (servo.p2p and name in LINK_FIELDS):
+                        setattr(servo, name, before[name])
 
     def _commit(self, flight, sent):
         if sent:
@@ -454,6 +496,7 @@ class ServoOrder:
         self.enable = enable
         self.live = was and enable and not restart
         flight = self.flight
+        self._link_commit(c)
         if restart or (enable and not was):
             if flight is not None:
                 self._revert(flight, state=False)
@@ -461,10 +504,13 @@ class ServoOrder:
             self.flight = None
             self.busy_until = None
             self.taken = False
+            self._link_drop_all()
             for servo in self.servos:
                 servo.restart(addend)
+                servo.p2p = self.p2p
             return None
         if was and not enable:
+            self._link_drop_all()
             committed = None
             if flight is not None:
                 if c == flight.cycle + UPDATE_COMMIT:
@@ -504,9 +550,59 @@ class ServoOrder:
         elif taken and self.step_wait:
             self.taken = True
 
+        committed = None
         if flight is not None and c == flight.cycle + UPDATE_COMMIT:
-            return self._commit(flight, True)
-        return None
+            committed = self._commit(flight, True)
+        self._link_start(c)
+        return committed
+
+    # Link delay samples: one waiting slot and short runs of the datapath between updates
+    def _count_drop(self):
+        for servo in self.servos:
+            servo.cnt_link_drop += 1
+
+    def _link_drop_all(self):
+        for held in (self.waiting, self.run):
+            if held is not None:
+                self._count_drop()
+        self.waiting = self.run = None
+
+    def _link_commit(self, c):
+        if self.run is not None and c >= self.run[1] + LINK_RUN:
+            for servo in self.servos:
+                servo.link(self.run[0])
+            self.run = None
+
+    def _link_start(self, c):
+        idle = self.busy_until is None or c > self.busy_until
+        if self.waiting is not None and self.run is None and idle and c >= self.waiting[1]:
+            self.run = (self.waiting[0], c)
+            self.waiting = None
+
+    def _link_end(self, c):
+        """An update that starts in cycle c ends a run that started in c - 5 to c - 1, and the sample waits again
+        unless a newer one waits."""
+        if self.run is None or not 1 <= c - self.run[1] <= LINK_RUN - 1:
+            return
+        if self.waiting is not None:
+            self._count_drop()
+        else:
+            self.waiting = (self.run[0], c)
+        self.run = None
+
+    def link(self, c, sample):
+        """A link delay sample on the servo's input in cycle c, after ``cycle(c, ...)``. Returns False when the
+        servo does not see it, and counts it as dropped when it is seen in end-to-end mode or replaces a waiting
+        sample."""
+        if not self.live:
+            return False
+        if not self.servos[0].p2p:
+            self._count_drop()
+            return True
+        if self.waiting is not None:
+            self._count_drop()
+        self.waiting = (sample, c + LINK_WAIT)
+        return True
 
     def measure(self, c, m, epoch):
         """A measurement in cycle c: the Result of each servo, or None when the servo does not see it. An
@@ -528,11 +624,15 @@ class ServoOrder:
                     result.drop = "busy"
                 results.append(result)
             return results
+        # the update reads d in its second cycle, after a run that commits in its first
+        if self.run is not None and self.run[1] + LINK_RUN == c + 1:
+            self._link_commit(c + 1)
         before = [({name: getattr(servo, name) for name in STATE_FIELDS},
                    {name: getattr(servo, name) for name in COUNTERS}) for servo in self.servos]
         results = [servo.measure(m, epoch) for servo in self.servos]
         if results[0].drop:
             return results
+        self._link_end(c + 1)
         deltas = [{name: getattr(servo, name) - counts[name] for name in COUNTERS}
                   for servo, (_, counts) in zip(self.servos, before)]
         self.flight = Flight(c, m, results, [state for state, _ in before], deltas)
@@ -688,6 +788,16 @@ class Plant:
         event.meas = meas
         return event
 
+    def link_exchange(self, turnaround_ns=10_000):
+        """A peer delay exchange that the slave starts half an interval before the next Sync arrives: the link
+        delay sample it gives, ((t4 - t1) - (t3 - t2)) >> 1, with the turnaround timed by the master's clock."""
+        start = self.next_send + self.delay_ms - self.interval // 2
+        receipt = start + self.delay_sm + self._vary(self.var_sm)
+        reply = receipt + int(Fraction(turnaround_ns) * 65536)
+        t1, t2 = self.slave_at(start), self.master_at(receipt)
+        t3, t4 = self.master_at(reply), self.slave_at(reply + self.delay_ms + self._vary(self.var_ms))
+        return ((t4 - t1) - (t3 - t2)) >> 1
+
     def true_delay(self):
         """Mean path delay, 2^-16 ns, in master time units as the servo sees it."""
         return (self.delay_ms + self.delay_sm) / 2
@@ -704,14 +814,20 @@ class LoopRecord:
 
 
 def run_loop(cfg, plant, syncs, lost=(), cmd_latency=200, step_latency=7, addend_latency=8, meas_latency=40,
-             addend_min=ADDEND_MIN_DEFAULT, addend_max=ADDEND_MAX_DEFAULT, real=True):
+             addend_min=ADDEND_MIN_DEFAULT, addend_max=ADDEND_MAX_DEFAULT, real=True, p2p=False):
     """Close the loop: the bit-exact servo drives the plant, and the real-number servo is fed the same
-    measurements alongside. Commands reach the counter cmd_latency cycles after the measurement."""
+    measurements alongside. Commands reach the counter cmd_latency cycles after the measurement. With `p2p`
+    both servos run in peer-to-peer mode and take one link delay sample ahead of every Sync."""
     addend = plant.addend_at(0)
-    servo = Servo(cfg, addend, addend_min, addend_max, exact=True)
-    shadow = Servo(cfg, addend, addend_min, addend_max, exact=False) if real else None
+    servo = Servo(cfg, addend, addend_min, addend_max, exact=True, p2p=p2p)
+    shadow = Servo(cfg, addend, addend_min, addend_max, exact=False, p2p=p2p) if real else None
     records = []
     for _ in range(syncs):
+        if p2p:
+            sample = plant.link_exchange()
+            servo.link(sample)
+            if real:
+                shadow.link(sample)
         event = plant.sync(lost=(plant.seq in lost))
         if event.lost:
             continue
