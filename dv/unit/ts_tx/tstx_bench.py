@@ -227,7 +227,8 @@ def check_checksums(data, cfg):
 
 def tshark_expected(cfg, message):
     """What tshark must decode from one frame, beside the checksum verdicts it always checks. Peer delay frames
-    name their message type, length, control and interval, and the fields of their body."""
+    name their message type and interval, and the fields of their body. The shared check takes the length and
+    control field from the type."""
     kind = message.kind
     expected = dict(seq=message.seq, domain=cfg.domain, clock=cfg.clock_id, port=cfg.port_number,
                     transport=TRANSPORT_NAMES.get(cfg.transport, "L2"), flags=0x0200 if kind == RESP else 0)
@@ -235,17 +236,14 @@ def tshark_expected(cfg, message):
         expected.update(correction_ns=0, correction_subns=0, origin_sec=message.sec, origin_ns=message.ns)
     else:
         log_interval = message.log_interval if kind == PREQ else 0x7F
-        expected.update(msg_type=MESSAGE_TYPES[kind], msg_length=54, control=5,
-                        log_period=log_interval - 256 if log_interval >= 128 else log_interval)
-        correction = message.correction if kind != PREQ else 0
-        expected.update(correction_ns=correction >> 16, correction_subns=correction & 0xFFFF)
-        prefix = {PREQ: "pdrq_origin", RESP: "pdrs_receipt", FUP: "pdfu_origin"}[kind]
+        expected.update(msg_type=MESSAGE_TYPES[kind],
+                        log_interval=log_interval - 256 if log_interval >= 128 else log_interval,
+                        correction=message.correction if kind != PREQ else 0)
+        prefix = {PREQ: "pdreq_origin", RESP: "receipt", FUP: "response"}[kind]
         expected[prefix + "_sec"] = message.sec
         expected[prefix + "_ns"] = message.ns
         if kind != PREQ:
-            prefix = "pdrs" if kind == RESP else "pdfu"
-            expected[prefix + "_req_clock"] = message.req_port >> 16
-            expected[prefix + "_req_port"] = message.req_port & 0xFFFF
+            expected["req_port"] = message.req_port
     if cfg.vlan_en:
         expected["vlan_id"] = cfg.vlan_vid
     # The UDP checksum over IPv4 is sent as zero
