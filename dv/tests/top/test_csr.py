@@ -144,7 +144,7 @@ async def test_csr_read_write(dut):
         await env.csr.write(addr, 0xFFFF_FFFF)
         assert await env.csr.read(addr) == before, f"read-only {addr:#x} changed"
     # unmapped writes are answered OKAY and change nothing
-    for addr in (0x00C, 0x1FC, 0x2A0, 0xC00, 0xFFFC):
+    for addr in (0x00C, 0x1FC, 0x2A0, 0xD00, 0xFFFC):
         await env.csr.write(addr, 0xDEAD_BEEF)
         assert await env.csr.read(addr) == 0
     assert await env.csr.read(R.LH_GLOBAL_SCRATCH) == 0x6B5AB2A1
