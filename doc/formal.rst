@@ -343,16 +343,40 @@ leaves the task out.
      - 46 (CPU)
    * - ``lh_ts_tx``
      - ``prove``
-     - as built, 32-bit timeout
+     - as built, 32-bit timeout, all four frame kinds
      - prove, 10
      - pass
-     - 9 (CPU)
+     - 14
    * - ``lh_ts_tx``
      - ``cover``
      - as built
      - cover, 32
      - pass
-     - 85 (CPU)
+     - 139
+   * - ``lh_ptp_pdelay_req``
+     - ``prove``
+     - requester with a 4-bit timer (``TIMER_W=4``)
+     - prove, 16
+     - pass
+     - 5
+   * - ``lh_ptp_pdelay_req``
+     - ``cover``
+     - requester with a 4-bit timer
+     - cover, 40
+     - pass
+     - 14
+   * - ``lh_ptp_pdelay_resp``
+     - ``prove``
+     - responder as built
+     - prove, 10
+     - pass
+     - 13
+   * - ``lh_ptp_pdelay_resp``
+     - ``cover``
+     - responder as built
+     - cover, 20
+     - pass
+     - 16
    * - ``lh_csr_axil``
      - ``prove``
      - as built
@@ -405,6 +429,11 @@ beside it, after the transmitter took its frame registers at the request, and gi
 reports for each task. The cover task took 126 s of wall time and reached its last cover (a report exactly T + 23
 counted cycles after its request) at step 25. Before that change it took 247 s of CPU and reached its last cover
 at step 30.
+
+After the peer delay mechanism was added, the ``lh_ts_tx``, ``lh_ptp_pdelay_req`` and ``lh_ptp_pdelay_resp`` rows
+were measured with ``make build/formal/proofs/NAME/summary.txt``, one proof after the other with
+``FORMAL_JOBS=1``, on the shared eight-core machine, and give each task's wall-clock seconds from the summary. The
+parser's two tasks passed in the same way in 2 s and 15 s, and the table keeps their earlier CPU figures.
 
 The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_csr_axil`` rows were measured with
 ``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
@@ -854,7 +883,8 @@ counter never moves by more than one. So every frame is counted once and in fram
 without a frame. Reset clears every counter.
 
 The counter that moves agrees with the pulses of the cycle before. A descriptor comes exactly when ``CNT_SYNC``,
-``CNT_FOLLOW_UP`` or ``CNT_DELAY_RESP`` moves, and it is the counter of the descriptor's message type. A drop
+``CNT_FOLLOW_UP``, ``CNT_DELAY_RESP`` or ``CNT_PDELAY`` moves, and it is the counter of the descriptor's message
+type, ``CNT_PDELAY`` standing for all three peer delay types. A drop
 pulse comes exactly when one of the six drop counters moves (MAC error, truncated, bad version, bad timestamp,
 fragment and extension header). A frame with the MAC error flag on its last beat counts in ``CNT_MAC_ERR``, and
 no other frame does, which ties that outcome to the frame it belongs to. For the induction the checker proves
@@ -868,8 +898,19 @@ three minutes in its first induction step, before each was stopped, so the check
 MAC error, the proof does not check which outcome a frame gets, nor the descriptor fields or the SOF time, which
 the parser's unit tests check against its model.
 
-Delay_Req transmitter
-~~~~~~~~~~~~~~~~~~~~~
+Timing transmitter
+~~~~~~~~~~~~~~~~~~
+
+With the peer delay frames the checker also follows the kind of the request in flight. It proves that a request
+is taken only while no frame is held, in the transmitter's order (a Follow_Up once its Pdelay_Resp has reported
+ok and no answer has been taken since, then a Delay_Req, then our Pdelay_Req, then a Pdelay_Resp), that each ready
+comes exactly in its own take cycle, and that every taken request gets one announcement and one report of its
+kind and sequenceId, with the Delay_Req and Pdelay_Req counters each moving by one per request of their own
+kind. A frame has as many beats as its kind, transport and tag give, 4 to 8. The frame copy is that of the
+request cycle, and for a Follow_Up that of its Pdelay_Resp, with the peer delay destinations for every peer
+delay kind. The report comes within T + 24 counted cycles of the request. The paragraphs below describe the
+Delay_Req part as it was first proved. Where they give a bound of T + 23 cycles or a frame of 4 to 7 beats, the
+proof now states T + 24 and 4 to 8 beats for every kind.
 
 ``lh_ts_tx`` is proved as built with every input free, the frame registers, ``TIMEOUT``, ``tready`` and the
 sideband included, so the registers may change in every cycle. The checker follows the request in flight from its
@@ -900,6 +941,30 @@ the cycles since the last beat. The sideband window is armed exactly from the fi
 taken, a taken sideband sits in the stage of the t3 pipeline that its age gives, and it was taken at most T
 cycles after the last beat. The proof does not check the frame bytes, the checksums, the value of t3 or the
 counters, which the transmitter's unit tests check.
+
+Peer delay requester
+~~~~~~~~~~~~~~~~~~~~
+
+``lh_ptp_pdelay_req`` is proved with its timer cut to 4 bits, so a request is due every 16 cycles at most, and
+every other input free. At most one request is open at a time, and a take never comes while one is open.
+``o_preq_valid`` stays high from the due time until the take unless a clear withdraws it. Every taken request ends
+in exactly one outcome counter (``CNT_SAMPLE``, ``CNT_MULTI``, ``CNT_EPOCH``, ``CNT_LOST`` or
+``CNT_REQ_ABANDONED``), only while it is open, and within a bound of the timer period plus the arithmetic
+pipeline. ``CNT_REQ_SENT`` moves at most once per request, and ``o_link_valid`` comes exactly with
+``CNT_SAMPLE``. The cover task reaches each of the five outcomes and a request held past one whole period. The
+proof does not check the sample's value, the checks on the descriptors or the registers of the last exchange,
+which the unit tests check against their model.
+
+Peer delay responder
+~~~~~~~~~~~~~~~~~~~~
+
+``lh_ptp_pdelay_resp`` is proved as built against a reference queue of two requests and a transmitter that keeps
+to one frame at a time. At most two requests wait and ``o_waiting`` counts them. Each taken request gets its
+Pdelay_Resp asked for exactly once, before anything else of it, and at most one Follow_Up, only after an ok report
+of its Pdelay_Resp with t2 and t3 in one epoch. The fields of both answers, the Follow_Up's correction included,
+equal the reference's, the valids are held until ready except after a clear, and every counter pulse comes with
+its event. The cover task reaches all nine of its cover statements. These properties also run as concurrent
+assertions in the responder's unit suite, which binds them, rather than in the formal simulation harness.
 
 Assumptions
 -----------
