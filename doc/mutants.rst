@@ -9,14 +9,21 @@ test is missing, unless the change cannot be seen at any port.
 
 On the release commit named in the README, ``make -j2 mutants`` killed 34 of the 41 rows, each with its named test,
 proved the 5 equivalent rows again, kept the 2 waivers and left no row alive, in 12.1 minutes of wall time.
+The twelve rows of the third draw came after that release. On the current tree they were run on their own as
+``make mutants`` runs them, with ``dv/mutants/run.sh --table dv/mutants/mutants.tsv --ids 'M45 M46 M47 M48 M49 M50
+M51 M52 M53 M54 M55 M56' --jobs 2``, which killed 11 rows with their named tests and proved M47 equivalent again in
+59 seconds of wall time.
 
 How the table was drawn
 -----------------------
 
 ``dv/mutants/draw.sh`` drew the first 30 lines once, before any run, over the units built then (seed 1982). When the
 timing-path units were built, a second draw added 14 rows on their folders alone (``--under rtl/ptp --under
-rtl/servo --under rtl/pps``, seed 2026), M31 to M44, committed before any of them ran. Rows are not edited afterwards
-except for their ``status`` column and, where the RTL moved, their place. The script lists every candidate line of ``rtl/**/*.sv`` outside the packages, the
+rtl/servo --under rtl/pps``, seed 2026), M31 to M44, committed before any of them ran. A third draw added 12 rows on
+the peer delay unit's files (``--count 12 --seed 2027`` with one ``--under`` for each ``rtl/ptp/lh_ptp_pdelay*.sv``),
+M45 to M56, again committed before any run. ``mutate.py`` now numbers new rows after the highest id in the table,
+because the rows that left it would otherwise have had their ids given out again. Rows are not edited afterwards
+except for their ``status`` and ``test`` columns and, where the RTL moved, their place. The script lists every candidate line of ``rtl/**/*.sv`` outside the packages, the
 assertion blocks and the reset tests, splits the lines into control lines (conditions, handshakes, state,
 counters and comparisons) and datapath lines, and draws 15 from each with ``shuf`` fed by a fixed random
 stream. Each line then gets the first fault from a fixed operator list that applies to it (``==`` and ``!=``
@@ -28,7 +35,7 @@ directed test that the mutant fails, or showed with eqy (Yosys's equivalence che
 can see the change. A proof has one ``.eqy`` file per row in ``dv/mutants/equiv``, and
 ``dv/mutants/equiv/run.sh`` builds the unchanged RTL and a mutated copy side by side and runs eqy on them::
 
-   dv/mutants/equiv/run.sh --table dv/mutants/mutants.tsv --ids 'M05 M21 M26 M40 M42' --out build/equiv
+   dv/mutants/equiv/run.sh --table dv/mutants/mutants.tsv --ids 'M05 M21 M26 M40 M42 M47' --out build/equiv
 
 Yosys reads both copies through its slang front end with ``SYNTHESIS`` defined, so the units' own assertions
 are left out, and the register file macros are black boxes compared at their pins. eqy cuts the two designs at
@@ -44,7 +51,8 @@ that needed their behaviour would fail rather than pass. This keeps the number o
 run time, because each piece is a SymbiYosys run of its own of about a second. Before this, the ``M05``
 proof on the whole record writer had 750 pieces and ``M40`` ran for over 15 minutes. The ``M05`` setup
 with its boxes, run against a visible mutant of the line that registers the error flag, reported the error
-count, code, flag and event pieces not equivalent.
+count, code, flag and event pieces not equivalent. The ``M47`` setup, run against ``slot_signed <= 1``, which moves an
+interval exponent of 1 to 0, reported the ``slot`` piece not equivalent.
 
 Outcomes
 --------
@@ -57,7 +65,9 @@ every seed as before. The build page gives the commands.
 
 "Killed" below names the first test that failed in the run of ``make mutants-ci`` with whole suites. Rows M20 and M28 are killed
 by tests added after the first run of the first draw, as M22 was before its line went, and M39 by a test added after
-the first run of the second.
+the first run of the second. For M45 to M56 it names the first test that failed when ``run.sh --find`` ran each row
+against its whole suite at seed 1. The existing tests killed eleven of them there, and the one survivor (M47) was
+proved equivalent, so no test was added for the third draw.
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +261,55 @@ the first run of the second.
      - ``lh_ptp_parse``: the frame age counter stuck
      - killed
      - ``test_lh_ptp_parse.test_format_matrix``
+   * - M45
+     - ``lh_ptp_pdelay_resp``: Follow_Up correction loaded in every cycle but the one of its high-half sum
+     - killed
+     - ``test_lh_ptp_pdelay_resp.test_answer_fields``
+   * - M46
+     - ``lh_ptp_pdelay_req``: the port identity of a request loaded only while one is held
+     - killed
+     - ``test_lh_ptp_pdelay_req.test_identity_change``
+   * - M47
+     - ``lh_ptp_pdelay_req``: an interval exponent 28 + L of exactly 0 taken as below the range
+     - proved equivalent
+     - ``M47.eqy`` on ``lh_ptp_pdelay``. Both branches give ``slot`` the value 0 when 28 + L is 0, so the timer
+       reload is the same for every ``PDELAY_INTERVAL``.
+   * - M48
+     - ``lh_ptp_pdelay_req_calc``: stage 5 valid reset high
+     - killed
+     - ``test_lh_ptp_pdelay_req.test_two_step_exchange``
+   * - M49
+     - ``lh_ptp_pdelay_req``: the idle state asks for a request whenever none is due
+     - killed
+     - ``test_lh_ptp_pdelay_req.test_two_step_exchange``
+   * - M50
+     - ``lh_ptp_pdelay_req``: the test for a second responder inverted at the outcome
+     - killed
+     - ``test_lh_ptp_pdelay_req.test_two_step_exchange``
+   * - M51
+     - ``lh_ptp_pdelay_req``: ``CNT_MULTI`` never counted
+     - killed
+     - the requester's ``a_eval_onehot`` assertion, in ``test_lh_ptp_pdelay_req.test_two_responders``
+   * - M52
+     - ``lh_ptp_pdelay_req``: a repeated Follow_Up not counted as a duplicate
+     - killed
+     - the requester's ``a_msg_counted`` assertion, in ``test_lh_ptp_pdelay_req.test_duplicate_and_stale``
+   * - M53
+     - ``lh_ptp_pdelay_req``: the due bit reset high
+     - killed
+     - ``test_lh_ptp_pdelay_req.test_two_step_exchange``
+   * - M54
+     - ``lh_ptp_pdelay_req``: t1 taken as known at reset, at a restart and at every take
+     - killed
+     - ``test_lh_ptp_pdelay_req.test_two_step_exchange``
+   * - M55
+     - ``lh_ptp_pdelay_req``: a response with an invalid SOF time not counted
+     - killed
+     - the requester's ``a_msg_counted`` assertion, in ``test_lh_ptp_pdelay_req.test_epoch_and_sof``
+   * - M56
+     - ``lh_ptp_pdelay_req``: every decided answer taken as a new Follow_Up
+     - killed
+     - ``test_lh_ptp_pdelay_req.test_two_step_exchange``
 
 Waivers
 -------
@@ -277,8 +336,8 @@ because a run of forwards to one bin whose writes are masked by a dump clear kee
 Rows proved equivalent have the status ``equivalent`` in the table, and waived rows the status ``waived``.
 ``dv/mutants/run.sh`` skips waived rows and proves the equivalent rows again with eqy on the current tree instead
 of simulating them, so a change to the RTL that makes one of them visible fails ``make mutants``. ``make
-mutants-ci`` passes ``--no-reprove``, because the five proofs take about 13 minutes of CPU together and CI has to fit
-two cores. CI then reports them as equivalent by an earlier proof, and a change to the RTL of those units is caught
+mutants-ci`` passes ``--no-reprove``, because the five earlier proofs take about 13 minutes of CPU together, M47
+about a minute more, and CI has to fit two cores. CI then reports them as equivalent by an earlier proof, and a change to the RTL of those units is caught
 only by the next ``make mutants``. The lines of
 M17 and M30 moved when the receive unit and the stamper were reworked for short resets, and many rows moved again
 when units were pipelined for timing margin. ``mutate.py relocate`` moves a row to the one line of its file, or of
@@ -287,8 +346,8 @@ renamed by that work, with the same operator fault on the renamed text: M18 (``s
 ``step_amount_r``), M35 (``mul_done`` became the port ``i_mul_done`` when the servo's sequencer was split out) and
 M39 (``alu_cin`` became the port ``o_alu_cin`` of the operand module). M29 moved when the matcher took its
 elapsed count, and M31, M32, M35, M36 and M40 when the servo began to hold an update back for a bus step in its
-commit cycle. M01, M02 and M22 left the table because their lines are gone, so the table holds 41 rows, 27 from the
-first draw and 14 from the second.
+commit cycle. M01, M02 and M22 left the table because their lines are gone, so the table holds 53 rows, 27 from the
+first draw, 14 from the second and 12 from the third.
 
 The equivalence proofs use SymbiYosys's PDR engine alone. The ``.eqy`` files first also had a ``sat`` strategy,
 which eqy runs as a temporal induction whose base cases, with the options it passes on this machine's Yosys, are
