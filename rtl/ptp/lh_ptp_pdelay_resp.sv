@@ -95,6 +95,8 @@ module lh_ptp_pdelay_resp
   logic          [HALF_W-1:0] low_sum_r;
   logic                       low_carry_r;
   logic                       diff_negative_r;
+  logic          [HALF_W-1:0] high_up_r;
+  logic          [HALF_W-1:0] high_down_r;
   logic          [HALF_W-1:0] high_sum;
   ival_t                      fup_correction_r;
 
@@ -220,13 +222,25 @@ module lh_ptp_pdelay_resp
   // Follow_Up correction, with the subns difference sign-extended
   assign subns_diff = {1'b0, t3_r.subns} - {1'b0, head.t2.subns};
   assign low_sum = {1'b0, head.correction[HALF_W-1:0]} + {1'b0, {(HALF_W - DIFF_W) {subns_diff[DIFF_W-1]}}, subns_diff};
-  assign high_sum = head.correction[2*HALF_W-1:HALF_W] + {HALF_W{diff_negative_r}} + HALF_W'(low_carry_r);
+
+  // Upper half: one more for a carry, one less for a negative difference, picked from sums made beside the lower half
+  always_comb begin
+    if (low_carry_r && !diff_negative_r) begin
+      high_sum = high_up_r;
+    end else if (!low_carry_r && diff_negative_r) begin
+      high_sum = high_down_r;
+    end else begin
+      high_sum = head.correction[2*HALF_W-1:HALF_W];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (state_r == ANS_SUM_LOW) begin
       low_sum_r <= low_sum[HALF_W-1:0];
       low_carry_r <= low_sum[HALF_W];
       diff_negative_r <= subns_diff[DIFF_W-1];
+      high_up_r <= head.correction[2*HALF_W-1:HALF_W] + 1'b1;
+      high_down_r <= head.correction[2*HALF_W-1:HALF_W] - 1'b1;
     end
     if (state_r == ANS_SUM_HIGH) begin
       fup_correction_r <= {high_sum, low_sum_r};
