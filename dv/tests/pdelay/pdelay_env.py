@@ -15,14 +15,14 @@ from ptp_env import (  # noqa: E402
 )
 
 from env import Levels, _merge  # noqa: E402
-from lh_model.grandmaster import _ptp_payload, capture_path, tshark_check, wire_time  # noqa: E402
+from lh_model.grandmaster import _ptp_payload, capture_path, tshark_check  # noqa: E402
 from lh_model.pdelay import (  # noqa: E402
     DISCARD_COUNTERS, PDELAY_COUNTER_OFFSETS, PDELAY_COUNTERS, TX_PDELAY_FUP, TX_PDELAY_REQ, TX_PDELAY_RESP,
     PdelayModel, interval_cycles,
 )
 from lh_model.ptp import (  # noqa: E402
     DELAY_REQ, DELAY_RESP, PARSE_MSG_DELAY, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, PDELAY_TYPES, TWO_STEP_FLAG,
-    EngineConfig, PtpMsg, decode, frame_for, port_id, split_port_id,
+    EngineConfig, PtpMsg, decode, port_id, split_port_id,
 )
 from lh_model.servo import Servo, ServoOrder  # noqa: E402
 from lh_model.tod import BYTE_TIME_DEFAULT, SUBNS_BITS, Ts, bytes_to_ival, wrap_signed  # noqa: E402
@@ -51,6 +51,8 @@ PD_LAG = 64
 # a waiting frame of higher rank may be passed over for this many cycles after it became due, because the
 # valids to the transmitter are registered
 ORDER_SLACK = 3
+# our Pdelay_Req is taken within this many cycles of its due time, behind at most one answer frame in flight
+TAKE_WINDOW = 120
 
 TX_KIND = {PDELAY_REQ: TX_PDELAY_REQ, PDELAY_RESP: TX_PDELAY_RESP, PDELAY_RESP_FU: TX_PDELAY_FUP}
 KIND_NAMES = {DELAY_REQ: "Delay_Req", PDELAY_REQ: "Pdelay_Req", PDELAY_RESP: "Pdelay_Resp",
@@ -97,170 +99,31 @@ class SentFrame:
         return f"{KIND_NAMES.get(self.kind, 'frame')} seq {self.msg.seq_id if self.msg else '?'} of cycle {self.request}"
 
 
-# The neighbour
-
-
-@dataclass
-class PeerRequest:
-    """A Pdelay_Req the peer sent us, and our answers to it."""
-
-    msg: PtpMsg
-    frame: object
-    resp: SentFrame | None = None
-    fup: SentFrame | None = None
-
-    @property
-    def t2(self):
-        result = self.frame.info.get("result")
-        return None if result is None or result.descriptor is None else result.descriptor.sof
-
-
-@dataclass
-class PeerAnswer:
-    """One of our Pdelay_Req as a peer saw it: t2 and t3 in its clock and the frames it answered with."""
-
-    sent: SentFrame
-    t2: int
-    t3: int | None = None
-    frames: list = field(default_factory=list)
-    msgs: dict = field(default_factory=dict)
-
-
-class Peer:
-    """A neighbour on the timing port, timed by the grandmaster's clock. It answers each of our Pdelay_Req by
-    ``policy(answer)`` (default: a response of its own kind) and sends its own Pdelay_Req with ``request``. The
-    link delays are the grandmaster's, ``delay_sm`` from us to the peer and ``delay_ms`` back."""
-
-    def __init__(self, bench, port=PEER_PORT, two_step=True, resp_delay=(60, 90), fu_delay=(20, 40), domain=0):
-        self.bench = bench
-        self.gm = bench.gm
-        self.port = port
-        self.two_step = two_step
-        self.resp_delay = resp_delay
-        self.fu_delay = fu_delay
-        self.domain = domain
-        self.policy = None
-        self.answering = True
-        self.silent = False
-        self.answers = []
-        self.requests = []
-        self.next_seq = self.gm.rng.randrange(1 << 16)
-
-    def _draw(self, span):
-        return span if isinstance(span, int) else self.gm.rng.randint(*span)
-
-    def on_request(self, sent):
-        gm = self.gm
-        answer = PeerAnswer(sent, gm.master_time(gm.departure(sent.frame)) + gm.delay_sm)
-        if not self.answering:
-            return
-        self.answers.append(answer)
-        if self.silent:
-            return
-        if self.policy is not None:
-            self.policy(answer)
-        else:
-            self.answer(answer)
-
-    def answer(self, answer, two_step=None, delay=None, fu_delay=None, resp=True, fup=True, fup_changes=None,
-               **changes):
-        """Queue the response to `answer`, and its Follow_Up when two-step. `changes` apply to both messages and
-        `fup_changes` to the Follow_Up alone. A two-step response splits the fractions of t2 and t3 between
-        the two corrections at random, so that c1 + c2 + (t3 - t2) is the exact turnaround."""
-        gm = self.gm
-        two = self.two_step if two_step is None else two_step
-        request = answer.sent.msg
-        common = dict(seq_id=request.seq_id, domain=self.domain, src_port=self.port, req_port=request.src_port,
-                      log_interval=0x7F)
-        common.update(changes)
-        msgs = answer.msgs = {}
-
-        def times(cycle, lane):
-            gm_time = gm.master_time(wire_time(cycle, lane, gm.byte_time)) - gm.delay_ms
-            answer.t3 = gm_time
-            whole2, whole3 = answer.t2 >> SUBNS_BITS, gm_time >> SUBNS_BITS
-            fraction = (gm_time - (whole3 << SUBNS_BITS)) - (answer.t2 - (whole2 << SUBNS_BITS))
-            c1 = gm.rng.randint(min(0, fraction), max(0, fraction))
-            return whole2, whole3, c1, fraction - c1
-
-        def build_resp(cycle, lane):
-            whole2, whole3, c1, c2 = times(cycle, lane)
-            if two:
-                msg = PtpMsg(PDELAY_RESP, flags=TWO_STEP_FLAG, correction=c1, body_sec=whole2 // 10**9,
-                             body_ns=whole2 % 10**9, **common)
-                msgs["fup"] = PtpMsg(PDELAY_RESP_FU, correction=c2, body_sec=whole3 // 10**9,
-                                     body_ns=whole3 % 10**9, **dict(common, **(fup_changes or {})))
-            else:
-                msg = PtpMsg(PDELAY_RESP, correction=answer.t3 - answer.t2, **common)
-            msgs["resp"] = msg
-            return frame_for(msg, gm.transport)
-
-        def build_fup(cycle, lane):
-            if "fup" not in msgs:
-                build_resp(cycle, lane)
-            return frame_for(msgs["fup"], gm.transport)
-
-        at = answer.sent.frame.sideband_cycle + self._draw(self.resp_delay if delay is None else delay)
-        frames = []
-        if resp:
-            head = gm.rx.send(build=build_resp, earliest=at, label=f"Pdelay_Resp {request.seq_id}")
-            frames.append(head)
-        if two and fup:
-            tail = gm.rx.send(build=build_fup, earliest=at, label=f"Pdelay_Resp_Follow_Up {request.seq_id}")
-            if resp:
-                tail.after = (head, self._draw(self.fu_delay if fu_delay is None else fu_delay))
-            frames.append(tail)
-        answer.frames.extend(frames)
-        return frames
-
-    def request_msg(self, seq_id=None, correction=None, domain=None, port=None):
-        """A Pdelay_Req of the peer's, with a random correction unless one is given."""
-        gm = self.gm
-        seq = self.next_seq if seq_id is None else seq_id
-        if seq_id is None:
-            self.next_seq = (self.next_seq + 1) & 0xFFFF
-        corr = gm.rng.randint(-(5_000 << SUBNS_BITS), 40_000 << SUBNS_BITS) if correction is None else correction
-        return PtpMsg(PDELAY_REQ, seq_id=seq, domain=self.domain if domain is None else domain,
-                      src_port=self.port if port is None else port, correction=corr, log_interval=L_SIM)
-
-    def track(self, msg, frame):
-        """Follow a request the test queued itself, so that the block's answers to it are checked."""
-        record = PeerRequest(msg, frame)
-        self.requests.append(record)
-        return record
-
-    def request(self, at_cycle=0, sideband=True, lane=None, **fields):
-        msg = self.request_msg(**fields)
-        frame = self.gm.rx.send(frame_for(msg, self.gm.transport), earliest=at_cycle, lane=lane, sideband=sideband,
-                                label=f"peer Pdelay_Req {msg.seq_id}")
-        return self.track(msg, frame)
-
-
 # The bench
 
 
 class PdelayBench(PtpBench):
-    """The PTP bench with the peer delay group, a peer on the timing port and the peer delay model.
+    """The PTP bench with the peer delay group and the peer delay model. The grandmaster is the link peer.
 
     Each frame the block sends is decoded and given its egress time from the transmit sideband. A Delay_Req goes
-    through the PTP bench's own checks. A peer delay frame is checked against the model: our Pdelay_Req against
-    the due times and the transmitter's sequence, every Pdelay_Resp and Follow_Up against the fields the model's
-    responder asks for, and the Follow_Up again against the wire (t2 from the SOF time of the peer's request, t3
-    from the sideband of our Pdelay_Resp). The model follows every descriptor and transmitter report in cycle
-    order and gives the counters and the released samples.
+    through the PTP bench's own checks. Of the peer delay frames, our Pdelay_Req is checked against the due times
+    and the transmitter's sequence, and every Pdelay_Resp and Follow_Up against the fields the model's responder
+    asks for. The grandmaster checks the answers to its own requests against the block's time as the bench gives
+    it (``stamp``). The model follows every descriptor and transmitter report in cycle order and gives the
+    counters and the released samples.
     """
 
     def __init__(self, env, gm_kwargs, engine_cfg, tx_cfg, parse_enables=None):
         super().__init__(env, gm_kwargs, engine_cfg, tx_cfg, parse_enables)
         self.gm.answer = False
+        self.gm.slave_stamp = self.stamp
         self.pd = PdelayModel(domain=engine_cfg.domain, own_port=tx_cfg.own_port, log_interval=0, timeout=0)
-        self.peer = Peer(self)
-        self.peers = [self.peer]
         self.sent = []
         self.first_beats = []  # request cycles of first beats not yet matched to a frame
         self.pd_seq = 0
         self.mech_written = MECH_E2E
         self.mech_levels = Levels(MECH_E2E)  # the mode in force, by cycle
+        self.interval_levels = Levels(0)
         self.dreq_every = engine_cfg.dreq_every
         self.last_done = None
         self.asked_at = None
@@ -269,7 +132,9 @@ class PdelayBench(PtpBench):
         self.servo = ServoOrder([Servo(p2p=True)])
         self.servo_enable = Levels(0)
         self.tx_since = 0
+        self.timeout = 0
         env.csr_write_hooks.append(self._on_servo_write)
+        env.csr_write_hooks.append(self._on_pdelay_write)
 
     @classmethod
     async def create(cls, dut, watchdog, gm_kwargs=None, engine_cfg=None, tx_cfg=None, mech=MECH_P2P,
@@ -284,15 +149,25 @@ class PdelayBench(PtpBench):
 
     # Registers
     async def write_pdelay(self, mech=None, interval=None, timeout=None):
-        """DELAY_MECH, PDELAY_INTERVAL or PDELAY_TIMEOUT, each in force in the unit two cycles after its write."""
-        for key, reg, value in (("mech", "DELAY_MECH", mech), ("log_interval", "INTERVAL", interval),
-                                ("timeout", "TIMEOUT", timeout)):
-            if value is None:
-                continue
-            await self.write(PD[reg], value & 0xFF if key == "log_interval" else value)
-            if key == "mech":
-                self.mech_written = value & 1
-            self._push(self.env.csr_writes[-1].cycle + CSR_TO_UNIT, "cfg", {f"pd_{key}": value})
+        """DELAY_MECH, PDELAY_INTERVAL or PDELAY_TIMEOUT. The bench follows them through its write hook."""
+        for reg, value in (("DELAY_MECH", mech), ("INTERVAL", interval), ("TIMEOUT", timeout)):
+            if value is not None:
+                await self.write(PD[reg], value)
+
+    def _on_pdelay_write(self, wr):
+        """A write of the group's settings, which reach the unit two cycles after the write's handshake."""
+        addr = wr.addr & 0xFFFC
+        cycle = wr.cycle + CSR_TO_UNIT
+        if addr == PD["DELAY_MECH"]:
+            self.mech_written = _merge(self.mech_written, wr.data, wr.strb) & 1
+            self._push(cycle, "cfg", {"pd_mech": self.mech_written})
+        elif addr == PD["INTERVAL"]:
+            value = wrap_signed(_merge(self.interval_levels.at(cycle) & 0xFF, wr.data, wr.strb) & 0xFF, 8)
+            self.interval_levels.set(cycle, value)
+            self._push(cycle, "cfg", {"pd_log_interval": value})
+        elif addr == PD["TIMEOUT"]:
+            self.timeout = _merge(self.timeout, wr.data, wr.strb)
+            self._push(cycle, "cfg", {"pd_timeout": self.timeout})
 
     async def restart(self):
         await super().restart()
@@ -300,6 +175,13 @@ class PdelayBench(PtpBench):
 
     def mech_at(self, cycle):
         return self.mech_levels.at(cycle)
+
+    def stamp(self, kind, cycle, lane):
+        """The block's time (2^-16 ns) of an SFD on `lane`: a receive first beat in `cycle` (kind "rx") or a
+        transmit sideband in `cycle` (kind "tx"), which adds the transmit latency."""
+        time, _ = self.env.tod.bus(cycle)
+        units = time.units() + bytes_to_ival(lane, BYTE_TIME_DEFAULT)
+        return units + (self.tx_cfg.tx_latency if kind == "tx" else 0)
 
     async def read_counters(self):
         return {name: await self.read(PDELAY_COUNTER_OFFSETS[name]) for name in PDELAY_COUNTERS}
@@ -483,7 +365,7 @@ class PdelayBench(PtpBench):
             if key == "pd_mech":
                 pd.mech = value & 1
             elif key == "pd_log_interval":
-                pd.log_interval = wrap_signed(value & 0xFF, 8)
+                pd.log_interval = value
             elif key == "pd_timeout":
                 pd.timeout = value
             elif key == "pd_own_port":
@@ -541,6 +423,8 @@ class PdelayBench(PtpBench):
         if kind == PDELAY_REQ:
             if not pd.requester.asked:
                 self.error(f"{sent.label()} taken with no request due (model in cycle {cycle})")
+            elif cycle - self.asked_at > TAKE_WINDOW:
+                self.error(f"{sent.label()} taken {cycle - self.asked_at} cycles after its due time")
             pd.taken(cycle)
             self.asked_at = None
             return
@@ -602,68 +486,36 @@ class PdelayBench(PtpBench):
             sent.done = frame.last_cycle + self.tx_cfg.timeout + TX_DONE_AFTER_LAST
         else:
             s = frame.sideband_cycle
-            time, sent.epoch = self.env.tod.bus(s)
-            sent.egress = time + bytes_to_ival(frame.lane, BYTE_TIME_DEFAULT) + self.tx_cfg.tx_latency
+            _, sent.epoch = self.env.tod.bus(s)
+            sent.egress = Ts.from_units(self.stamp("tx", s, frame.lane))
             sent.done = max(s + TX_DONE_AFTER_SIDEBAND, frame.last_cycle + TX_DONE_AFTER_LAST)
         clock, number = self.identity.at(request)
         want = dict(domain=self.tx_cfg.domain, src_port=port_id(clock, number))
         if msg.msg_type == PDELAY_REQ:
-            want.update(seq_id=self.pd_seq, req_port=0, flags=0)
+            want.update(seq_id=self.pd_seq, req_port=0, flags=0, correction=0,
+                        log_interval=self.interval_levels.at(request))
             self.pd_seq = (self.pd_seq + 1) & 0xFFFF
-        else:
-            self._check_answer(sent)
         sent.expected.update(want)
         self._compare(sent, want, "expected")
         self._push(request, "pd_taken", sent)
         self._push(request + 1, "pd_sent", sent)
         self._push(sent.done, "pd_done", sent)
-        if msg.msg_type == PDELAY_REQ and sent.ok:
-            for peer in self.peers:
-                peer.on_request(sent)
-
-    def _check_answer(self, sent):
-        """An answer against the peer's request it names, from the wire alone: a Pdelay_Resp carries the request's
-        SOF time and correction 0, and its Follow_Up the Pdelay_Resp's egress time, the correction of the request
-        plus t3's subns less t2's, and the Pdelay_Resp's identity."""
-        msg = sent.msg
-        match = [r for peer in self.peers for r in peer.requests
-                 if r.msg.seq_id == msg.seq_id and r.msg.src_port == msg.req_port]
-        if not match:
-            self.error(f"{sent.label()} to {msg.req_port:#x} answers no Pdelay_Req of the peer")
-            return
-        request = match[-1]
-        t2 = request.t2
-        want = {}
-        if msg.msg_type == PDELAY_RESP:
-            request.resp = sent
-            want.update(correction=0, flags=TWO_STEP_FLAG)
-            if t2 is not None:
-                want.update(body_sec=t2.sec, body_ns=t2.ns)
-        else:
-            request.fup = sent
-            resp = request.resp
-            if resp is None:
-                self.error(f"{sent.label()} without a Pdelay_Resp before it")
-            else:
-                want.update(src_port=resp.msg.src_port, domain=resp.msg.domain)
-                if resp.egress is not None and t2 is not None:
-                    t3 = resp.egress
-                    want.update(body_sec=t3.sec, body_ns=t3.ns,
-                                correction=wrap_signed(request.msg.correction + t3.subns - t2.subns, 64))
-        self._compare(sent, want, "wire")
-        sent.expected.update(want)
 
     def check_delay_reqs(self, name):
-        """Every frame the block sent through tshark's PTP dissector."""
+        """Every frame the block sent through tshark's PTP dissector, with the fields the bench expected of it."""
         frames, expected = [], []
         for sent in self.sent:
             if sent.msg is None:
                 continue
             clock, number = split_port_id(sent.msg.src_port)
-            want = dict(seq=sent.msg.seq_id, domain=sent.msg.domain, clock=clock, port=number,
-                        msg_type=sent.kind)
-            want.update({key: sent.expected[key] for key in ("correction", "body_sec", "body_ns", "req_port", "flags")
-                         if key in sent.expected})
+            want = dict(seq=sent.msg.seq_id, domain=sent.msg.domain, clock=clock, port=number)
+            if sent.kind != DELAY_REQ:
+                got = sent.expected
+                want.update(msg_type=sent.kind, two_step=int(sent.kind == PDELAY_RESP))
+                want.update({key: got[key] for key in ("log_interval", "req_port", "correction") if key in got})
+                stamp = {PDELAY_RESP: "receipt", PDELAY_RESP_FU: "response"}.get(sent.kind)
+                if stamp and "body_sec" in got:
+                    want.update({f"{stamp}_sec": got["body_sec"], f"{stamp}_ns": got["body_ns"]})
             frames.append(sent.frame.data)
             expected.append(want)
         if frames:
@@ -681,6 +533,8 @@ class PdelayBench(PtpBench):
         self.pd.timeout = 0
         self.mech_written = MECH_E2E
         self.mech_levels.set(start, MECH_E2E)
+        self.interval_levels.set(start, 0)
+        self.timeout = 0
         self.dreq_every = self.engine_cfg.dreq_every
         self.first_beats = []
         self.pd_seq = 0
@@ -724,6 +578,8 @@ class PdelayBench(PtpBench):
             await self.check_irq("end: ")
         if self.pd.responder.waiting:
             self.error(f"the model's responder still waits on {len(self.pd.responder.waiting)} requests at the end")
+        for problem in self.gm.peer_problems + [p for record in self.gm.peer_reqs for p in record.problems]:
+            self.error(f"grandmaster: {problem}")
         return await super().finish(name, registers)
 
 
@@ -742,14 +598,12 @@ async def make_bench(dut, watchdog, tx_cfg=None, mech=MECH_P2P, timeout=0, offse
 async def run_requests(bench, count, each=None):
     """Let `count` of our Pdelay_Req go out and close, calling `each(index, sent)` as each leaves. The request that
     closes the last one is left unanswered, so that every answer is known when the test counts them."""
-    for peer in bench.peers:
-        peer.silent = False
+    bench.gm.answer_pdelay = True
     for index in range(count):
         sent = await bench.next_request()
         if each is not None:
             each(index, sent)
-    for peer in bench.peers:
-        peer.silent = True
+    bench.gm.answer_pdelay = False
     await bench.next_request()
     await bench.catch_up()
 
@@ -778,15 +632,20 @@ def _drive(dut, **values):
         getattr(dut, f"csr_{name}").value = value
 
 
-async def _handshake(bench, channel, cycles=20):
-    """Hold `channel`'s valid until its handshake; returns the cycle of the handshake."""
+async def _handshakes(bench, channels, cycles=40):
+    """Hold the valids of `channels` until each has its handshake; returns the cycle of each handshake."""
     dut = bench.dut
+    seen = {}
     for _ in range(cycles):
         await RisingEdge(dut.clk)
-        if int(getattr(dut, f"csr_{channel}valid").value) and int(getattr(dut, f"csr_{channel}ready").value):
-            getattr(dut, f"csr_{channel}valid").value = 0
-            return bench.env.cycle() - 1
-    raise AssertionError(f"test set-up: no {channel} handshake in {cycles} cycles")
+        for channel in channels:
+            valid = getattr(dut, f"csr_{channel}valid")
+            if channel not in seen and int(valid.value) and int(getattr(dut, f"csr_{channel}ready").value):
+                valid.value = 0
+                seen[channel] = bench.env.cycle() - 1
+        if len(seen) == len(channels):
+            return seen
+    raise AssertionError(f"test set-up: handshakes {seen} of {channels} in {cycles} cycles")
 
 
 async def _read_data(bench, cycles=20):
@@ -823,25 +682,22 @@ class Meeting:
         return None if self.frame is None else self.frame.last_cycle + PARSE_MSG_DELAY
 
 
-async def restart_meeting(bench, read_addr, build=None, lead=40):
+async def restart_meeting(bench, read_addr, queue=None, lead=40):
     """A PTP restart written on the register port's pins, with a read of `read_addr` whose address is taken in the
-    first cycle after the restart, and a frame from `build(cycle, lane)` (five beats) placed so that its descriptor
-    reaches the engine in that cycle as well. The restart acts two cycles after the write's handshake."""
+    first cycle after the restart, and a frame of five beats, queued by `queue(earliest)`, placed so that its
+    descriptor reaches the engine in that cycle as well. The restart acts two cycles after the write's handshake."""
     dut = bench.dut
     env = bench.env
     start = env.cycle() + lead
     frame = None
-    if build is not None:
-        first_beat = start + CSR_TO_UNIT + 1 - PARSE_MSG_DELAY - (MEETING_BEATS - 1)
-        frame = bench.gm.rx.send(build=build, earliest=first_beat, label="meeting frame")
+    if queue is not None:
+        frame = queue(start + CSR_TO_UNIT + 1 - PARSE_MSG_DELAY - (MEETING_BEATS - 1))
     while env.cycle() < start:
         await RisingEdge(dut.clk)
     cfg = bench.engine_cfg
     value = (ENG_CTRL_ENABLE if cfg.enable else 0) | (ENG_CTRL_LEARN if cfg.learn else 0) | ENG_CTRL_RESTART
     _drive(dut, awaddr=ENG["CTRL"], awprot=0, awvalid=1, wdata=value, wstrb=0xF, wvalid=1, bready=1, rready=1)
-    address = await _handshake(bench, "aw")
-    data_cycle = address if not int(dut.csr_wvalid.value) else await _handshake(bench, "w")
-    written = max(address, data_cycle)
+    written = max((await _handshakes(bench, ("aw", "w"))).values())
     restart = written + CSR_TO_UNIT
     bench.restarts.append(restart)
     bench._push(restart, "restart", None)
@@ -849,7 +705,7 @@ async def restart_meeting(bench, read_addr, build=None, lead=40):
     while env.cycle() < restart + 1:
         await RisingEdge(dut.clk)
     _drive(dut, araddr=read_addr, arprot=0, arvalid=1)
-    read_cycle = await _handshake(bench, "ar")
+    read_cycle = (await _handshakes(bench, ("ar",)))["ar"]
     data = await _read_data(bench)
     await ClockCycles(dut.clk, 4)
     _forget_responses(bench)
@@ -869,12 +725,11 @@ async def held_accesses(bench, read_addr, write=None):
     _drive(dut, araddr=read_addr, arprot=0, arvalid=1, rready=1)
     if write is not None:
         _drive(dut, awaddr=write[0], awprot=0, awvalid=1, wdata=write[1], wstrb=0xF, wvalid=1, bready=1)
-    read_cycle = await _handshake(bench, "ar", 40)
+    channels = ("ar",) if write is None else ("ar", "aw", "w")
+    cycles = await _handshakes(bench, channels)
     data = await _read_data(bench)
-    write_cycle = None
-    if write is not None:
-        write_cycle = bench.env.csr_writes[-1].cycle if bench.env.csr_writes else None
     await ClockCycles(dut.clk, 4)
-    _drive(dut, awvalid=0, wvalid=0)
     _forget_responses(bench)
+    read_cycle = cycles["ar"]
+    write_cycle = None if write is None else max(cycles["aw"], cycles["w"])
     return read_cycle, data, write_cycle
