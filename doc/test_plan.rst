@@ -219,6 +219,52 @@ Cases
        injected copies, with stamp and skew)
    * - everything at once on the feed path, with the three invariants checked and records compared with the models
      - ``stress:test_stress.test_stress`` (three seeds, with zero, one and two hard resets)
+   * - a two-step peer exchange at the top: one sample per request at its close, within a few 2^-16 ns of the
+       link's mean delay, and the peer's own Pdelay_Req answered in full
+     - ``pdelay:test_pdelay_exchange.test_two_step_exchange``
+   * - the worked link delay example put on the wire from a two-step and from a one-step peer (exactly 149.875 ns),
+       then a one-step peer on the grandmaster's link
+     - ``pdelay:test_pdelay_exchange.test_one_step_peer``
+   * - a Pdelay_Resp and Follow_Up for another requestingPortIdentity (portNumber and clockIdentity), a foreign
+       domain on each of the three kinds, a duplicate and a stale Pdelay_Resp and Follow_Up, and a Follow_Up
+       without its response or after a one-step one
+     - ``pdelay:test_pdelay_exchange.test_response_for_another_port``, ``pdelay:test_pdelay_exchange.test_foreign_domain``,
+       ``pdelay:test_pdelay_exchange.test_stale_and_duplicate_response``,
+       ``pdelay:test_pdelay_exchange.test_follow_up_without_response``
+   * - a lost Pdelay_Resp and a lost Follow_Up, closed LOST at the next due time and at ``PDELAY_TIMEOUT`` to the
+       cycle, and an answer after the timeout counted stale
+     - ``pdelay:test_pdelay_exchange.test_lost_response_and_follow_up``
+   * - end-to-end mode with peer delay traffic (counted, nothing answered, no peer delay frame sent), and
+       peer-to-peer mode with Delay_Resps (counted, no Delay_Req sent, measurements without a delay exchange)
+     - ``pdelay:test_pdelay_exchange.test_end_to_end_mode``, ``pdelay:test_pdelay_exchange.test_peer_to_peer_mode``
+   * - a second responder answering after the first peer's exchange is complete and before the close, behind a
+       two-step and behind a one-step first peer
+     - ``pdelay:test_pdelay_meet.test_second_responder_after_two_step_peer``,
+       ``pdelay:test_pdelay_meet.test_second_responder_after_one_step_peer``
+   * - a flood of Pdelay_Req every ten cycles from a PTP restart: our own request in every interval, samples into
+       the servo, discarded requests counted
+     - ``pdelay:test_pdelay_meet.test_request_flood_from_restart``
+   * - ``DELAY_MECH`` written, a PTP restart and a hard reset, each with a register access and a descriptor in the
+       first cycle after it
+     - ``pdelay:test_pdelay_meet.test_mechanism_write_restart_and_reset``
+   * - ``CLOCK_ID`` and ``PORT_NUMBER`` written between our Pdelay_Resp and its Follow_Up, and between our
+       Pdelay_Req and its answer
+     - ``pdelay:test_pdelay_meet.test_identity_write_between_answer_frames``,
+       ``pdelay:test_pdelay_meet.test_identity_write_between_request_and_response``
+   * - the receive sideband missing on a Pdelay_Resp and on a Pdelay_Req, and the transmit sideband missing on each
+       of our three peer delay kinds
+     - ``pdelay:test_pdelay_meet.test_missing_receive_sideband``, ``pdelay:test_pdelay_meet.test_missing_transmit_sideband``
+   * - the Follow_Up's correction for requests with corrections of both signs and fractions, against the model and
+       against t2 and t3 from the wire, under both readings of the corrections
+     - ``pdelay:test_pdelay_meet.test_follow_up_correction``
+   * - a register phase step between t1 and t4 of our exchange and between t2 and t3 of our answer
+     - ``pdelay:test_pdelay_meet.test_phase_step_in_exchange``, ``pdelay:test_pdelay_meet.test_phase_step_in_answer``
+   * - a PTP restart in mid-exchange on the requester side and on the responder side (with our Pdelay_Resp held
+       in mid-frame), and a hard reset in mid-exchange, each with a register access and a descriptor in the first
+       cycle after it
+     - ``pdelay:test_pdelay_meet.test_restart_on_requester_side``,
+       ``pdelay:test_pdelay_meet.test_restart_on_responder_side``,
+       ``pdelay:test_pdelay_meet.test_hard_reset_in_mid_exchange``
    * - the design-review rows
      - the last column of the design review table
 
@@ -590,6 +636,45 @@ samples it has sent.
 The module takes 18 s of CPU at seed 1 and 16 s at seed 2, the simulator's build included (``make test-top
 TEST_MODULE=test_hist_top``). Bin saturation and the exact cycle at which a snapshot cuts a stream of samples are
 not checked at the top, as the known issues say.
+
+Peer delay at the top
+---------------------
+
+The ``pdelay`` suite runs the peer delay mechanism through the block's ports. The grandmaster model is the link
+peer. It answers our Pdelay_Req, with the faults a test asks for, and sends Pdelay_Req of its own, whose answers it
+checks against the block's time as the bench forms it. The bench feeds the peer delay model every descriptor, every
+take of a peer delay frame by the transmitter and every outcome report, in cycle order, with the SOF times from the
+receive lane and the egress times from the transmit sideband. Each test then compares every counter of the peer
+delay group, the last released exchange (``PDELAY_LINK``, t1 to t4, ``PDELAY_CORR`` and the responder), the
+transmitter's peer delay counters, ``SERVO_CNT_LINK`` and ``SERVO_CNT_LINK_DROP``, the mode registers and interrupt
+bits 16 and 17 with the model. Every Pdelay_Resp and Follow_Up is compared with the fields the responder model asks
+for, our Pdelay_Req must be taken within 120 cycles of its due time, and every frame the block sends is decoded by
+tshark. The counts that a test checks on its own only make sure that it reached its case.
+
+The review rows of the peer delay mechanism are covered by these tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test
+   * - DR-23
+     - ``pdelay:test_pdelay_meet.test_second_responder_after_two_step_peer``,
+       ``pdelay:test_pdelay_meet.test_second_responder_after_one_step_peer``
+   * - DR-24
+     - ``pdelay:test_pdelay_meet.test_request_flood_from_restart``
+   * - DR-25
+     - ``pdelay:test_pdelay_meet.test_mechanism_write_restart_and_reset``
+   * - DR-26
+     - ``pdelay:test_pdelay_meet.test_identity_write_between_answer_frames``,
+       ``pdelay:test_pdelay_meet.test_identity_write_between_request_and_response``
+   * - DR-27
+     - ``pdelay:test_pdelay_meet.test_missing_receive_sideband``
+   * - DR-28
+     - ``pdelay:test_pdelay_meet.test_follow_up_correction``
+
+The flood test checks that the samples reach the servo, but not that the servo locks, which the ``sync_p2p``
+suites check without a flood.
 
 Cover points
 ------------

@@ -147,6 +147,20 @@ class PdelayBench(PtpBench):
             await bench.restart()
         return bench
 
+    def check_header(self):
+        """The PTP bench's offsets and the peer delay group's, against the C header."""
+        super().check_header()
+        r = self.env.csr.r
+        pairs = [(f"LH_PDELAY_{name}", addr) for name, addr in PD.items()]
+        pairs += [(f"LH_PDELAY_CNT_{name}", addr) for name, addr in PDELAY_COUNTER_OFFSETS.items()]
+        pairs += [(f"LH_PDELAY_{time.upper()}_{word}", base + 4 * index) for time, base in PD_TIMES.items()
+                  for index, word in enumerate(("NS", "SEC_LO", "SEC_HI", "SUBNS"))]
+        for name, addr in pairs:
+            if name not in r:
+                self.error(f"register header lacks {name}")
+            elif getattr(r, name) != addr:
+                self.error(f"register header gives {name} = {getattr(r, name):#06x}, the specification {addr:#06x}")
+
     # Registers
     async def write_pdelay(self, mech=None, interval=None, timeout=None):
         """DELAY_MECH, PDELAY_INTERVAL or PDELAY_TIMEOUT. The bench follows them through its write hook."""
