@@ -14,15 +14,15 @@ from ptp_env import (  # noqa: E402
     TX_DONE_AFTER_LAST, TX_DONE_AFTER_SIDEBAND, TX_FIRST_BEAT, PtpBench, TxConfig,
 )
 
-from env import Levels, _merge  # noqa: E402
+from env import Levels, _merge, sample  # noqa: E402
 from lh_model.grandmaster import _ptp_payload, capture_path, tshark_check  # noqa: E402
 from lh_model.pdelay import (  # noqa: E402
     DISCARD_COUNTERS, PDELAY_COUNTER_OFFSETS, PDELAY_COUNTERS, TX_PDELAY_FUP, TX_PDELAY_REQ, TX_PDELAY_RESP,
     PdelayModel, interval_cycles,
 )
 from lh_model.ptp import (  # noqa: E402
-    DELAY_REQ, DELAY_RESP, PARSE_MSG_DELAY, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, PDELAY_TYPES, TWO_STEP_FLAG,
-    EngineConfig, PtpMsg, decode, port_id, split_port_id,
+    BODY_LEN, CLASS_PDELAY, DELAY_REQ, DELAY_RESP, PARSE_MSG_DELAY, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU,
+    PDELAY_TYPES, TWO_STEP_FLAG, Descriptor, EngineConfig, PtpMsg, decode, port_id, split_port_id,
 )
 from lh_model.servo import Servo, ServoOrder  # noqa: E402
 from lh_model.tod import BYTE_TIME_DEFAULT, SUBNS_BITS, Ts, bytes_to_ival, wrap_signed  # noqa: E402
@@ -99,6 +99,34 @@ class SentFrame:
         return f"{KIND_NAMES.get(self.kind, 'frame')} seq {self.msg.seq_id if self.msg else '?'} of cycle {self.request}"
 
 
+class PdelayParser:
+    """The PTP parser model, with the peer delay descriptors that the parser's section gives: a Pdelay_Req,
+    Pdelay_Resp or Pdelay_Resp_Follow_Up of 54 bytes or more becomes a descriptor, with the requestingPortIdentity of
+    the two answer kinds. Where the parser model already gives such a descriptor it is taken as it is."""
+
+    def __init__(self, model):
+        self.model = model
+
+    def __getattr__(self, name):
+        return getattr(self.model, name)
+
+    def frame(self, data, mac_err=False, sof=None, sof_epoch=0, sof_ok=True, enables=None):
+        result = self.model.frame(data, mac_err, sof, sof_epoch, sof_ok, enables)
+        if result.descriptor is not None or result.outcome != CLASS_PDELAY:
+            return result
+        message = bytes(data)[result.header_offset:]
+        length = int.from_bytes(message[2:4], "big")
+        if length < BODY_LEN[PDELAY_REQ] or len(message) < length:
+            return result
+        msg = decode(message[:BODY_LEN[PDELAY_REQ]])
+        if msg.msg_type == PDELAY_REQ:
+            msg.req_port = 0
+        elif msg.body_ns >= 10**9:
+            return result
+        result.descriptor = Descriptor(msg, sof, sof_epoch, sof_ok)
+        return result
+
+
 # The bench
 
 
@@ -117,6 +145,12 @@ class PdelayBench(PtpBench):
         super().__init__(env, gm_kwargs, engine_cfg, tx_cfg, parse_enables)
         self.gm.answer = False
         self.gm.slave_stamp = self.stamp
+        self.parser = PdelayParser(self.parser)
+        # the engine's link delay output (o_link_valid, o_link), read only
+        engine = env.dut.dut.u_ptp_engine
+        self.probe["link_valid"] = engine.o_link_valid
+        self.probe["link"] = engine.o_link
+        self.links_seen = []
         self.pd = PdelayModel(domain=engine_cfg.domain, own_port=tx_cfg.own_port, log_interval=0, timeout=0)
         self.sent = []
         self.first_beats = []  # request cycles of first beats not yet matched to a frame
@@ -293,6 +327,7 @@ class PdelayBench(PtpBench):
 
     async def check_pdelay(self, where=""):
         await self.catch_up()
+        self.check_links(where)
         await self.check_counters(where)
         await self.check_exchange(where)
         await self.check_transmitter(where)
@@ -301,6 +336,28 @@ class PdelayBench(PtpBench):
     async def catch_up(self):
         await self.settle()
         self._drain(self.env.cycle() - 1)
+
+    def _sample_probes(self, cycle):
+        super()._sample_probes(cycle)
+        if not self.env.rst_low(cycle) and sample(self.probe["link_valid"]) == 1:
+            raw = sample(self.probe["link"])
+            self.links_seen.append(None if raw is None else (wrap_signed(raw >> 16, 64), raw & 0xFFFF))
+
+    def check_links(self, where=""):
+        """Every sample on the engine's link delay output, in order, against the model's released samples."""
+        model = [(s.delay, s.seq_id) for s in self.pd.samples]
+        if self.links_seen != model:
+            first = next((i for i, pair in enumerate(zip(self.links_seen, model)) if pair[0] != pair[1]),
+                         min(len(model), len(self.links_seen)))
+            self.error(f"{where}{len(self.links_seen)} samples on o_link, the model released {len(model)}; first "
+                       f"difference at sample {first}: {self.links_seen[first:first + 1]}, model {model[first:first + 1]}")
+
+    def _parse(self, frame):
+        super()._parse(frame)
+        desc = frame.info["result"].descriptor
+        if desc is not None and desc.msg.msg_type in (PDELAY_RESP, PDELAY_RESP_FU) and self.expected_msgs:
+            # the descriptor carries the requestingPortIdentity of both answer kinds
+            self.expected_msgs[-1][1]["req_port"] = desc.msg.req_port
 
     # Events
     def _push(self, cycle, kind, payload):
@@ -556,6 +613,7 @@ class PdelayBench(PtpBench):
         self.sample_since = first
         self.servo.reset()
         self.servo_enable.set(start, 0)
+        self.links_seen = []
         self.tx_since = first
         return first
 
@@ -613,13 +671,16 @@ async def run_requests(bench, count, each=None):
     """Let `count` of our Pdelay_Req go out and close, calling `each(index, sent)` as each leaves. The request that
     closes the last one is left unanswered, so that every answer is known when the test counts them."""
     bench.gm.answer_pdelay = True
-    for index in range(count):
+    for index in range(count + 1):
+        if index == count:
+            bench.gm.answer_pdelay = False
         sent = await bench.next_request()
-        if each is not None:
+        if each is not None and index < count:
             each(index, sent)
-    bench.gm.answer_pdelay = False
-    await bench.next_request()
-    await bench.catch_up()
+        if index:
+            # the request before this one has closed: its exchange in the registers
+            await bench.catch_up()
+            await bench.check_exchange(f"after request {index}: ")
 
 
 def expect_true_delay(bench, first=0, slack=4):
