@@ -46,8 +46,6 @@ MECH_E2E = 0
 MECH_P2P = 1
 L_SIM = -16
 INTERVAL_SIM = interval_cycles(L_SIM)
-# cycles the bench runs the models behind the simulation, so that every frame the block sent is known
-PD_LAG = 64
 # a waiting frame of higher rank may be passed over for this many cycles after it became due, because the
 # valids to the transmitter are registered
 ORDER_SLACK = 3
@@ -82,6 +80,7 @@ class SentFrame:
     frame: object
     request: int
     msg: PtpMsg | None
+    cut: bool = False
     egress: Ts | None = None
     epoch: int | None = None
     done: int | None = None
@@ -361,20 +360,9 @@ class PdelayBench(PtpBench):
 
     # Events
     def _push(self, cycle, kind, payload):
-        rank = {"restart": 0, "cfg": 0, "msg": 1, "sent": 2, "done": 2, "pd_taken": 2, "pd_sent": 3, "pd_done": 3}
+        rank = {"restart": 0, "cfg": 0, "msg": 1, "sent": 2, "done": 2, "tx_taken": 2, "pd_sent": 3, "pd_done": 3}
         heapq.heappush(self.events, (cycle, rank[kind], self.order, kind, payload))
         self.order += 1
-
-    def _on_cycle(self, edge):
-        if not self.running:
-            return
-        self._sample_probes(edge - 1)
-        sent = self.gm.rx.sent
-        while self.rx_done < len(sent):
-            frame = sent[self.rx_done]
-            self.rx_done += 1
-            self._parse(frame)
-        self._drain(edge - PD_LAG)
 
     def _on_identity_write(self, wr):
         change = self.identity.on_write(wr)
@@ -407,8 +395,15 @@ class PdelayBench(PtpBench):
                     self._configure(cycle, payload)
             self._advance_pd(cycle)
             while self.events and self.events[0][0] == cycle:
-                _, _, _, kind, payload = heapq.heappop(self.events)
+                _, _, _, kind, payload = self.events[0]
+                if kind == "tx_taken" and payload.frame is None and not payload.cut:
+                    # the models wait for the whole frame, which the MAC may hold for a while
+                    limit = cycle - 1
+                    break
+                heapq.heappop(self.events)
                 self._dispatch(cycle, kind, payload)
+            if limit < cycle:
+                break
         self.engine.advance(limit)
         self._advance_pd(limit)
         self.model_cycle = max(self.model_cycle, limit)
@@ -467,8 +462,9 @@ class PdelayBench(PtpBench):
         elif kind == "done":
             seq, t3, epoch, ok = payload
             self.engine.tx_done(seq, t3, epoch, ok, cycle)
-        elif kind == "pd_taken":
-            self._taken(cycle, payload)
+        elif kind == "tx_taken":
+            if payload.kind in TX_KIND and not payload.cut:
+                self._taken(cycle, payload)
         elif kind == "pd_sent":
             pd.sent(payload.msg.seq_id)
         elif kind == "pd_done":
@@ -522,19 +518,24 @@ class PdelayBench(PtpBench):
 
     # Transmit side
     def _on_offer(self, cycle):
-        self.first_beats.append(cycle)
+        """A first beat offered in `cycle`: the transmitter took its request nine cycles before. The models stop
+        at that cycle until the whole frame is known."""
+        pending = SentFrame(None, cycle - TX_FIRST_BEAT, None)
+        self.first_beats.append(pending)
+        self._push(pending.request, "tx_taken", pending)
 
     def _on_tx_frame(self, frame):
         if not self.first_beats:
             self.error(f"transmit frame without an offered first beat (last beat in cycle {frame.last_cycle})")
             return
-        first = self.first_beats.pop(0)
-        request = first - TX_FIRST_BEAT
+        sent = self.first_beats.pop(0)
+        request = sent.request
+        first = request + TX_FIRST_BEAT
         try:
             msg = decode(_ptp_payload(frame.data))
         except (ValueError, IndexError):
             msg = None
-        sent = SentFrame(frame, request, msg)
+        sent.frame, sent.msg = frame, msg
         self.sent.append(sent)
         if msg is None or msg.msg_type not in KIND_NAMES:
             self.error(f"transmit frame of request cycle {request} is no Delay_Req or peer delay message: "
@@ -568,7 +569,6 @@ class PdelayBench(PtpBench):
             self.pd_seq = (self.pd_seq + 1) & 0xFFFF
         sent.expected.update(want)
         self._compare(sent, want, "expected")
-        self._push(request, "pd_taken", sent)
         self._push(request + 1, "pd_sent", sent)
         self._push(sent.done, "pd_done", sent)
 
@@ -595,7 +595,14 @@ class PdelayBench(PtpBench):
 
     # Resets
     async def hard_reset(self, cycles=6, at_first=None):
-        first = await super().hard_reset(cycles, at_first)
+        def inside(first_cycle):
+            # a frame cut by the reset never completes
+            for pending in self.first_beats:
+                pending.cut = True
+            if at_first is not None:
+                at_first(first_cycle)
+
+        first = await super().hard_reset(cycles, inside)
         start = self.env.reset_windows[-1][0]
         self.pd.hard_reset()
         self.pd.own_port = self.tx_cfg.own_port
