@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "sync"))
 
-from sync_env import LOG_INTERVAL, SyncBench, closed_loop, gm_settings, unpack  # noqa: E402
+from sync_env import MEAS_FIELDS, LOG_INTERVAL, SyncBench, closed_loop, gm_settings, unpack  # noqa: E402
 from lh_model.grandmaster import _ptp_payload, clock_cycles  # noqa: E402
 from lh_model.pdelay import (  # noqa: E402
     PDELAY_COUNTER_OFFSETS, PDELAY_COUNTERS, TX_PDELAY_FUP, TX_PDELAY_REQ, TX_PDELAY_RESP, PdelayModel,
@@ -24,7 +24,8 @@ from ptp_env import (  # noqa: E402
 
 PDELAY = {name: 0x0C00 + offset for name, offset in (
     ("DELAY_MECH", 0x00), ("DELAY_MECH_CUR", 0x04), ("PDELAY_INTERVAL", 0x08), ("PDELAY_TIMEOUT", 0x0C),
-    ("PDELAY_STATUS", 0x10), ("PDELAY_LAST_SEQ", 0x14), ("PDELAY_LINK_LO", 0x18), ("PDELAY_LINK_HI", 0x1C))}
+    ("PDELAY_STATUS", 0x10), ("PDELAY_LAST_SEQ", 0x14), ("PDELAY_LINK_LO", 0x18), ("PDELAY_LINK_HI", 0x1C),
+    ("SERVO_CNT_LINK", 0xF4), ("SERVO_CNT_LINK_DROP", 0xF8))}
 LINK_FIELDS = (("delay", 64, True), ("seq_id", 16, False))
 # a request taken in cycle r has its first beat in r + 9, and a frame's outcome comes 8 cycles after its sideband
 TX_FIRST_BEAT = 9
@@ -36,6 +37,7 @@ TAKE_WINDOW = 120
 # the grandmaster's own Pdelay_Req, every 2^-16 s of its time
 PEER_INTERVAL = round(1e9 * 2.0**LOG_INTERVAL / 3)
 PEER_DELAY_TYPES = (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, DELAY_RESP)
+PEER_DELAY_MAC = bytes.fromhex("0180c200000e")
 
 
 class P2pBench(SyncBench):
@@ -44,8 +46,6 @@ class P2pBench(SyncBench):
 
     def __init__(self, env, gm, cfg):
         super().__init__(env, gm, cfg)
-        for servo in (self.fixed, self.real):
-            servo.p2p = True
         self.model = PdelayModel(domain=gm.domain, own_port=OWN_PORT, log_interval=LOG_INTERVAL)
         self.bus_history = {}
         self.links = []  # (cycle, delay, sequenceId) of each sample the block released
@@ -55,6 +55,7 @@ class P2pBench(SyncBench):
         self.requests = []  # (take cycle, due time) of each of our Pdelay_Req
         self.errors_p2p = []
         self.restart_cycle = None
+        self.stamps_checked = 0
         gm.slave_stamp = self.stamp
         gm.frame_listeners.append(self._on_tx_frame)
         env.csr_write_hooks.append(self._on_csr_write)
@@ -65,6 +66,8 @@ class P2pBench(SyncBench):
         await self.write(PDELAY["DELAY_MECH"], 1)
         await self.write(PDELAY["PDELAY_INTERVAL"], LOG_INTERVAL & 0xFF)
         await super().program()
+        # our first Pdelay_Req follows the restart at once, and its stamps need the bus history
+        self.follow_servo()
         await self.write(ENG["CTRL"], ENG_CTRL_ENABLE | ENG_CTRL_LEARN | ENG_CTRL_RESTART)
         await clock_cycles(self.dut.clk, 4)
         mode = await self.read(PDELAY["DELAY_MECH_CUR"])
@@ -74,6 +77,8 @@ class P2pBench(SyncBench):
     def _on_csr_write(self, wr):
         if wr.addr & 0xFFFC == ENG["CTRL"] and wr.strb >> 1 & 1 and wr.data & ENG_CTRL_RESTART:
             self.restart_cycle = wr.cycle + 2
+            # the servo takes the engine's mode at the re-initialization of this restart
+            self.order.p2p = True
             self._push(self.restart_cycle, lambda: self.model.restart(self.restart_cycle, p2p=True))
 
     # Stamps as the block forms them
@@ -92,13 +97,27 @@ class P2pBench(SyncBench):
         if cycle % 4096 == 0:
             for old in [c for c in self.bus_history if c < cycle - 40_000]:
                 del self.bus_history[old]
-        engine = self.top.u_ptp_engine
-        if read_int(engine.o_link_valid) == 1:
-            link = unpack(int(engine.o_link.value), LINK_FIELDS)
+        servo = self.top.u_servo
+        if read_int(servo.i_link_valid) == 1:
+            link = unpack(int(servo.i_link.value), LINK_FIELDS)
             self.links.append((cycle, link["delay"], link["seq_id"]))
             self.order.link(cycle, link["delay"])
+        if read_int(self.top.meas_valid) == 1:
+            self._check_stamp_rule(unpack(int(self.top.meas.value), MEAS_FIELDS))
         self._collect_rx()
         self._run_model(cycle - MODEL_LAG)
+
+    def _check_stamp_rule(self, meas):
+        """The bench forms receive stamps as the Sync measurements show the block doing."""
+        if meas["coarse"]:
+            return
+        sync = next((record for record in reversed(self.gm.syncs[-4:]) if record.seq_id == meas["seq_id"]), None)
+        if sync is None or sync.cycle is None:
+            return
+        expected = self.stamp("rx", sync.cycle, sync.lane) - sync.t1
+        if meas["ms"] != expected:
+            self.errors_p2p.append(f"Sync {meas['seq_id']}: ms {meas['ms']}, the bench's stamp rule gives {expected}")
+        self.stamps_checked += 1
 
     def _push(self, cycle, action):
         self.order_count += 1
@@ -122,13 +141,12 @@ class P2pBench(SyncBench):
             if msg.msg_type not in PEER_DELAY_TYPES:
                 continue
             at = frame.last_cycle + PARSE_MSG_DELAY
-            sof = Ts.from_units(self.stamp("rx", frame.cycle, frame.lane))
-            desc = Descriptor(msg, sof, self.epoch(frame.cycle), frame.sideband)
-            self._push(at, lambda desc=desc, at=at: self._descriptor(desc, at))
+            self._push(at, lambda frame=frame, msg=msg, at=at: self._descriptor(frame, msg, at))
 
-    def _descriptor(self, desc, at):
+    def _descriptor(self, frame, msg, at):
+        sof = Ts.from_units(self.stamp("rx", frame.cycle, frame.lane))
         self.model.advance(at)
-        self.model.message(desc, at)
+        self.model.message(Descriptor(msg, sof, self.epoch(frame.cycle), frame.sideband), at)
 
     def _on_tx_frame(self, frame):
         """A frame of the block, with its sideband: the model's take, sequenceId and outcome, and the answer
@@ -140,20 +158,31 @@ class P2pBench(SyncBench):
             return
         taken = frame.first_cycle - TX_FIRST_BEAT
         ok = frame.sideband_cycle is not None
-        egress = Ts.from_units(self.stamp("tx", frame.sideband_cycle, frame.lane)) if ok else None
-        epoch = self.epoch(frame.sideband_cycle) if ok else None
         done = frame.sideband_cycle + TX_DONE_AFTER_SIDEBAND if ok else frame.last_cycle + 2
-        if msg.msg_type == PDELAY_REQ:
-            self._push(taken, lambda: self._request_taken(taken, msg.seq_id))
-            self._push(done, lambda: self.model.done(TX_PDELAY_REQ, msg.seq_id, egress, epoch, ok, done))
-        elif msg.msg_type in (PDELAY_RESP, PDELAY_RESP_FU):
-            kind = TX_PDELAY_RESP if msg.msg_type == PDELAY_RESP else TX_PDELAY_FUP
-            self._push(taken, lambda: self._answer_taken(kind, msg, taken))
-            self._push(done, lambda: self.model.done(kind, msg.seq_id, egress, epoch, ok, done))
+        if msg.msg_type in (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU):
+            kind = {PDELAY_REQ: TX_PDELAY_REQ, PDELAY_RESP: TX_PDELAY_RESP, PDELAY_RESP_FU: TX_PDELAY_FUP}[msg.msg_type]
+            if frame.data[:6] != PEER_DELAY_MAC:
+                self.errors_p2p.append(f"cycle {frame.first_cycle}: a peer delay frame to {frame.data[:6].hex()}")
+            if kind == TX_PDELAY_REQ:
+                self._push(taken, lambda: self._request_taken(taken, msg))
+            else:
+                self._push(taken, lambda: self._answer_taken(kind, msg, taken))
+            self._push(done, lambda: self._frame_done(kind, msg.seq_id, frame, ok, done))
         else:
             self.errors_p2p.append(f"cycle {frame.first_cycle}: a {msg.msg_type:#x} frame in peer-to-peer mode")
 
-    def _request_taken(self, cycle, seq):
+    def _frame_done(self, kind, seq, frame, ok, cycle):
+        # the bus of the sideband cycle is known by now, which it may not be when the frame is reported
+        egress = Ts.from_units(self.stamp("tx", frame.sideband_cycle, frame.lane)) if ok else None
+        epoch = self.epoch(frame.sideband_cycle) if ok else None
+        self.model.done(kind, seq, egress, epoch, ok, cycle)
+
+    def _request_taken(self, cycle, msg):
+        seq = msg.seq_id
+        units, _ = self.bus_history[cycle - 1]
+        if (msg.body_sec, msg.body_ns) != divmod(units >> 16, 10**9):
+            self.errors_p2p.append(f"Pdelay_Req {seq}: originTimestamp {msg.body_sec} s {msg.body_ns} ns, bus time "
+                                   f"{Ts.from_units(units)} in its request cycle {cycle}")
         # the due time of this request is the latest one at or before its take
         due = self.model.next_due
         if due is not None and due <= cycle + TAKE_WINDOW:
@@ -201,8 +230,11 @@ class P2pBench(SyncBench):
             first = next((i for i, (a, b) in enumerate(zip(released, expected)) if a != b), None)
             problems.append(f"{len(released)} samples released, the model {len(expected)}; first difference at "
                             f"{first}")
-        differ = {name: (counts[name], self.model.counts[name]) for name in PDELAY_COUNTERS
-                  if counts[name] != self.model.counts[name]}
+        for name in ("cnt_link", "cnt_link_drop"):
+            counts[name] = await self.read(PDELAY["SERVO_" + name.upper()])
+        expected_counts = dict(self.model.counts, cnt_link=self.fixed.cnt_link, cnt_link_drop=self.fixed.cnt_link_drop)
+        differ = {name: (counts[name], expected_counts[name]) for name in counts
+                  if counts[name] != expected_counts[name]}
         if differ:
             problems.append(f"counters (block, model) {differ}")
         problems += gm.check_peer_answers(settle_cycles=3 * PEER_INTERVAL)
@@ -212,10 +244,9 @@ class P2pBench(SyncBench):
         print(f"peer delay {name}: {len(self.requests)} Pdelay_Req sent, {counts['SAMPLE']} samples (link delay "
               f"{min(links):.3f} to {max(links):.3f} ns), {answered} grandmaster requests answered and checked, "
               f"{sum(kinds.values())} frames decoded by tshark into {name}.pcap")
-        print("peer delay counters: " + ", ".join(f"{name} {counts[name]}" for name in PDELAY_COUNTERS
-                                                   if counts[name]))
+        print("peer delay counters: " + ", ".join(f"{name} {value}" for name, value in counts.items() if value))
         assert not problems, f"{len(problems)} problems; first: " + " | ".join(str(p) for p in problems[:8])
-        assert counts["SAMPLE"] > 0 and answered > 0
+        assert counts["SAMPLE"] > 0 and answered > 0 and self.stamps_checked > 0
 
 
 async def p2p_run(dut, syncs, freq_ppb, variation_ns=0, two_step=True):
