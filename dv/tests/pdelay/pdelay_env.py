@@ -24,7 +24,7 @@ from lh_model.ptp import (  # noqa: E402
     BODY_LEN, CLASS_PDELAY, DELAY_REQ, DELAY_RESP, PARSE_MSG_DELAY, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU,
     PDELAY_TYPES, TWO_STEP_FLAG, Descriptor, EngineConfig, PtpMsg, decode, port_id, split_port_id,
 )
-from lh_model.servo import Servo, ServoOrder  # noqa: E402
+from lh_model.servo import LINK_RUN, LINK_WAIT, Servo, ServoOrder  # noqa: E402
 from lh_model.tod import BYTE_TIME_DEFAULT, SUBNS_BITS, Ts, bytes_to_ival, wrap_signed  # noqa: E402
 
 # Peer delay group
@@ -162,8 +162,9 @@ class PdelayBench(PtpBench):
         self.asked_at = None
         self.fup_due_at = None
         self.sample_since = 0
-        self.servo = ServoOrder([Servo(p2p=True)])
+        self.servo = ServoOrder([Servo()])
         self.servo_enable = Levels(0)
+        self.servo_cycle = -1
         self.tx_since = 0
         self.timeout = 0
         env.csr_write_hooks.append(self._on_servo_write)
@@ -415,10 +416,23 @@ class PdelayBench(PtpBench):
         if pd.requester.asked and self.asked_at is None:
             self.asked_at = pd.next_due - interval_cycles(pd.log_interval)
         for sample in pd.samples[released:]:
-            c = sample.cycle
-            self.servo.cycle(c - 1, self.servo_enable.at(c - 1) == 1, restart=(c - 1) in self.restarts)
-            self.servo.cycle(c, self.servo_enable.at(c) == 1, restart=c in self.restarts)
-            self.servo.link(c, sample.delay)
+            self._servo_sample(sample.cycle, sample.delay)
+
+    def _servo_sample(self, cycle, delay):
+        """A released sample through the servo's link rules. Without Syncs no update holds the datapath, so the
+        servo model is stepped only through the cycles that the sample's wait and run need."""
+        for step in (cycle - 1, cycle):
+            self._servo_cycle(step)
+        self.servo.link(cycle, delay)
+        for step in (cycle + LINK_WAIT, cycle + LINK_WAIT + LINK_RUN):
+            self._servo_cycle(step)
+
+    def _servo_cycle(self, cycle):
+        if cycle <= self.servo_cycle:
+            return
+        self.servo_cycle = cycle
+        self.servo.p2p = bool(self.mech_at(cycle))
+        self.servo.cycle(cycle, self.servo_enable.at(cycle) == 1, restart=cycle in self.restarts)
 
     def _engine_mode(self, cycle):
         """In peer-to-peer mode the engine sends no Delay_Req, so its model asks for none."""
@@ -618,7 +632,7 @@ class PdelayBench(PtpBench):
         self.pd_seq = 0
         self.last_done = self.asked_at = self.fup_due_at = None
         self.sample_since = first
-        self.servo.reset()
+        self.servo = ServoOrder([Servo()])
         self.servo_enable.set(start, 0)
         self.links_seen = []
         self.tx_since = first
