@@ -165,6 +165,7 @@ class PdelayBench(PtpBench):
         self.servo = ServoOrder([Servo()])
         self.servo_enable = Levels(0)
         self.servo_cycle = -1
+        self.pd_restart = None
         self.tx_since = 0
         self.timeout = 0
         env.csr_write_hooks.append(self._on_servo_write)
@@ -353,8 +354,12 @@ class PdelayBench(PtpBench):
                        f"difference at sample {first}: {self.links_seen[first:first + 1]}, model {model[first:first + 1]}")
 
     def _parse(self, frame):
+        spacing = self.last_decide
         super()._parse(frame)
         desc = frame.info["result"].descriptor
+        if desc is not None and desc.msg.msg_type in PDELAY_TYPES:
+            # peer delay descriptors bypass the engine's queue, so they neither wait in it nor space it
+            self.last_decide = spacing
         if desc is not None and desc.msg.msg_type in (PDELAY_RESP, PDELAY_RESP_FU) and self.expected_msgs:
             # the descriptor carries the requestingPortIdentity of both answer kinds
             self.expected_msgs[-1][1]["req_port"] = desc.msg.req_port
@@ -362,6 +367,8 @@ class PdelayBench(PtpBench):
     # Events
     def _push(self, cycle, kind, payload):
         rank = {"restart": 0, "cfg": 0, "msg": 1, "sent": 2, "done": 2, "tx_taken": 2, "pd_sent": 3, "pd_done": 3}
+        if kind == "msg" and payload[1].msg.msg_type in PDELAY_TYPES:
+            cycle = payload[0]
         heapq.heappush(self.events, (cycle, rank[kind], self.order, kind, payload))
         self.order += 1
 
@@ -378,20 +385,20 @@ class PdelayBench(PtpBench):
             self.servo_enable.set(cycle, _merge(self.servo_enable.at(cycle), wr.data, wr.strb) & 1)
 
     def _drain(self, limit):
-        """The engine and peer delay models over every event up to cycle `limit`. Within a cycle: a restart or
-        register value, the peer delay unit's due time and timeout, the descriptors, then the transmitter."""
+        """The engine and peer delay models over every event up to cycle `limit`. Within a cycle: the register
+        values, the engine's restart, the peer delay unit's due time and timeout, the descriptors, the transmitter,
+        and last the peer delay unit's restart, which clears it at the end of its cycle."""
         pd = self.pd
         while self.events and self.events[0][0] <= limit:
             cycle = self.events[0][0]
             self.engine.advance(cycle - 1)
+            self._restart_pdelay(cycle - 1)
             pd.advance(cycle - 1)
             while self.events and self.events[0][0] == cycle and self.events[0][1] == 0:
                 _, _, _, kind, payload = heapq.heappop(self.events)
                 if kind == "restart":
                     self.engine.restart(cycle)
-                    pd.restart(cycle)
-                    self.sample_since = cycle
-                    self._engine_mode(cycle)
+                    self.pd_restart = cycle
                 else:
                     self._configure(cycle, payload)
             self._advance_pd(cycle)
@@ -405,9 +412,18 @@ class PdelayBench(PtpBench):
                 self._dispatch(cycle, kind, payload)
             if limit < cycle:
                 break
+            self._restart_pdelay(cycle)
         self.engine.advance(limit)
+        self._restart_pdelay(limit)
         self._advance_pd(limit)
         self.model_cycle = max(self.model_cycle, limit)
+
+    def _restart_pdelay(self, cycle):
+        if self.pd_restart is not None and self.pd_restart <= cycle:
+            self.pd.restart(self.pd_restart)
+            self.sample_since = self.pd_restart
+            self._engine_mode(self.pd_restart)
+            self.pd_restart = None
 
     def _advance_pd(self, cycle):
         pd = self.pd
@@ -466,6 +482,9 @@ class PdelayBench(PtpBench):
         env = self.env
         if kind == "msg":
             m, desc = payload
+            if desc.msg.msg_type == PDELAY_REQ and self.pd_restart == cycle:
+                # the responder ignores a request in the cycle of its clear
+                return
             if desc.msg.msg_type in PDELAY_TYPES or (desc.msg.msg_type == DELAY_RESP and pd.p2p):
                 pd.message(desc, cycle)
             else:
@@ -630,7 +649,7 @@ class PdelayBench(PtpBench):
         self.dreq_every = self.engine_cfg.dreq_every
         self.first_beats = []
         self.pd_seq = 0
-        self.last_done = self.asked_at = self.fup_due_at = None
+        self.last_done = self.asked_at = self.fup_due_at = self.pd_restart = None
         self.sample_since = first
         self.servo = ServoOrder([Servo()])
         self.servo_enable.set(start, 0)
