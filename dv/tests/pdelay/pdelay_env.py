@@ -21,8 +21,8 @@ from lh_model.pdelay import (  # noqa: E402
     PdelayModel, interval_cycles,
 )
 from lh_model.ptp import (  # noqa: E402
-    BODY_LEN, CLASS_PDELAY, DELAY_REQ, DELAY_RESP, PARSE_MSG_DELAY, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU,
-    PDELAY_TYPES, TWO_STEP_FLAG, Descriptor, EngineConfig, PtpMsg, decode, port_id, split_port_id,
+    DELAY_REQ, DELAY_RESP, PARSE_MSG_DELAY, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, PDELAY_TYPES, TWO_STEP_FLAG,
+    EngineConfig, PtpMsg, decode, port_id, split_port_id,
 )
 from lh_model.servo import LINK_RUN, LINK_WAIT, Servo, ServoOrder  # noqa: E402
 from lh_model.tod import BYTE_TIME_DEFAULT, SUBNS_BITS, Ts, bytes_to_ival, wrap_signed  # noqa: E402
@@ -98,34 +98,6 @@ class SentFrame:
         return f"{KIND_NAMES.get(self.kind, 'frame')} seq {self.msg.seq_id if self.msg else '?'} of cycle {self.request}"
 
 
-class PdelayParser:
-    """The PTP parser model, with the peer delay descriptors that the parser's section gives: a Pdelay_Req,
-    Pdelay_Resp or Pdelay_Resp_Follow_Up of 54 bytes or more becomes a descriptor, with the requestingPortIdentity of
-    the two answer kinds. Where the parser model already gives such a descriptor it is taken as it is."""
-
-    def __init__(self, model):
-        self.model = model
-
-    def __getattr__(self, name):
-        return getattr(self.model, name)
-
-    def frame(self, data, mac_err=False, sof=None, sof_epoch=0, sof_ok=True, enables=None):
-        result = self.model.frame(data, mac_err, sof, sof_epoch, sof_ok, enables)
-        if result.descriptor is not None or result.outcome != CLASS_PDELAY:
-            return result
-        message = bytes(data)[result.header_offset:]
-        length = int.from_bytes(message[2:4], "big")
-        if length < BODY_LEN[PDELAY_REQ] or len(message) < length:
-            return result
-        msg = decode(message[:BODY_LEN[PDELAY_REQ]])
-        if msg.msg_type == PDELAY_REQ:
-            msg.req_port = 0
-        elif msg.body_ns >= 10**9:
-            return result
-        result.descriptor = Descriptor(msg, sof, sof_epoch, sof_ok)
-        return result
-
-
 # The bench
 
 
@@ -144,7 +116,6 @@ class PdelayBench(PtpBench):
         super().__init__(env, gm_kwargs, engine_cfg, tx_cfg, parse_enables)
         self.gm.answer = False
         self.gm.slave_stamp = self.stamp
-        self.parser = PdelayParser(self.parser)
         # the engine's link delay output (o_link_valid, o_link), read only
         engine = env.dut.dut.u_ptp_engine
         self.probe["link_valid"] = engine.o_link_valid
@@ -360,9 +331,6 @@ class PdelayBench(PtpBench):
         if desc is not None and desc.msg.msg_type in PDELAY_TYPES:
             # peer delay descriptors bypass the engine's queue, so they neither wait in it nor space it
             self.last_decide = spacing
-        if desc is not None and desc.msg.msg_type in (PDELAY_RESP, PDELAY_RESP_FU) and self.expected_msgs:
-            # the descriptor carries the requestingPortIdentity of both answer kinds
-            self.expected_msgs[-1][1]["req_port"] = desc.msg.req_port
 
     # Events
     def _push(self, cycle, kind, payload):
