@@ -293,6 +293,51 @@ module tb_lh_formal_sva;
 
   assign dreq_state = dreq_state_s;
 
+  // Peer delay requester, at the proof's timer size
+  localparam int PDREQ_TIMER_W = 4;
+
+  logic pdreq_clear;
+  logic signed [7:0] pdreq_log_interval;
+  logic [31:0] pdreq_timeout;
+  logic [PORT_ID_W-1:0] pdreq_own_port;
+  logic pdreq_msg_valid;
+  logic [$bits(ptp_msg_t)-1:0] pdreq_msg;
+  logic pdreq_valid;
+  logic pdreq_ready;
+  logic pdreq_sent_valid;
+  logic [PTP_SEQ_W-1:0] pdreq_sent_seq;
+  logic pdreq_done_valid;
+  logic [$bits(tx_done_t)-1:0] pdreq_done;
+  logic pdreq_link_valid;
+  logic pdreq_outstanding;
+
+  lh_ptp_pdelay_req #(
+      .TIMER_W(PDREQ_TIMER_W)
+  ) u_pdreq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (pdreq_clear),
+      .i_log_interval(pdreq_log_interval),
+      .i_timeout     (pdreq_timeout),
+      .i_domain      (8'd0),
+      .i_own_port    (pdreq_own_port),
+      .i_msg_valid   (pdreq_msg_valid),
+      .i_msg         (ptp_msg_t'(pdreq_msg)),
+      .o_preq_valid  (pdreq_valid),
+      .i_preq_ready  (pdreq_ready),
+      .i_sent_valid  (pdreq_sent_valid),
+      .i_sent_kind   (TX_PDELAY_REQ),
+      .i_sent_seq    (pdreq_sent_seq),
+      .i_done_valid  (pdreq_done_valid),
+      .i_done        (tx_done_t'(pdreq_done)),
+      .o_link_valid  (pdreq_link_valid),
+      .o_link        (),
+      .o_last        (),
+      .o_outstanding (pdreq_outstanding),
+      .o_sample_seen (),
+      .o_cnt         ()
+  );
+
   // Time-of-day counter
   logic [39:0] tod_addend;
   logic tod_addend_wr;
@@ -906,7 +951,7 @@ module tb_lh_formal_sva;
       .o_sts           (parse_sts)
   );
 
-  // Delay_Req transmitter
+  // Timing transmitter
   logic [1:0] tstx_transport;
   logic tstx_vlan_en;
   logic [7:0] tstx_domain;
@@ -919,6 +964,18 @@ module tb_lh_formal_sva;
   logic tstx_sof_valid;
   logic [LANE_W-1:0] tstx_sof_lane;
   logic tstx_done_valid;
+  logic tstx_preq_valid;
+  logic tstx_preq_ready;
+  logic tstx_resp_valid;
+  logic tstx_resp_ready;
+  logic [$bits(tx_answer_t)-1:0] tstx_resp;
+  logic tstx_fup_valid;
+  logic tstx_fup_ready;
+  logic [$bits(tx_answer_t)-1:0] tstx_fup;
+  logic tstx_pd_done_valid;
+  logic tstx_pd_done_ok;
+  tx_kind_e tstx_pd_done_kind;
+  tx_done_t tstx_pd_done;
   lh_tstx_pkg::tstx_cfg_t tstx_cfg;
   lh_tstx_pkg::tstx_sts_t tstx_sts;
 
@@ -952,6 +1009,20 @@ module tb_lh_formal_sva;
       .o_dreq_sent_seq  (),
       .o_dreq_done_valid(tstx_done_valid),
       .o_dreq_done      (),
+      .i_pd_log_interval(-8'sd3),
+      .i_preq_valid     (tstx_preq_valid),
+      .o_preq_ready     (tstx_preq_ready),
+      .i_resp_valid     (tstx_resp_valid),
+      .i_resp           (tx_answer_t'(tstx_resp)),
+      .o_resp_ready     (tstx_resp_ready),
+      .i_fup_valid      (tstx_fup_valid),
+      .i_fup            (tx_answer_t'(tstx_fup)),
+      .o_fup_ready      (tstx_fup_ready),
+      .o_pd_sent_valid  (),
+      .o_pd_sent_kind   (),
+      .o_pd_sent_seq    (),
+      .o_pd_done_valid  (tstx_pd_done_valid),
+      .o_pd_done        (tstx_pd_done),
       .o_tx_tvalid      (tstx_tvalid),
       .i_tx_tready      (tstx_tready),
       .o_tx_tdata       (),
@@ -962,5 +1033,8 @@ module tb_lh_formal_sva;
       .i_tx_sof_lane    (tstx_sof_lane),
       .o_sts            (tstx_sts)
   );
+
+  assign tstx_pd_done_ok   = tstx_pd_done.ok;
+  assign tstx_pd_done_kind = tstx_pd_done.kind;
 
 endmodule

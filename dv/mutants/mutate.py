@@ -50,6 +50,8 @@ def units_of(path):
         return "lane_route", "lane_route"
     if folder == "ts":
         return ("ts_rx" if name == "lh_ts_rx" else "msg_stamp"), "ts"
+    if folder == "ptp" and name.startswith("lh_ptp_pdelay"):
+        return "ptp_pdelay", ("pdelay_resp" if name.startswith("lh_ptp_pdelay_resp") else "pdelay_req")
     if folder == "ptp":
         unit = next(prefix for prefix in ("ptp_parse", "ptp_engine", "ts_tx") if name.startswith("lh_" + prefix))
         return unit, unit
@@ -90,7 +92,8 @@ def table(drawn, out, seed):
     notes = [line for line in lines if line.startswith("#")] or [NOTE]
     rows = [line for line in lines if line and not line.startswith("#")] or [HEADER]
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in rows[1:]}
-    next_id = len(rows)
+    # Rows that left the table keep their ids retired, so numbering goes on from the highest id
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows[1:]], default=0) + 1
     for entry in Path(drawn).read_text().splitlines():
         _, file, line = entry.split("\t")
         if (file, line) in taken:
