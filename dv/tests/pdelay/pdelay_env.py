@@ -37,18 +37,15 @@ PD = {name: PD_BASE + offset for name, offset in (
     ("TSTX_CNT_PD_ABANDONED", 0xEC), ("TSTX_NEXT_PD_SEQ", 0xF0), ("SERVO_CNT_LINK", 0xF4),
     ("SERVO_CNT_LINK_DROP", 0xF8))}
 PD_TIMES = {"t1": 0xC20, "t2": 0xC30, "t3": 0xC40, "t4": 0xC50}
-STATUS_WAITING_SHIFT = 4
-IRQ_PD_DISCARD = 1 << 16
-IRQ_PD_SAMPLE = 1 << 17
 SERVO_CTRL = 0x0A00
 
 MECH_E2E = 0
 MECH_P2P = 1
 L_SIM = -16
 INTERVAL_SIM = interval_cycles(L_SIM)
-# a waiting frame of higher rank may be passed over for this many cycles after it became due, because the
-# valids to the transmitter are registered
-ORDER_SLACK = 3
+# the transmitter takes waiting frames in this order
+TX_RANK = (("fup_valid", "fup_ready", "Pdelay_Resp_Follow_Up"), ("preq_valid", "preq_ready", "Pdelay_Req"),
+           ("resp_valid", "resp_ready", "Pdelay_Resp"))
 # our Pdelay_Req is taken within this many cycles of its due time, behind at most one answer frame in flight
 TAKE_WINDOW = 120
 
@@ -120,7 +117,11 @@ class PdelayBench(PtpBench):
         engine = env.dut.dut.u_ptp_engine
         self.probe["link_valid"] = engine.o_link_valid
         self.probe["link"] = engine.o_link
+        for name in ("preq", "resp", "fup"):
+            self.probe[f"{name}_valid"] = getattr(engine, f"o_{name}_valid")
+            self.probe[f"{name}_ready"] = getattr(engine, f"i_{name}_ready")
         self.links_seen = []
+        self.takes_seen = 0
         self.pd = PdelayModel(domain=engine_cfg.domain, own_port=tx_cfg.own_port, log_interval=0, timeout=0)
         self.sent = []
         self.first_beats = []  # request cycles of first beats not yet matched to a frame
@@ -131,7 +132,7 @@ class PdelayBench(PtpBench):
         self.dreq_every = engine_cfg.dreq_every
         self.last_done = None
         self.asked_at = None
-        self.fup_due_at = None
+        self.last_resp = None
         self.sample_since = 0
         self.servo = ServoOrder([Servo()])
         self.servo_enable = Levels(0)
@@ -251,25 +252,6 @@ class PdelayBench(PtpBench):
             self.error(f"{where}DELAY_MECH, DELAY_MECH_CUR read {(written, current)}, expected {want}")
         return written, current
 
-    async def check_status(self, where=""):
-        """PDELAY_STATUS once the models have caught up: nothing waits, and the outstanding bit only where no due
-        time or timeout falls between the model's cycle and the read."""
-        await self.catch_up()
-        start = self.env.cycle()
-        value = await self.read(PD["STATUS"])
-        read_at = self.env.csr_reads[-1].ar_cycle
-        seen = dict(outstanding=value & 1, sample_seen=value >> 1 & 1, waiting=value >> STATUS_WAITING_SHIFT & 3)
-        pd = self.pd
-        want = dict(sample_seen=int(any(s.cycle >= self.sample_since for s in pd.samples)),
-                    waiting=len(pd.responder.waiting))
-        quiet = not pd.due_cycles(read_at + 1) and not (pd.timeout and pd.requester.req is not None)
-        if quiet and start == self.model_cycle + 1:
-            want["outstanding"] = int(pd.requester.req is not None)
-        for name, value in want.items():
-            if seen[name] != value:
-                self.error(f"{where}PDELAY_STATUS {name} reads {seen[name]}, model {value}")
-        return seen
-
     async def check_transmitter(self, where=""):
         """The transmitter's peer delay counters against the frames taken from the stream."""
         frames = [s for s in self.sent if s.kind in TX_KIND and s.request >= self.tx_since]
@@ -311,9 +293,22 @@ class PdelayBench(PtpBench):
 
     def _sample_probes(self, cycle):
         super()._sample_probes(cycle)
-        if not self.env.rst_low(cycle) and sample(self.probe["link_valid"]) == 1:
+        if self.env.rst_low(cycle):
+            return
+        if sample(self.probe["link_valid"]) == 1:
             raw = sample(self.probe["link"])
             self.links_seen.append(None if raw is None else (wrap_signed(raw >> 16, 64), raw & 0xFFFF))
+        # the transmitter's order among the waiting peer delay frames, on the engine's ports
+        waiting = []
+        for valid, ready, name in TX_RANK:
+            if sample(self.probe[ready]) == 1:
+                self.takes_seen += 1
+                if sample(self.probe[valid]) != 1:
+                    self.error(f"cycle {cycle}: {name} taken with its valid low")
+                if waiting:
+                    self.error(f"cycle {cycle}: {name} taken while a {waiting[0]} waited")
+            if sample(self.probe[valid]) == 1:
+                waiting.append(name)
 
     def check_links(self, where=""):
         """Every sample on the engine's link delay output, in order, against the model's released samples."""
@@ -393,6 +388,16 @@ class PdelayBench(PtpBench):
             self._engine_mode(self.pd_restart)
             self.pd_restart = None
 
+    def _clear_pdelay(self, cycle, enable):
+        """``enable`` low holds the peer delay unit cleared, and high starts it as a restart does, but neither
+        changes the mode in force."""
+        pd = self.pd
+        written = pd.mech
+        pd.restart(cycle, p2p=pd.p2p)
+        pd.mech = written
+        if not enable:
+            pd.next_due = None
+
     def _advance_pd(self, cycle):
         pd = self.pd
         released = len(pd.samples)
@@ -438,6 +443,8 @@ class PdelayBench(PtpBench):
                 engine_changes[key] = value
         if "domain" in engine_changes:
             pd.domain = engine_changes["domain"]
+        if "enable" in engine_changes and engine_changes["enable"] != self.engine.cfg.enable:
+            self._clear_pdelay(cycle, engine_changes["enable"])
         if "dreq_every" in engine_changes:
             self.dreq_every = engine_changes["dreq_every"]
             if pd.p2p:
@@ -450,11 +457,10 @@ class PdelayBench(PtpBench):
         env = self.env
         if kind == "msg":
             m, desc = payload
-            if desc.msg.msg_type == PDELAY_REQ and self.pd_restart == cycle:
-                # the responder ignores a request in the cycle of its clear
-                return
             if desc.msg.msg_type in PDELAY_TYPES or (desc.msg.msg_type == DELAY_RESP and pd.p2p):
-                pd.message(desc, cycle)
+                # dropped uncounted in the cycle of a restart and while the engine is held cleared
+                if self.pd_restart != cycle and self.engine.cfg.enable:
+                    pd.message(desc, cycle)
             else:
                 _, epoch = env.tod.bus(cycle)
                 self.engine.message(desc, m, epoch)
@@ -468,12 +474,10 @@ class PdelayBench(PtpBench):
                 self._taken(cycle, payload)
         elif kind == "pd_sent":
             pd.sent(payload.msg.seq_id)
-        elif kind == "pd_done":
+        elif kind == "pd_done" and self.engine.cfg.enable:
             sent = payload
             pd.done(TX_KIND[sent.kind], sent.msg.seq_id, sent.egress, sent.epoch, sent.ok, cycle)
             self.last_done = cycle
-            if sent.kind == PDELAY_RESP and pd.responder.pending_fup() is not None:
-                self.fup_due_at = cycle
 
     def _taken(self, cycle, sent):
         """The transmitter took one of our peer delay frames in `cycle`: the rank of what was waiting, then the
@@ -483,11 +487,6 @@ class PdelayBench(PtpBench):
         kind = sent.kind
         if self.last_done is not None and cycle <= self.last_done and self.last_done - cycle < 64:
             self.error(f"{sent.label()} taken before the report of the frame before it (cycle {self.last_done})")
-        fup_waits = responder.pending_fup() is not None and self.fup_due_at is not None
-        if kind != PDELAY_RESP_FU and fup_waits and cycle - self.fup_due_at > ORDER_SLACK:
-            self.error(f"{sent.label()} taken while a Follow_Up waited from cycle {self.fup_due_at}")
-        if kind == PDELAY_RESP and pd.requester.asked and cycle - self.asked_at > ORDER_SLACK:
-            self.error(f"{sent.label()} taken while our Pdelay_Req waited from cycle {self.asked_at}")
         if kind == PDELAY_REQ:
             if not pd.requester.asked:
                 self.error(f"{sent.label()} taken with no request due (model in cycle {cycle})")
@@ -509,7 +508,6 @@ class PdelayBench(PtpBench):
             responder.resp_taken()
         else:
             responder.fup_taken()
-            self.fup_due_at = None
 
     def _compare(self, sent, want, source):
         msg = sent.msg
@@ -564,6 +562,11 @@ class PdelayBench(PtpBench):
             sent.done = max(s + TX_DONE_AFTER_SIDEBAND, frame.last_cycle + TX_DONE_AFTER_LAST)
         clock, number = self.identity.at(request)
         want = dict(domain=self.tx_cfg.domain, src_port=port_id(clock, number))
+        if msg.msg_type == PDELAY_RESP:
+            self.last_resp = sent
+        elif msg.msg_type == PDELAY_RESP_FU and self.last_resp is not None:
+            # a Follow_Up carries the identity and domain copied for its Pdelay_Resp
+            want.update(domain=self.last_resp.msg.domain, src_port=self.last_resp.msg.src_port)
         if msg.msg_type == PDELAY_REQ:
             want.update(seq_id=self.pd_seq, req_port=0, flags=0, correction=0,
                         log_interval=self.interval_levels.at(request))
@@ -584,7 +587,9 @@ class PdelayBench(PtpBench):
             if sent.kind != DELAY_REQ:
                 got = sent.expected
                 want.update(msg_type=sent.kind, two_step=int(sent.kind == PDELAY_RESP))
-                want.update({key: got[key] for key in ("log_interval", "req_port", "correction") if key in got})
+                want.update({key: got[key] for key in ("log_interval", "correction") if key in got})
+                if sent.kind != PDELAY_REQ and "req_port" in got:
+                    want["req_port"] = got["req_port"]
                 stamp = {PDELAY_RESP: "receipt", PDELAY_RESP_FU: "response"}.get(sent.kind)
                 if stamp and "body_sec" in got:
                     want.update({f"{stamp}_sec": got["body_sec"], f"{stamp}_ns": got["body_ns"]})
@@ -617,11 +622,12 @@ class PdelayBench(PtpBench):
         self.dreq_every = self.engine_cfg.dreq_every
         self.first_beats = []
         self.pd_seq = 0
-        self.last_done = self.asked_at = self.fup_due_at = self.pd_restart = None
+        self.last_done = self.asked_at = self.pd_restart = self.last_resp = None
         self.sample_since = first
         self.servo = ServoOrder([Servo()])
         self.servo_enable.set(start, 0)
         self.links_seen = []
+        self.takes_seen = 0
         self.tx_since = first
         return first
 
@@ -647,10 +653,20 @@ class PdelayBench(PtpBench):
         await self.until(lambda: len(self.frames_of(PDELAY_REQ)) > count, limit, "our next Pdelay_Req")
         return self.frames_of(PDELAY_REQ)[count]
 
-    async def intervals(self, count):
-        await ClockCycles(self.dut.clk, count * INTERVAL_SIM)
+    async def quiet(self):
+        """Stop the peer's traffic and, in peer-to-peer mode, let our next Pdelay_Req go out and its timeout pass, so
+        that nothing moves while the registers are read."""
+        gm = self.gm
+        gm.answer_pdelay = False
+        gm.stop_pdelay()
+        if self.mech_at(self.env.cycle()) == MECH_P2P and self.engine.cfg.enable:
+            sent = await self.next_request()
+            await self.until(lambda: self.env.cycle() > sent.done + 4, 1000, "the report of our last Pdelay_Req")
+            if self.pd.timeout:
+                await ClockCycles(self.dut.clk, self.pd.timeout + 20)
 
     async def finish(self, name, registers=True):
+        await self.quiet()
         await self.catch_up()
         if registers:
             await self.check_pdelay("end: ")
@@ -660,6 +676,11 @@ class PdelayBench(PtpBench):
             self.error(f"the model's responder still waits on {len(self.pd.responder.waiting)} requests at the end")
         for problem in self.gm.peer_problems + [p for record in self.gm.peer_reqs for p in record.problems]:
             self.error(f"grandmaster: {problem}")
+        counts = {name: value for name, value in self.pd.counts.items() if value}
+        frames = sum(sent.kind in TX_KIND for sent in self.sent)
+        self.dut._log.info(f"{frames} peer delay frames sent ({self.takes_seen} takes on the engine's ports), "
+                           f"{len(self.pd.samples)} samples released, "
+                           f"{sum(r.checked for r in self.gm.peer_reqs)} answers checked by the peer, model counts {counts}")
         return await super().finish(name, registers)
 
 

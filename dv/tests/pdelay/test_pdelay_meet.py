@@ -101,8 +101,8 @@ async def test_mechanism_write_restart_and_reset(dut):
     Pdelay_Req whose descriptor reaches the engine in that cycle is answered. From then on Pdelay_Reqs go out
     every interval and no Delay_Req. A hard reset returns both registers to 0: a read and a write of DELAY_MECH
     driven as it ends are taken in its first cycles, the read gives 0, the write sets DELAY_MECH and leaves
-    DELAY_MECH_CUR at 0, and a Pdelay_Req whose first beat comes in the first cycle after the reset counts
-    E2E_IGNORED."""
+    DELAY_MECH_CUR at 0. A Pdelay_Req whose first beat comes in the first cycle after the reset is parsed, and the
+    engine, disabled by the reset, counts it nowhere."""
     bench = await make_bench(dut, 120_000, mech=MECH_E2E, two_step=True)
     gm = bench.gm
     gm.answer = True
@@ -146,7 +146,8 @@ async def test_mechanism_write_restart_and_reset(dut):
     modes = await bench.check_mode("after reset: ")
     bench.expect(modes == (1, 0), f"after the reset and a write DELAY_MECH, _CUR read {modes}")
     await bench.catch_up()
-    bench.expect(bench.pd.counts["E2E_IGNORED"] == 1, bench.pd.counts)
+    bench.expect(sum(bench.pd.counts.values()) == 0 and bench.parser.counts["CNT_PDELAY"] == 1,
+                 f"{bench.pd.counts}, parser {bench.parser.counts}")
     await bench.finish("mechanism")
 
 
@@ -390,7 +391,8 @@ async def test_restart_on_requester_side(dut):
 async def test_restart_on_responder_side(dut):
     """A PTP restart while the MAC holds our Pdelay_Resp in mid-frame. The frame is still sent with its report
     ignored and no Follow_Up. A Pdelay_Req whose descriptor reaches the engine in the first cycle after the
-    restart is answered in full, and PDELAY_STATUS read in that cycle shows no request waiting."""
+    restart is answered in full, and PDELAY_STATUS read in that cycle, which samples the status a cycle later,
+    shows that request waiting and none from before the restart."""
     bench = await make_bench(dut, 80_000)
     gm = bench.gm
     await run_requests(bench, 1)
@@ -399,14 +401,14 @@ async def test_restart_on_responder_side(dut):
     await bench.until(lambda: bench.first_beats, 2000, "our Pdelay_Resp")
     gm.tx.backpressure = 1.0
     meeting = await restart_meeting(bench, PD["STATUS"], lambda at: gm.pdelay_req_nowait(at_cycle=at).frame)
-    bench.expect(meeting.data & 0x30 == 0, f"PDELAY_STATUS reads {meeting.data:#x} in the cycle after the restart")
+    bench.expect(meeting.data & 0x30 == 0x10, f"PDELAY_STATUS reads {meeting.data:#x} in the cycle after the restart")
     await ClockCycles(dut.clk, 50)
     gm.tx.backpressure = 0.0
     await run_requests(bench, 2)
     counts = bench.pd.counts
     bench.expect(len(record.answers) == 1 and gm.peer_reqs[-1].checked,
                  "the held Pdelay_Resp, or the answer to the request after the restart")
-    bench.expect(counts["RESP_SENT"] == 1 and counts["FUP_SENT"] == 1 and counts["RQ_ANSWER"] == 1, counts)
+    bench.expect(counts["RESP_SENT"] == 1 and counts["FUP_SENT"] == 1 and counts["RQ_ANSWER"] == 2, counts)
     await bench.finish("restart_responder")
 
 
@@ -415,8 +417,8 @@ async def test_hard_reset_in_mid_exchange(dut):
     """A hard reset with our request answered but for its Follow_Up and with our Pdelay_Resp held in mid-frame.
     The frame is cut, a read of PDELAY_STATUS and a write of PDELAY_INTERVAL driven as the reset ends are taken in
     its first cycles, every counter and exchange register reads 0 and the mode is end-to-end, and a Pdelay_Req
-    whose first beat comes in the first cycle after the reset counts E2E_IGNORED. Programmed again, the exchanges
-    run."""
+    whose first beat comes in the first cycle after the reset is parsed and, with the engine disabled by the
+    reset, counted nowhere. Programmed again, the exchanges run."""
     bench = await make_bench(dut, 100_000)
     gm = bench.gm
     await run_requests(bench, 2)
@@ -451,7 +453,8 @@ async def test_hard_reset_in_mid_exchange(dut):
     bench.expect(await bench.read(PD["INTERVAL"]) == 0xF0, "PDELAY_INTERVAL lost the write taken after the reset")
     await bench.check_pdelay("after reset: ")
     await bench.check_mode("after reset: ")
-    bench.expect(bench.pd.counts["E2E_IGNORED"] == 1 and sum(bench.pd.counts.values()) == 1, bench.pd.counts)
+    bench.expect(sum(bench.pd.counts.values()) == 0 and bench.parser.counts["CNT_PDELAY"] == 1,
+                 f"{bench.pd.counts}, parser {bench.parser.counts}")
     await bench.reprogram(EngineConfig(learn=True, dreq_every=1),
                           TxConfig(clock_id=OWN_CLOCK, port_number=OWN_PORT_NUMBER))
     await bench.write_pdelay(mech=MECH_P2P)
