@@ -39,6 +39,9 @@ PD = {name: PD_BASE + offset for name, offset in (
 PD_TIMES = {"t1": 0xC20, "t2": 0xC30, "t3": 0xC40, "t4": 0xC50}
 SERVO_CTRL = 0x0A00
 
+# the link-local destination of every peer delay frame over L2
+PD_MAC_L2 = 0x0180_C200_000E
+
 MECH_E2E = 0
 MECH_P2P = 1
 L_SIM = -16
@@ -568,8 +571,9 @@ class PdelayBench(PtpBench):
             # a Follow_Up carries the identity and domain copied for its Pdelay_Resp
             want.update(domain=self.last_resp.msg.domain, src_port=self.last_resp.msg.src_port)
         if msg.msg_type == PDELAY_REQ:
-            want.update(seq_id=self.pd_seq, req_port=0, flags=0, correction=0,
-                        log_interval=self.interval_levels.at(request))
+            origin, _ = self.env.tod.bus(request)
+            want.update(seq_id=self.pd_seq, req_port=0, flags=0, correction=0, body_sec=origin.sec,
+                        body_ns=origin.ns, log_interval=self.interval_levels.at(request))
             self.pd_seq = (self.pd_seq + 1) & 0xFFFF
         sent.expected.update(want)
         self._compare(sent, want, "expected")
@@ -587,11 +591,13 @@ class PdelayBench(PtpBench):
             if sent.kind != DELAY_REQ:
                 got = sent.expected
                 want.update(msg_type=sent.kind, two_step=int(sent.kind == PDELAY_RESP))
+                if self.tx_cfg.transport == 0:
+                    want["dst_mac"] = PD_MAC_L2
                 want.update({key: got[key] for key in ("log_interval", "correction") if key in got})
                 if sent.kind != PDELAY_REQ and "req_port" in got:
                     want["req_port"] = got["req_port"]
-                stamp = {PDELAY_RESP: "receipt", PDELAY_RESP_FU: "response"}.get(sent.kind)
-                if stamp and "body_sec" in got:
+                stamp = {PDELAY_REQ: "pdreq_origin", PDELAY_RESP: "receipt", PDELAY_RESP_FU: "response"}[sent.kind]
+                if "body_sec" in got:
                     want.update({f"{stamp}_sec": got["body_sec"], f"{stamp}_ns": got["body_ns"]})
             frames.append(sent.frame.data)
             expected.append(want)
