@@ -643,15 +643,26 @@ Peer delay at the top
 The ``pdelay`` suite runs the peer delay mechanism through the block's ports. The grandmaster model is the link
 peer. It answers our Pdelay_Req, with the faults a test asks for, and sends Pdelay_Req of its own, whose answers it
 checks against the block's time as the bench forms it. The bench feeds the peer delay model every descriptor, every
-take of a peer delay frame by the transmitter and every outcome report, in cycle order, with the SOF times from the
-receive lane and the egress times from the transmit sideband. Each test then compares every counter of the peer
-delay group, the last released exchange (``PDELAY_LINK``, t1 to t4, ``PDELAY_CORR`` and the responder), the
-transmitter's peer delay counters, ``SERVO_CNT_LINK`` and ``SERVO_CNT_LINK_DROP``, the mode registers and interrupt
-bits 16 and 17 with the model. Every Pdelay_Resp and Follow_Up is compared with the fields the responder model asks
-for, our Pdelay_Req must be taken within 120 cycles of its due time, and every frame the block sends is decoded by
-tshark. The counts that a test checks on its own only make sure that it reached its case.
+take of a frame by the transmitter and every outcome report, in cycle order, with the SOF times from the receive
+lane and the egress times from the transmit sideband. The models wait at a taken frame until the whole frame is
+known, because the MAC may hold it.
 
-The review rows of the peer delay mechanism are covered by these tests.
+Each test compares every counter of the peer delay group, the last released exchange (``PDELAY_LINK``, t1 to t4,
+``PDELAY_CORR`` and the responder, read after ``PDELAY_LAST_SEQ``), the transmitter's peer delay counters,
+``SERVO_CNT_LINK`` and ``SERVO_CNT_LINK_DROP``, the mode registers and interrupt bits 16 and 17 with the model at
+its end, and the exchange registers again after every close that the test waits for. Every sample on the engine's
+link output must be the model's, in order. Every Pdelay_Resp and Follow_Up is compared with the fields the
+responder model asks for, our Pdelay_Req with the transmitter's sequence and the bus time of its request cycle, and
+a Follow_Up's identity with its Pdelay_Resp's. Our Pdelay_Req must be taken within 120 cycles of its due time, and
+the transmitter's order (Follow_Up, our Pdelay_Req, Pdelay_Resp) is checked on the engine's request ports in every
+cycle. Every frame the block sends is decoded by tshark. The end-of-test reads are made after our last request's
+report, with the peer silent, so that nothing moves while they run. The counts that a test checks on its own only
+make sure that it reached its case.
+
+The servo's link counters are worked out by stepping the servo model through the wait and run of each sample
+only. That holds because the one test that enables the servo sends no Sync, so no update holds the datapath.
+
+These tests check the review rows of the peer delay mechanism.
 
 .. list-table::
    :header-rows: 1
@@ -674,7 +685,8 @@ The review rows of the peer delay mechanism are covered by these tests.
      - ``pdelay:test_pdelay_meet.test_follow_up_correction``
 
 The flood test checks that the samples reach the servo, but not that the servo locks, which the ``sync_p2p``
-suites check without a flood.
+suites check without a flood. The suite takes about 150 s of CPU per seed, the simulator's build included (``make
+test-pdelay``, 161 s at seed 1 and 146 s at seed 2), of which the flood test takes about 15 s.
 
 Cover points
 ------------

@@ -56,7 +56,6 @@ TX_KIND = {PDELAY_REQ: TX_PDELAY_REQ, PDELAY_RESP: TX_PDELAY_RESP, PDELAY_RESP_F
 KIND_NAMES = {DELAY_REQ: "Delay_Req", PDELAY_REQ: "Pdelay_Req", PDELAY_RESP: "Pdelay_Resp",
               PDELAY_RESP_FU: "Pdelay_Resp_Follow_Up"}
 
-PEER_PORT = port_id(0x0011_22FF_FE33_4455, 1)
 SECOND_PEER_PORT = port_id(0x00AA_BBFF_FECC_DDEE, 2)
 OWN_PORT = port_id(OWN_CLOCK, OWN_PORT_NUMBER)
 UNITS = 1 << SUBNS_BITS
@@ -127,7 +126,7 @@ class PdelayBench(PtpBench):
         self.takes_seen = 0
         self.pd = PdelayModel(domain=engine_cfg.domain, own_port=tx_cfg.own_port, log_interval=0, timeout=0)
         self.sent = []
-        self.first_beats = []  # request cycles of first beats not yet matched to a frame
+        self.first_beats = []  # frames whose first beat was offered, not yet complete
         self.pd_seq = 0
         self.mech_written = MECH_E2E
         self.mech_levels = Levels(MECH_E2E)  # the mode in force, by cycle
@@ -136,7 +135,6 @@ class PdelayBench(PtpBench):
         self.last_done = None
         self.asked_at = None
         self.last_resp = None
-        self.sample_since = 0
         self.servo = ServoOrder([Servo()])
         self.servo_enable = Levels(0)
         self.servo_cycle = -1
@@ -212,9 +210,8 @@ class PdelayBench(PtpBench):
 
     async def read_exchange(self):
         """The words of the last released exchange."""
-        words = {name: await self.read(PD[name]) for name in ("LAST_SEQ", "LINK_LO", "LINK_HI", "CORR_LO",
-                                                             "CORR_HI", "RESP_CLOCK_LO", "RESP_CLOCK_HI",
-                                                             "RESP_PORT")}
+        words = await self.read_names(("LAST_SEQ", "LINK_LO", "LINK_HI", "CORR_LO", "CORR_HI", "RESP_CLOCK_LO",
+                                       "RESP_CLOCK_HI", "RESP_PORT"))
         seen = dict(seq=words["LAST_SEQ"] & 0xFFFF, link=signed64(words["LINK_LO"], words["LINK_HI"]),
                     corr=signed64(words["CORR_LO"], words["CORR_HI"]),
                     responder=port_id(words["RESP_CLOCK_HI"] << 32 | words["RESP_CLOCK_LO"],
@@ -232,19 +229,21 @@ class PdelayBench(PtpBench):
         return dict(seq=last.seq_id, link=last.delay, corr=last.corr, responder=last.responder, t1=ts_words(last.t1),
                     t2=ts_words(last.t2), t3=ts_words(last.t3), t4=ts_words(last.t4))
 
-    async def check_exchange(self, where=""):
-        seen = await self.read_exchange()
-        for name, value in self.expected_exchange().items():
+    def differ(self, label, seen, expected):
+        """Record every name whose value read differs from the one expected."""
+        for name, value in expected.items():
             if seen[name] != value:
-                self.error(f"{where}PDELAY {name} reads {seen[name]}, model {value}")
+                self.error(f"{label}{name} reads {seen[name]}, expected {value}")
         return seen
 
+    async def read_names(self, names):
+        return {name: await self.read(PD[name]) for name in names}
+
+    async def check_exchange(self, where=""):
+        return self.differ(f"{where}exchange ", await self.read_exchange(), self.expected_exchange())
+
     async def check_counters(self, where=""):
-        seen = await self.read_counters()
-        for name in PDELAY_COUNTERS:
-            if seen[name] != self.pd.counts[name]:
-                self.error(f"{where}CNT_{name} reads {seen[name]}, model {self.pd.counts[name]}")
-        return seen
+        return self.differ(f"{where}CNT_", await self.read_counters(), self.pd.counts)
 
     async def check_mode(self, where=""):
         cycle = self.env.cycle()
@@ -262,17 +261,12 @@ class PdelayBench(PtpBench):
                     TSTX_CNT_PD_RESP_FRAMES=sum(s.kind == PDELAY_RESP for s in frames),
                     TSTX_CNT_PD_FUP_FRAMES=sum(s.kind == PDELAY_RESP_FU for s in frames),
                     TSTX_CNT_PD_ABANDONED=sum(not s.ok for s in frames), TSTX_NEXT_PD_SEQ=self.pd_seq)
-        for name, value in want.items():
-            seen = await self.read(PD[name])
-            if seen != value:
-                self.error(f"{where}{name} reads {seen}, expected {value}")
+        self.differ(where, await self.read_names(want), want)
 
     async def check_servo(self, where=""):
-        for name, value in (("SERVO_CNT_LINK", self.servo.servos[0].cnt_link),
-                            ("SERVO_CNT_LINK_DROP", self.servo.servos[0].cnt_link_drop)):
-            seen = await self.read(PD[name])
-            if seen != value:
-                self.error(f"{where}{name} reads {seen}, model {value}")
+        servo = self.servo.servos[0]
+        want = dict(SERVO_CNT_LINK=servo.cnt_link, SERVO_CNT_LINK_DROP=servo.cnt_link_drop)
+        self.differ(where, await self.read_names(want), want)
 
     async def check_irq(self, where=""):
         """Interrupt bits 16 and 17 against the counters, for a run without W1C clears of them."""
@@ -387,7 +381,6 @@ class PdelayBench(PtpBench):
     def _restart_pdelay(self, cycle):
         if self.pd_restart is not None and self.pd_restart <= cycle:
             self.pd.restart(self.pd_restart)
-            self.sample_since = self.pd_restart
             self._engine_mode(self.pd_restart)
             self.pd_restart = None
 
@@ -629,7 +622,6 @@ class PdelayBench(PtpBench):
         self.first_beats = []
         self.pd_seq = 0
         self.last_done = self.asked_at = self.pd_restart = self.last_resp = None
-        self.sample_since = first
         self.servo = ServoOrder([Servo()])
         self.servo_enable.set(start, 0)
         self.links_seen = []
