@@ -227,7 +227,7 @@ class P2pBench(SyncBench):
         due = next(at for at in self.model.due_cycles(now + interval) if at >= now)
         # every event up to the due time and the take of the request after it reach the model before the reads
         await clock_cycles(self.dut.clk, due + 2 * MODEL_LAG - now)
-        counts = {name: await self.read(offset) for name, offset in PDELAY_COUNTER_OFFSETS.items()}
+        counts = {counter: await self.read(offset) for counter, offset in PDELAY_COUNTER_OFFSETS.items()}
         released = [(delay, seq) for _, delay, seq in self.links]
         expected = [(sample.delay, sample.seq_id) for sample in self.model.samples]
         problems = list(self.errors_p2p)
@@ -248,11 +248,11 @@ class P2pBench(SyncBench):
             if msg.msg_type == PDELAY_REQ:
                 last_seq = msg.seq_id
         expected_counts["TSTX_NEXT_PD_SEQ"] = (last_seq + 1) & 0xFFFF
-        for name in ("TSTX_CNT_PD_REQ_FRAMES", "TSTX_CNT_PD_RESP_FRAMES", "TSTX_CNT_PD_FUP_FRAMES",
-                     "TSTX_CNT_PD_ABANDONED", "TSTX_NEXT_PD_SEQ", "SERVO_CNT_LINK", "SERVO_CNT_LINK_DROP"):
-            counts[name] = await self.read(PDELAY[name])
-        differ = {name: (counts[name], expected_counts[name]) for name in counts
-                  if counts[name] != expected_counts[name]}
+        for register in ("TSTX_CNT_PD_REQ_FRAMES", "TSTX_CNT_PD_RESP_FRAMES", "TSTX_CNT_PD_FUP_FRAMES",
+                         "TSTX_CNT_PD_ABANDONED", "TSTX_NEXT_PD_SEQ", "SERVO_CNT_LINK", "SERVO_CNT_LINK_DROP"):
+            counts[register] = await self.read(PDELAY[register])
+        differ = {counter: (counts[counter], expected_counts[counter]) for counter in counts
+                  if counts[counter] != expected_counts[counter]}
         if differ:
             problems.append(f"counters (block, model) {differ}")
         problems += gm.check_peer_answers(settle_cycles=3 * PEER_INTERVAL)
@@ -262,7 +262,7 @@ class P2pBench(SyncBench):
         print(f"peer delay {name}: {len(self.requests)} Pdelay_Req sent, {counts['SAMPLE']} samples (link delay "
               f"{min(links):.3f} to {max(links):.3f} ns), {answered} grandmaster requests answered and checked, "
               f"{sum(kinds.values())} frames decoded by tshark into {name}.pcap")
-        print("peer delay counters: " + ", ".join(f"{name} {value}" for name, value in counts.items() if value))
+        print("peer delay counters: " + ", ".join(f"{counter} {value}" for counter, value in counts.items() if value))
         assert not problems, f"{len(problems)} problems; first: " + " | ".join(str(p) for p in problems[:8])
         assert counts["SAMPLE"] > 0 and answered > 0 and self.stamps_checked > 0
 

@@ -10,6 +10,6 @@ from sync_env import TARGET2_SYNCS, check_target2
 async def test_p2p_target2_minus_50ppm(dut):
     """From -50 ppm through a two-step peer, as the +50 ppm case."""
     bench, first = await p2p_run(dut, TARGET2_SYNCS, -50_000.0)
-    await check_target2(bench, first, " p2p -50 ppm")
+    await check_target2(bench, first, "p2p -50 ppm")
     await bench.finish_p2p("p2p_target2_minus_50ppm")
     bench.env.finish()
