@@ -686,7 +686,7 @@ These tests check the review rows of the peer delay mechanism.
 
 The flood test checks that the samples reach the servo, but not that the servo locks, which the ``sync_p2p``
 suites check without a flood. The suite takes about 150 s of CPU per seed, the simulator's build included (``make
-test-pdelay``, 161 s at seed 1 and 146 s at seed 2), of which the flood test takes about 15 s.
+test-pdelay``, 160 s at seed 1 and 163 s at seed 2), of which the flood test takes about 15 s.
 
 Cover points
 ------------
