@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work from the requirements and the plan alone. Concrete cases were worked
 through it, and each fault that a case could show became a row. A second reading of the plan added DR-15 to DR-18.
 A later change moved the matchers' age-out from the disciplined time to a step-free elapsed count, and a review of
-that change against the requirements and the plan added DR-19 to DR-22.
+that change against the requirements and the plan added DR-19 to DR-22. The peer delay mechanism got the same
+review before it was built, which added DR-23 to DR-28.
 Each row gives the failing case, its severity, the fix, and the test that covers it. Test names are
 ``suite:module.test`` as ``make test`` reports them.
 
@@ -168,3 +169,55 @@ Each row gives the failing case, its severity, the fix, and the test that covers
        its own stamp, and the skew is invalid across epochs.
      - ``match:test_lh_ab_match.test_pairs_across_step``, and the flag checks of the three tests of the
        ``system_steps`` suite under DR-19
+   * - DR-23
+     - A fast peer finished its exchange in 2 us and its sample entered the delay filter, and a second peer on the
+       same segment answered the same Pdelay_Req 200 us later. A rule that only caught a second answer inside the
+       first exchange let the servo keep the first peer's delay and bias every offset by the difference.
+     - serious
+     - A link delay sample is held until its request closes, at the next due time or the timeout, and is released
+       only if exactly one responder answered.
+     - ``pdelay:test_pdelay_meet.test_second_responder_after_two_step_peer``,
+       ``pdelay:test_pdelay_meet.test_second_responder_after_one_step_peer``,
+       ``pdelay_req:test_lh_ptp_pdelay_req.test_two_responders``
+   * - DR-24
+     - A flood of Pdelay_Req kept the responder's two slots full, and with our own Pdelay_Req last in the transmit
+       order every one of our requests expired, so after a restart the servo waited for a first link delay for
+       ever.
+     - serious
+     - The transmitter takes the Follow_Up first, then our own request, then the Pdelay_Resp.
+     - ``pdelay:test_pdelay_meet.test_request_flood_from_restart`` (our request in every interval, samples into
+       the servo, the discards counted), ``ts_tx:test_lh_ts_tx.test_request_order``. No test runs the flood
+       together with the lock target (known issues).
+   * - DR-25
+     - "Takes effect at a hard reset" could never select peer-to-peer, because a hard reset clears the register to
+       end-to-end.
+     - minor
+     - The mechanism changes at a PTP restart, a hard reset returns the register and the mode in force to
+       end-to-end, and both are readable.
+     - ``pdelay:test_pdelay_meet.test_mechanism_write_restart_and_reset``,
+       ``pdelay_req:test_lh_ptp_pdelay_req.test_mode_at_restart``
+   * - DR-26
+     - A portNumber write between a Pdelay_Resp and its Follow_Up gave the two frames different
+       sourcePortIdentities, and the peer dropped the exchange. The requester compared responses with the register
+       of the moment, and multi-word identity writes could be taken half done.
+     - minor
+     - The Follow_Up reuses its Pdelay_Resp's frame fields, the requester compares with the identity stored at its
+       request, and the multi-word identity and address registers commit on their last word.
+     - ``pdelay:test_pdelay_meet.test_identity_write_between_answer_frames``,
+       ``pdelay:test_pdelay_meet.test_identity_write_between_request_and_response``,
+       ``ts_tx:test_lh_ts_tx.test_follow_up_copy``, ``ts_tx:test_lh_ts_tx.test_multiword_commit``
+   * - DR-27
+     - A Pdelay_Resp or Pdelay_Req whose SOF time was marked invalid gave a t4 or t2 up to 4.8 ns wrong.
+     - minor
+     - Such a response is discarded and such a request is not answered, each counted.
+     - ``pdelay:test_pdelay_meet.test_missing_receive_sideband``,
+       ``pdelay_req:test_lh_ptp_pdelay_req.test_epoch_and_sof``, ``pdelay_resp:test_lh_ptp_pdelay_resp.test_refusals``
+   * - DR-28
+     - With minus t2's subns in the Pdelay_Resp correction, an 802.1AS requester (the Follow_Up's correction less
+       the Pdelay_Resp's) saw the turnaround too long by twice t2's subns.
+     - minor
+     - The Pdelay_Resp correction is 0 and the Follow_Up carries the request's correction plus t3's subns minus
+       t2's subns, which is exact under both readings.
+     - ``pdelay:test_pdelay_meet.test_follow_up_correction``,
+       ``model:dv.model.tests.test_pdelay_model.test_corrections_under_both_conventions``,
+       ``pdelay_resp:test_lh_ptp_pdelay_resp.test_answer_fields``
