@@ -8,8 +8,9 @@ failing.
 Features not built
 ------------------
 
-Every unit of the plan is built. The later work that the requirements list (peer-to-peer delay, one-step Sync with
-egress correction, dual timing ports, best-master selection, 100GbE ports) is outside this block.
+Every unit of the plan is built, and so is the peer delay mechanism, the first piece of the later work that the
+requirements list. The rest of that work (one-step Sync with egress correction, dual timing ports, best-master
+selection, 100GbE ports) is not built.
 
 Checks not run
 --------------
@@ -50,6 +51,35 @@ Checks not run
 
 Weaknesses
 ----------
+
+Peer delay:
+
+* We do not measure the neighbour rate ratio. A rate difference r between the peer and us puts r times the
+  turnaround over two into each link delay sample, 0.5 ns for a 10 us turnaround and 100 ppm (the peer delay
+  section). In the closed-loop runs the peer's turnaround is a few microseconds and the rate error falls below
+  1 ppm once locked, so the error there is far below a picosecond.
+* The transmitter's ready outputs are combinational from the request valids, as the interface defines them. Its own
+  synthesis estimate put that port-to-port path 6 ps inside the clock when the unit was synthesized alone. The
+  routed transmitter keeps 354.8 ps on its worst path, and the engine drives the valids from flops.
+* A Delay_Req pulse that meets the take of a Follow_Up is refused and counted (``CNT_REFUSED``), and the engine
+  then recovers only at its own expiry. The two can meet only around a change of mechanism, because end-to-end mode
+  sends no Follow_Up.
+* A Follow_Up request without an ok Pdelay_Resp report before it would wait for ever. The responder never makes
+  one, which its proof shows, but the transmitter itself does not drop such a request.
+* A burst of Sync measurements less than about 160 cycles apart keeps ending the servo's link sample runs, so a
+  sample can wait and be replaced (counted in ``SERVO_CNT_LINK_DROP``). Syncs are at least 5,086 cycles apart in the
+  simulation interval and far more at real intervals.
+* Most of the mutant rows of the requester are killed by the unit bench's per-cycle counter comparison or by the
+  requester's own assertions rather than by a test aimed at their line.
+* The requester's unit bench has a model of the rules written by the requester's designer. The top-level suites
+  ``pdelay`` and ``sync_p2p`` compare the block with the reference model, which was written from the specification
+  by a verifier who did not read the RTL.
+* ``make gls`` runs a pairing run and an end-to-end PTP exchange on the synthesized netlist, not a peer delay
+  exchange.
+* The transmitter's two source files hold 681 and 638 lines, counting declarations and assertions, close to the
+  point at which a module is split.
+
+Other units:
 
 * While the record writer's main FIFO holds 16 records or more, both scrubbers pause, also while the ring has no
   free buffer. Pending entries then wait, and their age-out takes effect only when the backlog has drained.
