@@ -60,7 +60,8 @@ Peer delay:
   1 ppm once locked, so the error there is far below a picosecond.
 * The transmitter's ready outputs are combinational from the request valids, as the interface defines them. Its own
   synthesis estimate put that port-to-port path 6 ps inside the clock when the unit was synthesized alone. The
-  routed transmitter keeps 354.8 ps on its worst path, and the engine drives the valids from flops.
+  routed transmitter keeps 354.8 ps on its worst path, and the engine's peer delay valids come from flops gated
+  with its clear.
 * A Delay_Req pulse that meets the take of a Follow_Up is refused and counted (``CNT_REFUSED``), and the engine
   then recovers only at its own expiry. The two can meet only around a change of mechanism, because end-to-end mode
   sends no Follow_Up.
