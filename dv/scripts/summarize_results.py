@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Summarize cocotb runs: one folder per suite and seed, each with run.txt, exit_code, results.xml, sim.log
-and time.txt.
+and time.txt, from the simulator in tools/ or from Verilator (dv/scripts/verilator_suite.sh).
 
 A test fails if its results.xml entry failed, or if the simulator reported an error or failed assertion
 while it ran. A run with no results, or a simulator exit code that no test accounts for, is a failure of the
@@ -14,7 +14,9 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 RUNNING = re.compile(r"running (\S+) \(\d+/\d+\)")
-SIM_ERROR = re.compile(r"^(ERROR|FATAL):")
+# Errors of the simulator in tools/, and of Verilator ("[time] %Error: file:line: Assertion failed in ..." and the
+# "%Error: file:line: Verilog $stop" that follows)
+SIM_ERROR = re.compile(r"^(ERROR|FATAL):|^(\[\d+\] )?%(Error|Fatal)")
 
 
 def read_known(path):
@@ -39,7 +41,19 @@ def read_run(folder):
         suite, seed = folder.parent.name, folder.name
     label = f"{suite} seed {seed}"
     code_file = folder / "exit_code"
-    exit_code = int(code_file.read_text().strip()) if code_file.exists() else None
+    exit_code = code_file.read_text().strip() if code_file.exists() else None
+    if exit_code == "build":
+        # a Verilator run whose shared build failed (verilator_suite.sh)
+        build_file = folder / "build.txt"
+        build = build_file.read_text().strip() if build_file.exists() else "its build folder"
+        yield f"{suite}:(run)", "fail", f"{label}: Verilator build failed, see {build}/build.log"
+        return
+    if exit_code is not None:
+        try:
+            exit_code = int(exit_code)
+        except ValueError:
+            yield f"{suite}:(run)", "fail", f"{label}: unreadable exit code {exit_code!r}"
+            return
 
     # Errors the simulator printed, by the test running at the time
     sim_errors = {}
