@@ -28,12 +28,14 @@ include tools/tools.mk
 SUITES :=
 include $(sort $(wildcard dv/unit/*/suite.mk dv/tests/*/suite.mk))
 
-.PHONY: help lint lint-verilator lint-slang test test-order elab synth gls mutants mutants-ci coverage tool-versions FORCE
+.PHONY: help lint lint-verilator lint-slang test test-order test-verilator-suites elab synth gls mutants mutants-ci coverage tool-versions FORCE
 
 help:
 	@echo "make lint        Verilator -Wall and slang on $(TOP_FILES)"
 	@echo "make test        every registered suite at each seed, closing with 'N passed, N failed'"
 	@echo "make test-NAME   one suite ($(SUITES))"
+	@echo "make test-verilator-suites  the suites run in Verilator ($(SWITCHED_SUITES)); SIM_VERILATOR=no runs them"
+	@echo "                 (and in make test, test-NAME) on the simulator of tools/ instead"
 	@echo "make elab        synthesis lint of the whole design, failing on any warning not waived"
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
 	@echo "make coverage    line and branch coverage in Verilator at one seed, less the suites in dv/coverage/unsupported.txt"
@@ -64,13 +66,52 @@ SEEDS ?=
 TEST_MODULE = $(firstword $(subst ., ,$(TEST)))
 TEST_FILTER = $(if $(TEST),^$(subst .,\.,$(TEST))$$)
 
+# Simulator of each suite. A suite whose suite.mk sets NAME_SIM := verilator runs in Verilator's compiled form,
+# with assertions on and every variable randomized at start from the seed (dv/scripts/verilator_suite.sh); all
+# others run on the simulator of tools/ (SIM_COCOTB). SIM_VERILATOR=no runs those suites on the simulator of tools/
+# as well, as a release does: make test-verilator-suites SIM_VERILATOR=no runs only them.
+SIM_VERILATOR ?= yes
+$(if $(filter-out yes no,$(SIM_VERILATOR)),$(error SIM_VERILATOR must be yes or no, not '$(SIM_VERILATOR)'))
+$(foreach suite,$(SUITES),$(if $(filter-out verilator,$($(suite)_SIM)),\
+  $(error $(suite)_SIM must be verilator or unset, not '$($(suite)_SIM)')))
+SWITCHED_SUITES := $(strip $(foreach suite,$(SUITES),$(if $($(suite)_SIM),$(suite))))
+VERILATOR_SUITES := $(if $(filter yes,$(SIM_VERILATOR)),$(SWITCHED_SUITES))
+
+# Verilator builds: suites with the same top and files share one, named after the first of them in the list given.
+# The C++ compile takes its jobs from -j (or VERILATOR_BUILD_JOBS outside a parallel make).
+VERILATOR_BUILD_JOBS ?= 2
+VERILATOR_TEST_OUT := $(BUILD)/test/verilator
+build_key = $($(1)_TOP) $($(1)_FILES)
+same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
+# $(call shared_build,suite,suites that may share it)
+shared_build = $(firstword $(foreach other,$(2),$(if \
+  $(call same_text,$(call build_key,$(other)),$(call build_key,$(1))),$(other))))
+VERILATOR_TEST_BUILDS := $(sort $(foreach suite,$(VERILATOR_SUITES),\
+  $(call shared_build,$(suite),$(VERILATOR_SUITES))))
+
+define VERILATOR_TEST_BUILD_RULES
+$(VERILATOR_TEST_OUT)/$(1)/status: FORCE
+	@echo "Verilator build $$($(1)_TOP) for $$(strip $$(foreach suite,$(VERILATOR_SUITES),$$(if \
+	  $$(filter $(1),$$(call shared_build,$$(suite),$(VERILATOR_SUITES))),$$(suite))))"
+	+@dv/scripts/verilator_suite.sh build --top $$($(1)_TOP) --out $$(@D) --jobs $(VERILATOR_BUILD_JOBS) -- $$($(1)_FILES)
+endef
+$(foreach build,$(VERILATOR_TEST_BUILDS),$(eval $(call VERILATOR_TEST_BUILD_RULES,$(build))))
+
 define SUITE_RULES
 $(1)_RUNS := $$(foreach seed,$$(or $$(SEEDS),$$($(1)_SEEDS)),$(BUILD)/test/$(1)/seed$$(seed))
+ifeq ($(filter $(1),$(VERILATOR_SUITES)),)
 $(BUILD)/test/$(1)/seed%/exit_code: FORCE
 	@echo "run $(1) seed $$*$$(if $$(TEST), $$(TEST))"
 	@COCOTB_TEST_FILTER='$$(TEST_FILTER)' $(SIM_COCOTB) --suite $(1) --top $$($(1)_TOP) --dut "$$($(1)_DUT)" \
 	  --seed $$* --modules "$$(or $$(TEST_MODULE),$$($(1)_MODULES))" --dir $$($(1)_DIR) --out $$(@D) \
 	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) -- $$($(1)_FILES)
+else
+$(BUILD)/test/$(1)/seed%/exit_code: $(VERILATOR_TEST_OUT)/$(call shared_build,$(1),$(VERILATOR_SUITES))/status FORCE
+	@echo "run $(1) seed $$* in Verilator$$(if $$(TEST), $$(TEST))"
+	@COCOTB_TEST_FILTER='$$(TEST_FILTER)' dv/scripts/verilator_suite.sh run --suite $(1) --top $$($(1)_TOP) \
+	  --build $$(<D) --seed $$* --modules "$$(or $$(TEST_MODULE),$$($(1)_MODULES))" --dir $$($(1)_DIR) --out $$(@D) \
+	  --timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT))
+endif
 
 test-$(1): $$(addsuffix /exit_code,$$($(1)_RUNS))
 	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $$($(1)_RUNS)
@@ -91,10 +132,10 @@ test-model: $(MODEL_RUN)/exit_code
 
 # Longest runs first, because make starts prerequisites in the order given and the last long run to start sets
 # the end of a parallel run. Suites with a wall-clock limit of their own (the closed-loop runs) go first, then
-# the other suites of the whole design, then the unit suites. The system suite's lock case is the longest single
-# run (build page) and leads, with the step cases after it, because on eight cores the lock case alone sets the
-# shortest possible run and must not wait for a slot.
-FIRST_SUITES := system system_steps
+# the other suites of the whole design, then the unit suites. The closed-loop runs wait for their Verilator build,
+# which thus starts first. In Verilator the target 3 run (sync_var) and the target 2 runs (sync) are the longest,
+# then the step cases and the lock case, and the reset run takes half as long (build page).
+FIRST_SUITES := sync_var sync system_steps system
 LONG_SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(SUITES))) \
   $(filter-out $(FIRST_SUITES),$(foreach suite,$(SUITES),$(if $($(suite)_TIMEOUT),$(suite))))
 DESIGN_SUITES := $(foreach suite,$(SUITES),$(if $(filter $(TOP_FILES),$($(suite)_FILES)),$(suite)))
@@ -108,6 +149,11 @@ test: $(addsuffix /exit_code,$(ALL_RUNS))
 
 test-order:
 	@echo $(ALL_RUNS)
+
+# The suites that set NAME_SIM := verilator, longest first, in the form that SIM_VERILATOR chooses
+SWITCHED_RUNS := $(foreach suite,$(filter $(SWITCHED_SUITES),$(ORDERED_SUITES)),$($(suite)_RUNS))
+test-verilator-suites: $(addsuffix /exit_code,$(SWITCHED_RUNS))
+	@$(PYTHON) dv/scripts/summarize_results.py --known $(KNOWN_ISSUES) $(SWITCHED_RUNS)
 
 # Synthesis lint of the whole design
 
@@ -134,20 +180,16 @@ COVERAGE_UNSUPPORTED := dv/coverage/unsupported.txt
 COVERAGE_SKIPPED := $(shell sed -e 's/#.*//' -e 's/[[:space:]].*//' $(wildcard $(COVERAGE_UNSUPPORTED)))
 COVERAGE_SUITES := $(filter-out $(COVERAGE_SKIPPED),$(ORDERED_SUITES))
 
-# Suites with the same top and files share one build, named after the first of them. The C++ compile takes
-# its jobs from -j (or COVERAGE_BUILD_JOBS outside a parallel make).
-COVERAGE_BUILD_JOBS ?= 2
-coverage_key = $($(1)_TOP) $($(1)_FILES)
-same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
-coverage_build = $(firstword $(foreach other,$(COVERAGE_SUITES),$(if \
-  $(call same_text,$(call coverage_key,$(other)),$(call coverage_key,$(1))),$(other))))
+# Suites with the same top and files share one build, named after the first of them, as in make test. The C++
+# compile takes its jobs from -j (or VERILATOR_BUILD_JOBS outside a parallel make).
+coverage_build = $(call shared_build,$(1),$(COVERAGE_SUITES))
 COVERAGE_BUILDS := $(sort $(foreach suite,$(COVERAGE_SUITES),$(call coverage_build,$(suite))))
 
 define COVERAGE_BUILD_RULES
 $(COVERAGE_OUT)/build/$(1)/status: FORCE
 	@echo "coverage build $$($(1)_TOP) for $$(strip $$(foreach suite,$(COVERAGE_SUITES),$$(if \
 	  $$(filter $(1),$$(call coverage_build,$$(suite))),$$(suite))))"
-	+@dv/scripts/coverage_suite.sh build --top $$($(1)_TOP) --out $$(@D) --jobs $(COVERAGE_BUILD_JOBS) -- $$($(1)_FILES)
+	+@dv/scripts/coverage_suite.sh build --top $$($(1)_TOP) --out $$(@D) --jobs $(VERILATOR_BUILD_JOBS) -- $$($(1)_FILES)
 endef
 $(foreach build,$(COVERAGE_BUILDS),$(eval $(call COVERAGE_BUILD_RULES,$(build))))
 

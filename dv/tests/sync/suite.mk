@@ -23,3 +23,6 @@ sync_reset_SEEDS   := 1
 sync_TIMEOUT := 3600
 sync_var_TIMEOUT := 3600
 sync_reset_TIMEOUT := 3600
+sync_SIM := verilator
+sync_var_SIM := verilator
+sync_reset_SIM := verilator

@@ -8,6 +8,7 @@ system_MODULES := test_system
 system_DUT     := lh_tsu
 system_SEEDS   := 1
 system_TIMEOUT := 4800
+system_SIM     := verilator
 
 # The step cases, apart from the lock case so that the two long runs go side by side
 SUITES += system_steps
@@ -18,3 +19,4 @@ system_steps_MODULES := test_system_steps
 system_steps_DUT     := lh_tsu
 system_steps_SEEDS   := 1
 system_steps_TIMEOUT := 4800
+system_steps_SIM     := verilator
