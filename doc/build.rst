@@ -29,11 +29,15 @@ Targets
    * - ``make test``
      - every registered test suite at each of its seeds, in parallel with ``-j``. It ends with the line
        ``N passed, N failed`` (and ``, N skipped`` when there are any) and fails on any failure that is
-       not a known issue.
+       not a known issue. The closed-loop suites run in Verilator, every other suite on the simulator (see Test
+       suites).
    * - ``make test-NAME``
      - one suite, for example ``make test-common``. ``TEST=module.test`` runs one test of it through cocotb's
        test filter and ``SEEDS=1`` chooses the seeds, for example
        ``make test-csr TEST=test_lh_csr.test_register_access SEEDS=1``.
+   * - ``make test-verilator-suites``
+     - the suites that run in Verilator's compiled form (the closed-loop suites), longest first, see Test suites.
+       With ``SIM_VERILATOR=no`` they and every other suite run on the simulator, as a release runs them.
    * - ``make elab``
      - the synthesis tool's lint of the whole design, which refuses latches, combinational loops, and
        undriven or multiply driven nets. The register file macros stay black boxes. Any other warning fails
@@ -115,6 +119,38 @@ watchdog that stops the run with a message starting ``WATCHDOG``. The seed also 
 
 Python on the path of a test is the suite folder, ``dv/model`` and ``dv``.
 
+Which simulator runs a suite
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A suite runs on the simulator unless its ``suite.mk`` says otherwise with one line:
+
+.. code-block:: make
+
+   sync_SIM := verilator
+
+Such a suite runs in ``make test`` and ``make test-NAME`` in Verilator's compiled form, with the same cocotb tests.
+Today these are the closed-loop suites ``sync``, ``sync_var``, ``sync_reset``, ``system`` and ``system_steps``, the
+longest runs of ``make test``. Under cocotb the simulator stays in its event-driven form (``tools/README.rst``),
+where these suites spend most of their CPU. ``dv/scripts/verilator_suite.sh build`` makes one model of a harness and
+its files, shared by every such suite with the same top and files in one make run (``build/test/verilator/NAME``,
+named after the first of them). The model has assertions on (``--assert``), no coverage counters, and
+``--x-assign unique --x-initial unique``, and ``verilator_suite.sh run`` starts it with
+``+verilator+seed+N +verilator+rand+reset+2``, so every variable of the design and of the harness starts from a
+random value drawn from the seed (the simulator randomizes only the modules in ``_DUT``). The model lets cocotb
+write the nets of the harness and read every other net. The build defines ``LH_EXTERNAL_CLOCK``, under which the
+top-level harness leaves its clock to the test, because Verilator shows cocotb the values after the edge of a clock
+made inside the model. No concurrent assertion of the RTL uses the sequence operators ``or``, ``within`` or
+``[->N]``, which Verilator was seen to accept without checking. A run leaves the same files as on the simulator, and
+the summary reads a Verilator error line (``%Error``) as it reads the simulator's. A build that fails fails every
+run that needs it.
+
+A release runs these suites on the simulator as well, with the same seeds::
+
+   make -j2 test-verilator-suites SIM_VERILATOR=no
+
+``SIM_VERILATOR=no`` makes every suite run on the simulator, in ``make test`` and ``make test-NAME`` too, and
+``make test-verilator-suites`` alone runs the switched suites in Verilator.
+
 Known issues
 ------------
 
@@ -193,6 +229,9 @@ What changed, each measured as CPU time (user plus system) of the runs it remove
 * The simulator runs the random start in its fast two-state form. Side by side with the plain form,
   ``sync_reset`` took 199.8 s against 220.4 s and ``make test-top SEEDS=1`` 134.3 s against 139.4 s, with the
   same logs. ``tools/README.rst`` gives the figures and the options that were measured and left out.
+* The closed-loop suites run in Verilator's compiled form (Test suites above), and ``sync_var``, ``sync``,
+  ``system_steps`` and ``system`` start first, in that order (``FIRST_SUITES``), after the one Verilator build they
+  share. The last subsection gives the figures.
 
 .. list-table:: Full ``.ci/run`` in a clean clone, each pinned to its cores with taskset
    :header-rows: 1
@@ -400,6 +439,67 @@ coverage run on the other six cores, it took 73.1 minutes, 1.9 minutes under the
 core-minutes, against 175 in the last two-core run before these changes, so the estimate above was pessimistic: the
 new tests and rules of the release add little, and the CPU of the same runs changes by up to about 14% between
 days.
+
+The closed-loop suites in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each suite ran at its CI seed, two runs at a time on the shared eight-core machine: in Verilator with
+``make -j2 test-verilator-suites``, on the simulator with
+``make -j2 test-system test-system_steps test-sync_var test-sync_reset SIM_VERILATOR=no`` and ``make test-sync``
+(before the switch, beside the first Verilator build). Both forms gave the same results: the same tests passed at
+the same simulated times, with the same figures in the logs (target 2's largest offset of 0.287 ns from +50 ppm and
+0.285 ns from -50 ppm, target 3's RMS offset of 1.042 ns, the lock after 51 intervals, the decoded Delay_Reqs and
+the stamps checked), although Verilator starts every variable of the harness as well as of the design from a random
+value. The Verilator runs use one thread, so their wall time is their CPU time.
+
+.. list-table:: CPU time (s) of each run at its CI seed
+   :header-rows: 1
+
+   * - suite
+     - simulator
+     - Verilator
+   * - ``sync``
+     - 448
+     - 267
+   * - ``sync_var``
+     - 456
+     - 269
+   * - ``sync_reset``
+     - 253
+     - 126
+   * - ``system``
+     - 324
+     - 203
+   * - ``system_steps``
+     - 315
+     - 217
+   * - all five
+     - 1,796
+     - 1,082, and 107 for the build with an empty compiler cache
+
+Verilator gains less than its compiled form would suggest, because there about half of the CPU goes to Python. perf
+of the +50 ppm test of ``sync`` put 38% of the samples in the model and 55% in Python: the bench's per-cycle monitor
+and servo models, and cocotb's clock, which the test starts in Python under ``LH_EXTERNAL_CLOCK``. Three other forms
+were measured and are not used:
+
+* Every net writable from cocotb, as in the coverage build: that test took 230 s against 127 s.
+* cocotb's clock in C (``impl="gpi"`` on the ``Clock`` that the top-level environment starts): the five suites took
+  848 s against 1,082 s in ``make -j2 test-verilator-suites``, with the same logs. That is a change of the test
+  code, left to its owners.
+* The coverage build with only the harness writable: the ``top`` coverage run took 65 s against 101 s, but the build
+  211 s against 133 s, and ``top``, ``ptp`` and ``rec_long`` share one build.
+
+The other top-level suites would gain as much, but only the closed-loop suites are switched. At CI's seeds
+(``test_ARGS`` in ``.ci/steps.mk``),
+``make -j2 test-top test-rec_long test-stress test-ptp test-rec test-stress_short`` took 692 s of CPU on the
+simulator and 411 s in Verilator (with ``NAME_SIM=verilator`` of each on the command line, and the same results),
+and ``make -j2`` of every unit suite's ``test-NAME`` and ``test-model`` took 521 s on the simulator.
+
+So the runs of ``make test`` at CI's seeds took 3,009 s of CPU on the simulator and take 2,402 s in the new form,
+build included, 20% less. The effect on ``.ci/run`` is an estimate, because it was not run: the release commit's
+two-core run spent 5,925 s in ``make test``, about twice these figures (that run kept both cores busy with all four
+steps), and 20% less is about 4,730 s. The whole run would then take about 7,440 s (124 core-minutes) against
+8,639 s (144.0).
 
 Layout
 ------
