@@ -18,6 +18,10 @@ sync_p2p_var_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
 sync_p2p_var_MODULES := test_p2p_var
 sync_p2p_var_DUT     := lh_tsu
 sync_p2p_var_SEEDS   := 1
+# In Verilator's compiled form in make test, as the end-to-end closed-loop suites (build page)
+sync_p2p_SIM := verilator
+sync_p2p_neg_SIM := verilator
+sync_p2p_var_SIM := verilator
 sync_p2p_TIMEOUT := 3600
 sync_p2p_neg_TIMEOUT := 3600
 sync_p2p_var_TIMEOUT := 3600

@@ -798,7 +798,7 @@ class Env:
             delay = -get_sim_time("ps") % CLOCK_PS
             if delay:
                 await Timer(delay, "ps")
-            cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, "ps").start(start_high=False))
+            cocotb.start_soon(Clock(self.dut.clk, CLOCK_PS, "ps", impl="gpi").start(start_high=False))
         cocotb.start_soon(self._monitor())
         if self.memory is None:
             self._idle_axi()
