@@ -889,6 +889,101 @@ Before placement the reset is one unbuffered net that reaches every unit, so the
 (``make synth``) leaves the paths from ``i_rst_n`` out, through ``syn/synth_whole.sdc``. Before that constraint its
 layout estimate missed the clock by 18 ps on such a path (``i_rst_n`` to ``o_axi_wvalid``).
 
+Layouts after the peer delay mechanism
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The peer delay mechanism changed five units, and those five were laid out again by the same per-unit rule, two at a
+time with one core each::
+
+   make -k -j2 PNR_JOBS=2 build/pnr/{lh_ts_tx,lh_servo,lh_ptp_engine,lh_ptp_parse,lh_csr}/unit.done
+
+followed by ``syn/pnr_table.py`` over the five. The engine was laid out again once more after the responder's
+correction add was split, and the table gives that run. The RTL of the other four has not changed since their
+runs. All five meet every check, and every routed netlist was proved equal to its RTL. The other 13 layouts of the
+release were not run again, because their RTL did not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - utilization (%)
+     - setup WC (ps)
+     - hold BC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - unrouted
+     - DRC
+     - equivalent
+   * - ``lh_ptp_engine``
+     - 47,828
+     - 6,377
+     - 48.6
+     - 418.3
+     - 16.8
+     - 486.3
+     - 35.6
+     - 0
+     - 0
+     - yes
+   * - ``lh_ts_tx``
+     - 21,833
+     - 3,050
+     - 48.3
+     - 354.8
+     - 12.9
+     - 447.2
+     - 26.7
+     - 0
+     - 0
+     - yes
+   * - ``lh_servo``
+     - 19,193
+     - 2,462
+     - 48.0
+     - 553.9
+     - 15.4
+     - 1,172.2
+     - 37.4
+     - 0
+     - 0
+     - yes
+   * - ``lh_csr``
+     - 37,212
+     - 4,336
+     - 28.2
+     - 430.1
+     - 15.8
+     - 485.8
+     - 27.7
+     - 0
+     - 0
+     - yes
+   * - ``lh_ptp_parse``
+     - 10,241
+     - 1,246
+     - 51.9
+     - 1,213.3
+     - 16.2
+     - 1,507.4
+     - 28.4
+     - 0
+     - 0
+     - yes
+
+The engine has 33,759 cells at the layout's synthesis step, under the 40,000 at which a unit is laid out at a
+smaller size, and 47,828 once routed, of which about 9,300 are hold buffers. Its worst setup path at the slow corner
+runs from the PTP restart bit of its settings to ``o_dreq_req``. The transmitter's runs from ``i_rst_n`` to
+``o_preq_ready``, and the servo's from ``i_restart`` to a counter. In the routed layouts the smallest clock-to-Q is
+33.20 ps and the largest hold time 28.35 ps, still within the 32 ps and 29 ps that the constraint file's minimum
+delays assume.
+
+The whole design synthesizes to 460,983 cells (117,820 registers, 128,733 um2) with no negative slack, and the
+synthesis tool's layout estimate meets the clock by 120 ps (``make synth`` with ``SYNTH_THREADS=2``). Every unit
+keeps at least 249.3 ps, the PTP engine 325.2 ps. Before the responder's correction add was split, the engine kept
+only 137.5 ps, on the upper half of that add, under the 150 ps early warning.
+
 The matcher
 ~~~~~~~~~~~
 
