@@ -974,7 +974,7 @@ release were not run again, because their RTL did not change.
 
 The engine has 33,759 cells at the layout's synthesis step, under the 40,000 at which a unit is laid out at a
 smaller size, and 47,828 once routed, of which about 9,300 are hold buffers. Its worst setup path at the slow corner
-runs from the PTP restart bit of its settings to ``o_dreq_req``. The transmitter's runs from ``i_rst_n`` to
+runs from ``i_dreq_busy`` to ``o_dreq_req``, a port-to-port path of the Delay_Req scheduler. The transmitter's runs from ``i_rst_n`` to
 ``o_preq_ready``, and the servo's from ``i_restart`` to a counter. In the routed layouts the smallest clock-to-Q is
 33.20 ps and the largest hold time 28.35 ps, still within the 32 ps and 29 ps that the constraint file's minimum
 delays assume.
