@@ -376,7 +376,7 @@ leaves the task out.
      - responder as built
      - cover, 20
      - pass
-     - 16
+     - 15
    * - ``lh_csr_axil``
      - ``prove``
      - as built
@@ -433,7 +433,8 @@ at step 30.
 After the peer delay mechanism was added, the ``lh_ts_tx``, ``lh_ptp_pdelay_req`` and ``lh_ptp_pdelay_resp`` rows
 were measured with ``make build/formal/proofs/NAME/summary.txt``, one proof after the other with
 ``FORMAL_JOBS=1``, on the shared eight-core machine, and give each task's wall-clock seconds from the summary. The
-parser's two tasks passed in the same way in 2 s and 15 s, and the table keeps their earlier CPU figures.
+responder's rows were measured again after its correction add was split. The parser's two tasks passed in the same
+way in 2 s and 15 s, and the table keeps their earlier CPU figures.
 
 The burst writer's ``axi``, ``axi_reset`` and ``cover_axi`` rows and the ``lh_csr_axil`` rows were measured with
 ``make formal-proofs``, ``FORMAL_PROOFS`` set to those two proofs, the burst writer's other three tasks in
