@@ -45,8 +45,10 @@ Checks not run
   over to a compiled form only while no library loaded beside the run has made a system call that it cannot
   repeat, and the Python interpreter and cocotb's imports make several such calls at time 0 (``gettid``, ``getpid``,
   ``epoll_create1`` and ``setfsuid``). No option of the simulator that we tried lifts this. The calls could only be
-  hidden from the simulator, which would go round its own rule for matching results, so the closed-loop suites keep
-  this cost. The tools page gives the measurements (section on the simulator with cocotb).
+  hidden from the simulator, which would go round its own rule for matching results. The closed-loop suites
+  therefore run in Verilator's compiled form in ``make test`` (the README's testing section), where about half of
+  their CPU is the bench's Python, and every other suite keeps this cost. The tools page gives the measurements
+  (section on the simulator with cocotb).
 * The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours.
 
 Weaknesses
