@@ -90,7 +90,8 @@ def turnaround_8021as(resp, fup, request_correction=0):
 
 @dataclass
 class Sample:
-    """A released link delay sample and the exchange it came from."""
+    """A released link delay sample and the exchange it came from, as the ``PDELAY_*`` registers show it: after a
+    one-step response t3 is t2 and corr is c1."""
 
     delay: int
     seq_id: int
@@ -226,8 +227,7 @@ class Requester:
         if outcome != "SAMPLE":
             return outcome, None
         delay = link_delay(req.t1, req.t2, t3, req.t4, req.c1, c2)
-        return outcome, Sample(delay, req.seq, req.t1, req.t2, req.t3 if req.two_step else None, req.t4,
-                               sat64(req.c1 + c2), req.responder)
+        return outcome, Sample(delay, req.seq, req.t1, req.t2, t3, req.t4, sat64(req.c1 + c2), req.responder)
 
 
 @dataclass

@@ -112,6 +112,16 @@ def test_one_step_exchange_takes_its_turnaround_from_the_correction():
     assert bench.model.samples[0].delay == 150 << 16
 
 
+def test_one_step_exchange_shows_t2_as_t3():
+    bench = Bench()
+    bench.request()
+    assert bench.resp(t2=ts(20, 100), two_step=False, corr=2000 << 16) == "RESP"
+    assert bench.close() == "SAMPLE"
+    sample = bench.model.samples[0]
+    assert sample.t2 == ts(20, 100) and sample.t3 == ts(20, 100) and sample.corr == 2000 << 16
+    assert sample.delay == 150 << 16
+
+
 def test_response_before_t1_is_taken():
     bench = Bench()
     model = bench.model
