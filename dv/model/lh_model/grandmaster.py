@@ -36,7 +36,8 @@ Peer delay (the block in peer-to-peer mode)
     Pdelay_Resp and t3's in the Follow_Up ("split"). A one-step answer carries the turnaround in its correction.
     ``pdelay_policy(record)`` may return a PeerFaults for that request (lost or duplicate answers, changed fields,
     a slow second responder). ``start_pdelay()`` sends the grandmaster's own Pdelay_Req every interval, and every
-    answer of the block is checked as it arrives (``peer_problems``, ``check_peer_answers()``). With
+    answer of the block is checked as it arrives (``peer_problems``, ``check_peer_answers()``). ``flood_pdelay()``
+    sends a neighbour's Pdelay_Req from another port identity at a fixed spacing, between the other frames. With
     ``slave_stamp(kind, cycle, lane)`` set (kind "rx" for a first beat in `cycle`, "tx" for a transmit sideband in
     `cycle`), the answers' timestamps and turnaround are checked exactly against the block's own time.
 
@@ -50,6 +51,7 @@ Use
     gm.bus_error(ts, k)            # slave minus master for the time bus value ts seen on u_tod.o_tod in cycle k
     gm.check_delay_reqs(name, clock_id, port_number)   # every transmitted frame through tshark, at the end
     gm.start_pdelay(count=None)    # the grandmaster's own Pdelay_Req every ``peer_interval`` cycles
+    gm.flood_pdelay(port, 10)      # a neighbour's Pdelay_Req every 10 cycles, until the task is cancelled
     gm.pdelay_reqs, gm.peer_reqs   # the block's Pdelay_Req with our answers, our Pdelay_Req with its answers
     gm.check_frames(name, clock_id, port_number, pdelay_log_interval)   # the same, for frames of every kind
 
@@ -84,6 +86,8 @@ BEAT_BYTES = 16
 UNITS_PER_NS = 1 << SUBNS_BITS
 UNITS_PER_CYCLE = 3 * UNITS_PER_NS
 DEFAULT_GM_PORT = port_id(0x0011_22FF_FE33_4455, 1)
+# a neighbour on the grandmaster's link that floods Pdelay_Req
+FLOOD_PORT = port_id(0x0044_55FF_FE66_7788, 7)
 
 
 def cycle_now():
@@ -510,6 +514,7 @@ class PeerReqRecord:
     port: int
     correction: int
     answerable: bool = True
+    resp_only: bool = False  # answered by a Pdelay_Resp with no Follow_Up
     frame: RxFrame | None = None
     msg: PtpMsg | None = None
     t1: int | None = None  # master time of departure
@@ -788,7 +793,8 @@ class Grandmaster:
             two_step = self.peer_two_step if faults.two_step is None else faults.two_step
             cocotb.start_soon(self._answer(record, frame.sideband_cycle + turnaround, self.port, two_step, faults))
             return
-        for record in self.peer_reqs:
+        # the newest request of that sequenceId, as a flood wraps the sequence
+        for record in reversed(self.peer_reqs):
             if record.seq == msg.seq_id:
                 record.answers.append((frame, msg))
                 if msg.msg_type == PDELAY_RESP_FU:
@@ -891,6 +897,21 @@ class Grandmaster:
             self._pdelay_task.cancel()
             self._pdelay_task = None
 
+    def flood_pdelay(self, port, spacing, first_cycle=None, until=None):
+        """A neighbour at `port` sends a Pdelay_Req every `spacing` cycles from `first_cycle` (default: now) until
+        cycle `until` (default: until the task is cancelled), each as soon after as the frames queued before it
+        leave room. Returns the task."""
+
+        async def run():
+            at = cycle_now() + 1 if first_cycle is None else first_cycle
+            while until is None or at < until:
+                record = self.pdelay_req_nowait(at_cycle=at, port=port)
+                while record.frame.cycle is None:
+                    await RisingEdge(self.dut.clk)
+                at = max(at + spacing, record.frame.cycle + spacing)
+
+        return cocotb.start_soon(run())
+
     def pdelay_req_nowait(self, at_cycle=0, seq_id=None, domain=None, port=None, correction=None, sideband=True,
                           lane=None):
         """Queue one Pdelay_Req of the grandmaster. Returns its PeerReqRecord, whose t1 is filled in when the
@@ -952,6 +973,8 @@ class Grandmaster:
         if reading_1588 != reading_as:
             problems.append(f"{where}: turnaround {reading_1588} (1588) and {reading_as} (802.1AS) differ")
         departure = self.departure(resp_frame)
+        # the block's clock runs within 100 ppm of the simulation's
+        rate_term = float(departure - record.arrival) * 1e-4
         if self.slave_stamp is not None:
             t2 = self.slave_stamp("rx", record.frame.cycle, record.frame.lane)
             t3 = self.slave_stamp("tx", resp_frame.sideband_cycle, resp_frame.lane)
@@ -962,8 +985,10 @@ class Grandmaster:
                                 f"{Ts.from_units(t3)}")
             if reading_1588 != t3 - t2:
                 problems.append(f"{where}: turnaround {reading_1588}, block time {t3 - t2}")
+            # the servo may slew the block's clock far faster, and the link delay takes half the rate difference
+            # times the turnaround, which the block's own times give
+            rate_term = abs((t3 - t2) - (self.master_time(departure) - self.master_time(record.arrival))) / 2
         else:
-            # the block's clock runs within 100 ppm of the simulation's
             true = float(departure - record.arrival)
             if abs(reading_1588 - true) > UNITS_PER_NS + true * 1e-4:
                 problems.append(f"{where}: turnaround {reading_1588 / UNITS_PER_NS:.3f} ns, "
@@ -972,7 +997,7 @@ class Grandmaster:
         t4 = self.master_time(departure) + delay_sm
         record.link = ((t4 - record.t1) - reading_1588) / 2
         expected = (record.delay_ms + delay_sm) / 2
-        if abs(record.link - expected) > UNITS_PER_NS + float(departure - record.arrival) * 1e-4:
+        if abs(record.link - expected) > UNITS_PER_NS + rate_term:
             problems.append(f"{where}: link delay {record.link / UNITS_PER_NS:.3f} ns, the link's "
                             f"{expected / UNITS_PER_NS:.3f} ns")
         record.checked = True
@@ -986,9 +1011,12 @@ class Grandmaster:
             problems += record.problems
             if record.frame.cycle is None or (horizon is not None and record.frame.cycle > horizon):
                 continue
-            if record.answerable and not record.checked:
-                problems.append(f"our Pdelay_Req {record.seq} got no complete answer: "
-                                f"{[TYPE_NAMES[msg.msg_type] for _, msg in record.answers]}")
+            kinds = [TYPE_NAMES[msg.msg_type] for _, msg in record.answers]
+            if record.answerable and record.resp_only:
+                if kinds != [TYPE_NAMES[PDELAY_RESP]]:
+                    problems.append(f"our Pdelay_Req {record.seq} should get a Pdelay_Resp alone, got {kinds}")
+            elif record.answerable and not record.checked:
+                problems.append(f"our Pdelay_Req {record.seq} got no complete answer: {kinds}")
             elif not record.answerable and record.answers:
                 problems.append(f"our Pdelay_Req {record.seq} should get no answer, got {len(record.answers)} frames")
         return problems

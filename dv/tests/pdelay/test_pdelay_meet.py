@@ -2,17 +2,16 @@
 missing sidebands, corrections, phase steps, restarts and resets."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 from pdelay_env import (
     INTERVAL_SIM, MECH_E2E, MECH_P2P, OWN_CLOCK, OWN_PORT_NUMBER, PD, SECOND_PEER_PORT, SERVO_CTRL, TSTX, TxConfig,
     expect_true_delay, held_accesses, make_bench, restart_meeting, run_requests,
 )
 from test_engine import syncs
 
-from lh_model.grandmaster import PeerFaults
+from lh_model.grandmaster import FLOOD_PORT, PeerFaults
 from lh_model.ptp import DELAY_REQ, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, EngineConfig, frame_for, port_id
 
-FLOOD_PORT = port_id(0x0044_55FF_FE66_7788, 7)
 FLOOD_SPACING = 10
 NEW_IDENTITY = (0x5A02_00FF_FE00_F00D, 0x00A5)
 SECOND_AFTER = 1500
@@ -52,17 +51,6 @@ async def test_second_responder_after_one_step_peer(dut):
     await second_responder(dut, "multi_one_step", False)
 
 
-async def flood(bench, until):
-    """A Pdelay_Req from another port every ten cycles, or as soon after as the peer's answers leave room."""
-    gm = bench.gm
-    at = bench.env.cycle() + 2
-    while at < until:
-        record = gm.pdelay_req_nowait(at_cycle=at, port=FLOOD_PORT)
-        while record.frame.cycle is None:
-            await RisingEdge(bench.dut.clk)
-        at = max(at + FLOOD_SPACING, record.frame.cycle + FLOOD_SPACING)
-
-
 @cocotb.test()
 async def test_request_flood_from_restart(dut):
     """DR-24: Pdelay_Req from another port every ten cycles, with a PTP restart in the flood. Our own Pdelay_Req
@@ -72,7 +60,9 @@ async def test_request_flood_from_restart(dut):
     bench = await make_bench(dut, 150_000)
     await bench.write(SERVO_CTRL, 1)
     intervals = 5
-    task = cocotb.start_soon(flood(bench, bench.env.cycle() + 600 + (intervals + 1) * INTERVAL_SIM))
+    now = bench.env.cycle()
+    task = bench.gm.flood_pdelay(FLOOD_PORT, FLOOD_SPACING, first_cycle=now + 2,
+                                 until=now + 600 + (intervals + 1) * INTERVAL_SIM)
     await ClockCycles(dut.clk, 600)
     await bench.restart()
     restart = bench.restarts[-1]
