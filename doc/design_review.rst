@@ -186,8 +186,9 @@ Each row gives the failing case, its severity, the fix, and the test that covers
      - serious
      - The transmitter takes the Follow_Up first, then our own request, then the Pdelay_Resp.
      - ``pdelay:test_pdelay_meet.test_request_flood_from_restart`` (our request in every interval, samples into
-       the servo, the discards counted), ``ts_tx:test_lh_ts_tx.test_request_order``. No test runs the flood
-       together with the lock target (known issues).
+       the servo, the discards counted), ``ts_tx:test_lh_ts_tx.test_request_order``, and
+       ``sync_p2p_flood:test_p2p_flood.test_p2p_target2_flood_plus_50ppm`` (the same flood through a lock from
+       +50 ppm, with the 2 ns target).
    * - DR-25
      - "Takes effect at a hard reset" could never select peer-to-peer, because a hard reset clears the register to
        end-to-end.

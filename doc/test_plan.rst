@@ -120,9 +120,16 @@ Cases
        with the peer delay model, every answer of the block with the responder model and with its own t2 and t3
        under both readings of the corrections, and every frame the block sends is decoded by tshark
      - ``sync_p2p:test_p2p_plus``, ``sync_p2p_neg:test_p2p_minus``, ``sync_p2p_var:test_p2p_var``
-   * - the peer delay model: the worked link delay example, every discard reason, exactly one outcome per request
-       on random exchanges, the responder's corrections under both readings, the servo's peer-to-peer mode, the
-       grandmaster's answers and its check of ours, and tshark on the three peer delay kinds
+   * - target 2 in peer-to-peer mode from +50 ppm while a neighbour sends a Pdelay_Req every ten cycles from its own
+       port identity, from just before the restart that puts the mode in force to the end of the run: our own
+       Pdelay_Req taken once in every interval, the requests found with both slots full counted in
+       ``CNT_RQ_FULL``, samples taken by the servo, and every sample, answer, counter and frame checked as in the
+       other peer-to-peer runs
+     - ``sync_p2p_flood:test_p2p_flood``
+   * - the peer delay model: the worked link delay example, t2 shown as t3 after a one-step response, every discard
+       reason, exactly one outcome per request on random exchanges, the responder's corrections under both
+       readings, the servo's peer-to-peer mode, the grandmaster's answers and its check of ours, and tshark on the
+       three peer delay kinds
      - ``model:test_pdelay_model``, ``model:test_servo_model`` (its peer-to-peer cases),
        ``model:test_grandmaster_peer``, ``model:test_tshark_check``
    * - the servo's commands meeting register commands on the counter
@@ -673,7 +680,8 @@ These tests check the review rows of the peer delay mechanism.
      - ``pdelay:test_pdelay_meet.test_second_responder_after_two_step_peer``,
        ``pdelay:test_pdelay_meet.test_second_responder_after_one_step_peer``
    * - DR-24
-     - ``pdelay:test_pdelay_meet.test_request_flood_from_restart``
+     - ``pdelay:test_pdelay_meet.test_request_flood_from_restart``, and with the lock target
+       ``sync_p2p_flood:test_p2p_flood.test_p2p_target2_flood_plus_50ppm``
    * - DR-25
      - ``pdelay:test_pdelay_meet.test_mechanism_write_restart_and_reset``
    * - DR-26
@@ -684,9 +692,40 @@ These tests check the review rows of the peer delay mechanism.
    * - DR-28
      - ``pdelay:test_pdelay_meet.test_follow_up_correction``
 
-The flood test checks that the samples reach the servo, but not that the servo locks, which the ``sync_p2p``
-suites check without a flood. The suite takes about 150 s of CPU per seed, the simulator's build included (``make
-test-pdelay``, 160 s at seed 1 and 163 s at seed 2), of which the flood test takes about 15 s.
+The flood test checks that the samples reach the servo, but not that the servo locks. The suite takes about 150 s
+of CPU per seed, the simulator's build included (``make test-pdelay``, 160 s at seed 1 and 163 s at seed 2), of
+which the flood test takes about 15 s.
+
+``sync_p2p_flood`` checks the lock under a flood. It runs the lock from +50 ppm of ``sync_p2p`` with a neighbour on
+the same link that sends a Pdelay_Req every ten cycles from its own port identity, between the grandmaster's
+frames, from about 60 cycles before the restart that puts peer-to-peer mode in force to the end of the run. At
+seed 1 it gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - largest true offset from Sync interval 64 on (limit 2 ns)
+     - 0.018 ns, through 132 intervals
+   * - Pdelay_Req of the link, 98,636 of them from the neighbour
+     - 98,834 counted: 6 in end-to-end mode (``CNT_E2E_IGNORED``), 76,266 discarded with both slots full
+       (``CNT_RQ_FULL``) and 22,562 answered (``CNT_RQ_ANSWER``)
+   * - our Pdelay_Req
+     - taken once in each of 243 intervals, 244 samples, all taken by the servo (``SERVO_CNT_LINK``)
+   * - answers of the block
+     - 22,562 Pdelay_Resp and 22,560 Follow_Up (2 ``CNT_NO_FUP``, a phase step between t2 and t3), each checked
+       against the model and by the peer
+   * - frames decoded by tshark
+     - 45,369
+   * - CPU (``make test-sync_p2p_flood``, the simulator's build included)
+     - 445 s
+
+In the closed-loop peer-to-peer runs the model decides which of the link's requests get an answer: none, a
+Pdelay_Resp alone, or both frames. Where the bench gives the peer our time, as in these runs and the ``pdelay``
+suite, the answer's timestamps and turnaround are checked exactly against it, and the peer's check of the link
+delay that it measures from our answer allows half the difference between our turnaround and its own time over
+it, because the servo slews our clock far beyond 100 ppm while it acquires.
 
 Cover points
 ------------

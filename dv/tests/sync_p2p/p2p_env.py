@@ -1,5 +1,6 @@
 """Closed-loop bench in peer-to-peer mode: the grandmaster as the block's link peer, the peer delay model fed from
-the frames on both streams, and the checks of samples, answers and counters against it."""
+the frames on both streams, and the checks of samples, answers and counters against it. FloodBench adds a
+neighbour on the same link that floods Pdelay_Req."""
 
 import heapq
 import os
@@ -8,7 +9,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "sync"))
 
 from sync_env import MEAS_FIELDS, LOG_INTERVAL, SyncBench, closed_loop, gm_settings, unpack  # noqa: E402
-from lh_model.grandmaster import _ptp_payload, clock_cycles  # noqa: E402
+from lh_model.grandmaster import FLOOD_PORT, _ptp_payload, clock_cycles  # noqa: E402
 from lh_model.pdelay import (  # noqa: E402
     PDELAY_COUNTER_OFFSETS, PDELAY_COUNTERS, TX_PDELAY_FUP, TX_PDELAY_REQ, TX_PDELAY_RESP, PdelayModel,
     interval_cycles,
@@ -43,6 +44,11 @@ TAKE_WINDOW = 120
 PEER_INTERVAL = round(1e9 * 2.0**LOG_INTERVAL / 3)
 PEER_DELAY_TYPES = (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FU, DELAY_RESP)
 PEER_DELAY_MAC = bytes.fromhex("0180c200000e")
+# the order of the model's events within a cycle
+RANK = {"restart": 0, "descriptor": 1, "taken": 2, "done": 3}
+# the neighbour's flood: a Pdelay_Req every 10 cycles, the first ones before the restart
+FLOOD_SPACING = 10
+FLOOD_LEAD = 60
 
 
 class P2pBench(SyncBench):
@@ -60,6 +66,7 @@ class P2pBench(SyncBench):
         self.requests = []  # (take cycle, due time) of each of our Pdelay_Req
         self.errors_p2p = []
         self.restart_cycle = None
+        self.answering = {}  # the grandmaster's record of each request the responder model holds
         self.stamps_checked = 0
         gm.slave_stamp = self.stamp
         gm.frame_listeners.append(self._on_tx_frame)
@@ -73,18 +80,26 @@ class P2pBench(SyncBench):
         await super().program()
         # our first Pdelay_Req follows the restart at once, and its stamps need the bus history
         self.follow_servo()
+        await self.before_restart()
         await self.write(ENG["CTRL"], ENG_CTRL_ENABLE | ENG_CTRL_LEARN | ENG_CTRL_RESTART)
         await clock_cycles(self.dut.clk, 4)
         mode = await self.read(PDELAY["DELAY_MECH_CUR"])
         assert mode == 1, f"DELAY_MECH_CUR reads {mode} after the restart"
         self.gm.start_pdelay(first_cycle=self.env.cycle() + 100)
 
+    async def before_restart(self):
+        """Called with the bench following the block, right before the restart is written."""
+
     def _on_csr_write(self, wr):
         if wr.addr & 0xFFFC == ENG["CTRL"] and wr.strb >> 1 & 1 and wr.data & ENG_CTRL_RESTART:
             self.restart_cycle = wr.cycle + 2
             # the servo takes the engine's mode at the re-initialization of this restart
             self.order.p2p = True
-            self._push(self.restart_cycle, lambda: self.model.restart(self.restart_cycle, p2p=True))
+            self._push(self.restart_cycle, "restart", self._restart_model)
+
+    def _restart_model(self):
+        self.model.restart(self.restart_cycle, p2p=True)
+        self.answering.clear()
 
     # Stamps as the block forms them
     def stamp(self, kind, cycle, lane):
@@ -124,13 +139,15 @@ class P2pBench(SyncBench):
             self.errors_p2p.append(f"Sync {meas['seq_id']}: ms {meas['ms']}, the bench's stamp rule gives {expected}")
         self.stamps_checked += 1
 
-    def _push(self, cycle, action):
+    def _push(self, cycle, kind, action):
+        """An event of the model. Within a cycle the descriptors come before the transmitter's takes and reports,
+        so that an answer that ends in a request's cycle does not make room for it."""
         self.order_count += 1
-        heapq.heappush(self.events, (cycle, self.order_count, action))
+        heapq.heappush(self.events, (cycle, RANK[kind], self.order_count, action))
 
     def _run_model(self, until):
         while self.events and self.events[0][0] <= until:
-            cycle, _, action = heapq.heappop(self.events)
+            cycle, _, _, action = heapq.heappop(self.events)
             self.model.advance(cycle - 1)
             action()
 
@@ -146,12 +163,27 @@ class P2pBench(SyncBench):
             if msg.msg_type not in PEER_DELAY_TYPES:
                 continue
             at = frame.last_cycle + PARSE_MSG_DELAY
-            self._push(at, lambda frame=frame, msg=msg, at=at: self._descriptor(frame, msg, at))
+            self._push(at, "descriptor", lambda frame=frame, msg=msg, at=at: self._descriptor(frame, msg, at))
 
     def _descriptor(self, frame, msg, at):
+        """A descriptor to the model. A Pdelay_Req of the grandmaster's link should get the answer the model gives
+        it: none, a Pdelay_Resp alone, or both frames."""
+        record = None
+        if msg.msg_type == PDELAY_REQ:
+            record = next((r for r in reversed(self.gm.peer_reqs) if r.frame is frame), None)
+        if at == self.restart_cycle:
+            # dropped uncounted
+            if record is not None:
+                record.answerable = False
+            return
         sof = Ts.from_units(self.stamp("rx", frame.cycle, frame.lane))
         self.model.advance(at)
-        self.model.message(Descriptor(msg, sof, self.epoch(frame.cycle), frame.sideband), at)
+        outcome = self.model.message(Descriptor(msg, sof, self.epoch(frame.cycle), frame.sideband), at)
+        if record is not None:
+            record.answerable = outcome == "RQ_ANSWER"
+            if record.answerable:
+                waiting = self.model.responder.waiting[-1]
+                self.answering[id(waiting)] = (waiting, record)
 
     def _on_tx_frame(self, frame):
         """A frame of the block, with its sideband: the model's take, sequenceId and outcome, and the answer
@@ -169,10 +201,10 @@ class P2pBench(SyncBench):
             if frame.data[:6] != PEER_DELAY_MAC:
                 self.errors_p2p.append(f"cycle {frame.first_cycle}: a peer delay frame to {frame.data[:6].hex()}")
             if kind == TX_PDELAY_REQ:
-                self._push(taken, lambda: self._request_taken(taken, msg))
+                self._push(taken, "taken", lambda: self._request_taken(taken, msg))
             else:
-                self._push(taken, lambda: self._answer_taken(kind, msg, taken))
-            self._push(done, lambda: self._frame_done(kind, msg.seq_id, frame, ok, done))
+                self._push(taken, "taken", lambda: self._answer_taken(kind, msg, taken))
+            self._push(done, "done", lambda: self._frame_done(kind, msg.seq_id, frame, ok, done))
         else:
             self.errors_p2p.append(f"cycle {frame.first_cycle}: a {msg.msg_type:#x} frame in peer-to-peer mode")
 
@@ -180,7 +212,16 @@ class P2pBench(SyncBench):
         # the bus of the sideband cycle is known by now, which it may not be when the frame is reported
         egress = Ts.from_units(self.stamp("tx", frame.sideband_cycle, frame.lane)) if ok else None
         epoch = self.epoch(frame.sideband_cycle) if ok else None
+        waiting = self.model.responder.waiting
+        head = waiting[0] if waiting else None
+        # a due time in the report's cycle comes first
+        self.model.advance(cycle)
         self.model.done(kind, seq, egress, epoch, ok, cycle)
+        if head is not None and (not waiting or waiting[0] is not head):
+            held, record = self.answering.pop(id(head), (None, None))
+            if held is head and kind == TX_PDELAY_RESP:
+                # NO_FUP
+                record.resp_only = True
 
     def _request_taken(self, cycle, msg):
         seq = msg.seq_id
@@ -257,19 +298,66 @@ class P2pBench(SyncBench):
             problems.append(f"counters (block, model) {differ}")
         problems += gm.check_peer_answers(settle_cycles=3 * PEER_INTERVAL)
         answered = sum(1 for record in gm.peer_reqs if record.checked)
-        kinds = gm.check_frames(name, OWN_CLOCK, OWN_PORT_NUMBER, LOG_INTERVAL, answers=self.model.responder.answers)
+        try:
+            kinds = gm.check_frames(name, OWN_CLOCK, OWN_PORT_NUMBER, LOG_INTERVAL,
+                                    answers=self.model.responder.answers)
+        except AssertionError as error:
+            kinds = {}
+            problems.append(str(error))
         links = [sample.delay / 65536 for sample in self.model.samples]
         print(f"peer delay {name}: {len(self.requests)} Pdelay_Req sent, {counts['SAMPLE']} samples (link delay "
-              f"{min(links):.3f} to {max(links):.3f} ns), {answered} grandmaster requests answered and checked, "
+              f"{min(links):.3f} to {max(links):.3f} ns), {answered} requests of the link answered and checked, "
               f"{sum(kinds.values())} frames decoded by tshark into {name}.pcap")
         print("peer delay counters: " + ", ".join(f"{counter} {value}" for counter, value in counts.items() if value))
         assert not problems, f"{len(problems)} problems; first: " + " | ".join(str(p) for p in problems[:8])
         assert counts["SAMPLE"] > 0 and answered > 0 and self.stamps_checked > 0
+        return counts
 
 
-async def p2p_run(dut, syncs, freq_ppb, variation_ns=0, two_step=True):
+class FloodBench(P2pBench):
+    """P2pBench with a neighbour on the grandmaster's link that floods Pdelay_Req from its own port identity, from
+    just before the restart to the end of the run."""
+
+    def __init__(self, env, gm, cfg):
+        super().__init__(env, gm, cfg)
+        self.flood = None
+
+    async def before_restart(self):
+        self.flood = self.gm.flood_pdelay(FLOOD_PORT, FLOOD_SPACING, first_cycle=self.env.cycle() + 4)
+        await clock_cycles(self.dut.clk, FLOOD_LEAD)
+
+    def check_intervals(self, until):
+        """Our Pdelay_Req taken exactly once in every interval from the restart to cycle `until`. Returns the
+        number of intervals."""
+        interval = interval_cycles(LOG_INTERVAL)
+        takes = [cycle for cycle, _ in self.requests]
+        low = self.restart_cycle + 1
+        count = 0
+        while low + interval <= until:
+            inside = [cycle for cycle in takes if low <= cycle < low + interval]
+            if len(inside) != 1:
+                self.errors_p2p.append(f"Pdelay_Req taken in cycles {inside} of the interval from cycle {low}")
+            low += interval
+            count += 1
+        return count
+
+    async def finish_p2p(self, name):
+        """Stop the flood, check our requests' intervals up to there, then the checks of every run. Returns the
+        counters."""
+        self.flood.cancel()
+        intervals = self.check_intervals(self.env.cycle() - MODEL_LAG - TAKE_WINDOW)
+        flood = sum(1 for record in self.gm.peer_reqs if record.port == FLOOD_PORT and record.frame.cycle is not None)
+        print(f"flood: {flood} Pdelay_Req from the neighbour, our own Pdelay_Req checked in {intervals} intervals")
+        counts = await super().finish_p2p(name)
+        assert counts["RQ_FULL"] > 0, "the flood never found both slots full"
+        # every exchange of ours closes with a sample, but for those a phase step crosses and the last ones
+        assert counts["SERVO_CNT_LINK"] > 0 and counts["SAMPLE"] >= intervals - counts["EPOCH"] - 2, counts
+        return counts
+
+
+async def p2p_run(dut, syncs, freq_ppb, variation_ns=0, two_step=True, bench_class=P2pBench):
     """A closed-loop run in peer-to-peer mode: the grandmaster answers our Pdelay_Req (two-step or one-step) and
     sends its own every 2^-16 s."""
     settings = gm_settings(freq_ppb, variation_ns)
     settings.update(peer_two_step=two_step, peer_interval=PEER_INTERVAL, peer_log_interval=LOG_INTERVAL)
-    return await closed_loop(dut, syncs, total_syncs=syncs + 8, bench_class=P2pBench, **settings)
+    return await closed_loop(dut, syncs, total_syncs=syncs + 8, bench_class=bench_class, **settings)

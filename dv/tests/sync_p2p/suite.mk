@@ -1,5 +1,5 @@
 # The closed-loop runs in peer-to-peer mode, one simulation each, so that they run side by side
-SUITES += sync_p2p sync_p2p_neg sync_p2p_var
+SUITES += sync_p2p sync_p2p_neg sync_p2p_var sync_p2p_flood
 sync_p2p_DIR     := dv/tests/sync_p2p
 sync_p2p_TOP     := tb_lh_tsu
 sync_p2p_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
@@ -18,6 +18,13 @@ sync_p2p_var_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
 sync_p2p_var_MODULES := test_p2p_var
 sync_p2p_var_DUT     := lh_tsu
 sync_p2p_var_SEEDS   := 1
+sync_p2p_flood_DIR     := dv/tests/sync_p2p
+sync_p2p_flood_TOP     := tb_lh_tsu
+sync_p2p_flood_FILES   := rtl/lh_tsu.f dv/tb/tb_lh_tsu.sv
+sync_p2p_flood_MODULES := test_p2p_flood
+sync_p2p_flood_DUT     := lh_tsu
+sync_p2p_flood_SEEDS   := 1
 sync_p2p_TIMEOUT := 3600
 sync_p2p_neg_TIMEOUT := 3600
 sync_p2p_var_TIMEOUT := 3600
+sync_p2p_flood_TIMEOUT := 3600
