@@ -196,8 +196,10 @@ each row is still killed by that test alone::
 Run time
 --------
 
-CI must finish in at most 75 minutes on 2 cores and at most 30 minutes on 8, with room left for the suites still to
-come. The two-core limit was 90 minutes when the runs in the table below were made. A full ``bash .ci/run`` took 72
+CI must finish in at most 90 minutes on 2 cores and at most 30 minutes on 8. The same ``.ci/run`` has taken up to
+about 1.4 times as much CPU on one machine as on another of the same kind, so the two-core run here must leave that
+margin. The two-core limit was 75 minutes for a while before the release, and 90 minutes when the runs in the table
+below were made. A full ``bash .ci/run`` took 72
 minutes and about 550 core-minutes on the 8-core build machine before the changes below. Most of that went to the
 closed-loop runs at two seeds, to a Verilator build of the whole design for every top-level suite, to the coverage
 runs of the closed-loop suites, and to mutant rows that ran whole suites at both seeds.
@@ -484,8 +486,10 @@ were measured and are not used:
 
 * Every net writable from cocotb, as in the coverage build: that test took 230 s against 127 s.
 * cocotb's clock in C (``impl="gpi"`` on the ``Clock`` that the top-level environment starts): the five suites took
-  848 s against 1,082 s in ``make -j2 test-verilator-suites``, with the same logs. That is a change of the test
-  code, left to its owners.
+  848 s against 1,082 s in ``make -j2 test-verilator-suites``, with the same logs. It was taken up afterwards, with
+  the peer-to-peer suites: the nine suites then passed with ``make -j3 test-verilator-suites`` in 1,248 s of CPU, the
+  flood run (added later) in 236 s more. Target 3's RMS offset there was 1.044 ns, against 1.042 ns on the simulator,
+  because the random start of the harness differs.
 * The coverage build with only the harness writable: the ``top`` coverage run took 65 s against 101 s, but the build
   211 s against 133 s, and ``top``, ``ptp`` and ``rec_long`` share one build.
 
