@@ -487,7 +487,7 @@ were measured and are not used:
 * Every net writable from cocotb, as in the coverage build: that test took 230 s against 127 s.
 * cocotb's clock in C (``impl="gpi"`` on the ``Clock`` that the top-level environment starts): the five suites took
   848 s against 1,082 s in ``make -j2 test-verilator-suites``, with the same logs. It was taken up afterwards, with
-  the peer-to-peer suites: the nine suites then passed with ``make -j3 test-verilator-suites`` in 1,248 s of CPU, the
+  the peer-to-peer suites: the eight suites then passed with ``make -j3 test-verilator-suites`` in 1,248 s of CPU, the
   flood run (added later) in 236 s more. Target 3's RMS offset there was 1.044 ns, against 1.042 ns on the simulator,
   because the random start of the harness differs.
 * The coverage build with only the harness writable: the ``top`` coverage run took 65 s against 101 s, but the build
