@@ -505,6 +505,33 @@ two-core run spent 5,925 s in ``make test``, about twice these figures (that run
 steps), and 20% less is about 4,730 s. The whole run would then take about 7,440 s (124 core-minutes) against
 8,639 s (144.0).
 
+After the peer delay mechanism
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the peer delay suites added and every closed-loop suite in Verilator (commit ``c655f63``), two clean clones ran
+``bash .ci/run`` side by side, one held to two cores and one to the other six, both with an empty home folder. Both
+passed every step, with 1,205 tests passed and none failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - wall
+     - CPU
+     - steps (wall, CPU)
+   * - 2
+     - 3,226 s (53.8 min)
+     - 6,261 s (104.4 core-min)
+     - test 3,211 s, 3,287 s; coverage 2,251 s, 2,232 s; mutants-ci 103 s, 102 s; formal-ci 626 s, 626 s
+   * - 6
+     - 1,366 s (22.8 min)
+     - 6,215 s (103.6 core-min)
+     - test 1,353 s, 3,242 s; coverage 925 s, 2,235 s; mutants-ci 145 s, 110 s; formal-ci 502 s, 614 s
+
+If another machine of the same kind took 1.44 times as much CPU, as one did on the release commit, the two-core run
+would take about 78 minutes, under the 90-minute limit. No eight-core run of this commit was made. The six-core run
+spread 103.6 core-minutes over 22.8 minutes, so eight cores would not take longer.
+
 Layout
 ------
 
