@@ -719,7 +719,7 @@ seed 1 it gave:
    * - frames decoded by tshark
      - 45,369
    * - CPU (``make test-sync_p2p_flood``, the simulator's build included)
-     - 445 s
+     - 445 s and 461 s in two runs
 
 In the closed-loop peer-to-peer runs the model decides which of the link's requests get an answer: none, a
 Pdelay_Resp alone, or both frames. Where the bench gives the peer our time, as in these runs and the ``pdelay``
