@@ -16,7 +16,6 @@ module lh_ts_sub
     output logic  o_err
 );
 
-  localparam int SEC_W = 48;
   localparam int NS_W = 33;
   localparam int EXT_W = 64 - NS_W - SUBNS_W;
   localparam logic signed [NS_W-1:0] NS_SECOND = NS_W'(NS_PER_SEC);
@@ -47,20 +46,12 @@ module lh_ts_sub
   ival_t                     ival_2_r;
   logic                      err_2_r;
 
-  // x - y == 1 modulo 2^48 exactly when x ^ ~y equals (x | ~y) << 1. The one wrapped case, x = 0 with
-  // y all ones, is the case where x | ~y is zero, and is left out so that seconds never wrap.
-  function automatic logic one_ahead(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
-    logic [SEC_W-1:0] either;
-    either = x | ~y;
-    return ((x ^ ~y) == (either << 1)) && (either != '0);
-  endfunction
-
   // Stage one: ns and subns differences, and the seconds relation
   assign subns_diff  = {1'b0, i_a.subns} - {1'b0, i_b.subns};
   assign ns_plain    = $signed({1'b0, i_a.ns}) - $signed({1'b0, i_b.ns});
   assign ns_borrowed = $signed({1'b0, i_a.ns}) - $signed({1'b0, i_b.ns}) - NS_W'(1);
-  assign a_ahead     = one_ahead(i_a.sec, i_b.sec);
-  assign a_behind    = one_ahead(i_b.sec, i_a.sec);
+  assign a_ahead     = sec_one_ahead(i_a.sec, i_b.sec);
+  assign a_behind    = sec_one_ahead(i_b.sec, i_a.sec);
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin

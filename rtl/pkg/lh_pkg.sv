@@ -587,6 +587,16 @@ package lh_pkg;
   localparam logic [31:0] LH_VERSION_VALUE = 32'h0001_0100;
   localparam logic [N_FEED_PORTS-1:0] LINE_SEL_DEFAULT = 4'b1010;
 
+  // Seconds helpers
+
+  // x - y == 1 modulo 2^48 exactly when x ^ ~y equals (x | ~y) << 1, with no carry chain. The one wrapped case,
+  // x = 0 with y all ones, is the case where x | ~y is zero, and is left out so that seconds never wrap.
+  function automatic logic sec_one_ahead(input logic [47:0] x, input logic [47:0] y);
+    logic [47:0] either;
+    either = x | ~y;
+    return ((x ^ ~y) == (either << 1)) && (either != '0);
+  endfunction
+
   // Interval helpers
 
   // Interval to record interval, signed, saturating

@@ -200,13 +200,6 @@ module lh_ptp_engine_arith
   // which synthesis builds as one 48-bit ripple with no margin at 3 ns. Registering the borrow leaves one
   // 33-bit add per stage, and stages 5 to 7 keep the latency of the operand stage and lh_ts_sub together.
 
-  // x - y == 1 modulo 2^48, without a carry chain and never across the wrap (as in lh_ts_sub)
-  function automatic logic one_ahead(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
-    logic [SEC_W-1:0] either;
-    either = x | ~y;
-    return ((x ^ ~y) == (either << 1)) && (either != '0);
-  endfunction
-
   // Stage 5: ms = t2 - t1, sm = t4 - t3, subns first
   assign minuend = meta_4_r.resp ? add_ts : meta_4_r.ref_ts;
   assign subtrahend = meta_4_r.resp ? meta_4_r.ref_ts : add_ts;
@@ -230,8 +223,8 @@ module lh_ptp_engine_arith
     ns_6_r <= ns_diff;
     subns_6_r <= subns_5_r;
     sec_same_6_r <= (sec_a_5_r == sec_b_5_r);
-    sec_ahead_6_r <= one_ahead(sec_a_5_r, sec_b_5_r);
-    sec_behind_6_r <= one_ahead(sec_b_5_r, sec_a_5_r);
+    sec_ahead_6_r <= sec_one_ahead(sec_a_5_r, sec_b_5_r);
+    sec_behind_6_r <= sec_one_ahead(sec_b_5_r, sec_a_5_r);
     ns_ok_6_r <= (ns_a_5_r < NS_PER_SEC) && (ns_b_5_r < NS_PER_SEC);
     sec_a_6_r <= sec_a_5_r;
     sec_b_6_r <= sec_b_5_r;

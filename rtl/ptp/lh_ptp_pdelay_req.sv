@@ -386,15 +386,8 @@ module lh_ptp_pdelay_req
     end
   end
 
-  // x - y == 1 modulo 2^48 without a carry chain, and never across the wrap (as in lh_ts_sub)
-  function automatic logic one_ahead(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
-    logic [SEC_W-1:0] either;
-    either = x | ~y;
-    return ((x ^ ~y) == (either << 1)) && (either != '0);
-  endfunction
-
   function automatic sec_rel_t relation(input logic [SEC_W-1:0] x, input logic [SEC_W-1:0] y);
-    return '{same: x == y, ahead: one_ahead(x, y), behind: one_ahead(y, x)};
+    return '{same: x == y, ahead: sec_one_ahead(x, y), behind: sec_one_ahead(y, x)};
   endfunction
 
   // Outcome two cycles after the close or the abandonment

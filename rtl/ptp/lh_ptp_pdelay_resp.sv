@@ -355,7 +355,7 @@ module lh_ptp_pdelay_resp
 
   // Only Pdelay_Req descriptors come here
   a_req_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.msg_type == 4'h2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.msg_type == PTP_PDELAY_REQ);
 `endif
 
 endmodule
