@@ -253,7 +253,8 @@ The time-of-day counter section gives the effect of each command and its timing 
      - ``TOD_STATUS``
      - RO
      - 0
-     - [0] slew active, [1] UTC change pending, [7:4] current step epoch, [8] a snapshot has been taken
+     - [0] slew active, [1] UTC change pending, [7:4] step epoch of the register block's bus copy in the decode
+       cycle, the epoch that a ``TIME_NS`` read decoded in that cycle latches, [8] a snapshot has been taken
    * - 0x190
      - ``SNAP_NS``
      - RO
