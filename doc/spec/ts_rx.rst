@@ -60,7 +60,8 @@ Ports
      - last tag, counters and the error pulse (``tsrx_sts_t``)
 
 The parameter ``FEED`` is 1 for the feed units and 0 for the timing unit. With ``FEED`` at 0 there is no table,
-``o_tag_valid`` and ``o_sof_rd_valid`` stay low, and ``o_tag`` and ``o_sof_rd_data`` are zero.
+``o_tag_valid`` and ``o_sof_rd_valid`` stay low, and ``o_tag`` and ``o_sof_rd_data`` are zero. The unit still
+numbers its frames, and ``o_sts.last_tag`` (``LAST_TAG`` of port 4) shows the latest number.
 
 Frames and tags
 ---------------
@@ -70,8 +71,9 @@ with ``i_rx_tlast`` high. Cycles without ``i_rx_tvalid`` may fall anywhere, insi
 of one beat has its first and last beat in the same cycle.
 
 The first frame after reset gets tag 0, and each later frame gets the previous tag plus one, wrapping from 65,535 to 0.
-With the first beat in cycle *c*, ``o_tag_valid`` is high in cycle *c* + 1 with the tag on ``o_tag``. ``o_tag`` holds
-its value until the next frame's tag replaces it, and ``o_sts.last_tag`` shows the same value (0 after reset).
+With the first beat in cycle *c*, ``o_tag_valid`` is high in cycle *c* + 1 with the tag on ``o_tag``.
+``o_sts.last_tag`` shows the tag from that cycle until the next frame's tag replaces it (0 after reset), and in a
+feed unit so does ``o_tag``.
 
 SOF time
 --------
