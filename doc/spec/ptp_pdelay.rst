@@ -54,10 +54,10 @@ Requester
 ---------
 
 **Timer.** In peer-to-peer mode a request is due in the first cycle after the restart that put the mode in force,
-and then every 2^k cycles, with k = 28 + L limited to 0..32, where L is ``PDELAY_INTERVAL`` as it is when the timer
-reloads. 2^28 cycles are 0.805 s, the largest power of two of cycles that does not exceed 1 s, as for the
-Delay_Req scheduler. L = -16 gives 4,096 cycles (12.3 us), the interval used in simulation. The Pdelay_Req frame
-carries L as its logMessageInterval.
+or after the last cycle with ``enable`` at 0 if that is later, and then every 2^k cycles, with k = 28 + L limited
+to 0..32, where L is ``PDELAY_INTERVAL`` as it is when the timer reloads. 2^28 cycles are 0.805 s, the largest
+power of two of cycles that does not exceed 1 s, as for the Delay_Req scheduler. L = -16 gives 4,096 cycles
+(12.3 us), the interval used in simulation. The Pdelay_Req frame carries L as its logMessageInterval.
 
 **Request.** At a due time an outstanding request first closes (below). Then a Pdelay_Req is asked of the
 transmitter, unless the previous one is still waiting to be taken, in which case nothing more happens. When the
@@ -445,8 +445,8 @@ bits of ``IRQ_ENABLE``. The map version (``VERSION``) is 0x00010100 from this gr
      - ``PDELAY_STATUS``
      - RO
      - 0
-     - bit 0 request outstanding, bit 1 a sample released since the last restart, bits 5:4 requests waiting in
-       the responder
+     - bit 0 request outstanding, bit 1 a sample released since the last restart or ``ENABLE`` low, bits 5:4
+       requests waiting in the responder
    * - 0xC14
      - ``PDELAY_LAST_SEQ``
      - RO
