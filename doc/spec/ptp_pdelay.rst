@@ -126,7 +126,7 @@ descriptor that reaches the engine in the cycle of the close or later finds the 
 does a transmitter report in that cycle, which is then ignored. A descriptor that reached the engine before the
 close is still decided for the request, although its decision comes up to two cycles after the close. The timeout is
 compared in every cycle with the register as it is then, so lowering it below the age of the outstanding request
-closes the request at once. At the close exactly one outcome is counted:
+closes the request at once. Each close has exactly one outcome:
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +145,10 @@ closes the request at once. At the close exactly one outcome is counted:
      - ``CNT_LOST``, no sample
 
 So every request the transmitter takes ends in exactly one of ``CNT_SAMPLE``, ``CNT_MULTI``, ``CNT_EPOCH``,
-``CNT_LOST`` and ``CNT_REQ_ABANDONED``, unless a restart or a hard reset ends it first, uncounted. The sample is held
+``CNT_LOST`` and ``CNT_REQ_ABANDONED``, unless a restart, ``enable`` low or a hard reset ends it first, uncounted.
+Each of them drops the outcome when it comes at least two cycles before the outcome's counter would move (see
+Timing), for example in cycle c + 2 for a close in cycle c whose ``CNT_LOST`` would move in cycle c + 4. A restart
+or ``enable`` low one cycle before the counter moves comes too late, and the outcome is counted. The sample is held
 until the close because a second peer on the same segment can answer well after a fast first peer has finished its
 exchange, and a link with two peers is not point to point.
 
