@@ -186,7 +186,9 @@ and the transmitter taking each request as soon as it is asked:
      - c + 10
    * - ``CNT_REQ_ABANDONED`` moves for an abandonment reported in cycle a
      - a + 4
-   * - the counter of a descriptor that reaches the engine in cycle m moves
+   * - a Pdelay_Resp or Follow_Up that reaches the engine in cycle m is decided
+     - m + 2
+   * - the counter of that descriptor moves
      - m + 4
    * - ``CNT_REQ_SENT`` moves for a t1 report in cycle m
      - m + 2
@@ -247,7 +249,9 @@ for it. The Pdelay_Resp is asked for two cycles after its request is taken, or t
 ended the answer before it, whichever is later. The Follow_Up is asked for three cycles after the report of t3,
 because the correction is added in two 32-bit halves. For example, a Pdelay_Req in cycle 0 with nothing waiting
 raises ``o_resp_valid`` in cycle 2, and an ok report of t3 in cycle 40 raises ``o_fup_valid`` in cycle 43. Each
-counter pulse comes in the cycle after its event.
+pulse on ``o_cnt_pulse`` comes in the cycle after its event, and the counter moves in the cycle after that. So the
+responder's counters (``CNT_RQ_*``, and ``CNT_DOMAIN`` for a Pdelay_Req) of a descriptor that reaches the engine in
+cycle m move in cycle m + 2.
 
 The responder recognises a report by its kind alone, because the transmitter holds one frame at a time. A report of
 kind ``TX_PDELAY_RESP`` is taken only while a Pdelay_Resp of ours is out, and one of kind ``TX_PDELAY_FUP`` only
