@@ -525,7 +525,8 @@ The group sits at 0x0800. Access types are as in the register reference.
      - i = 0 ``SYNC``, 1 ``FOLLOW_UP``, 2 ``DELAY_RESP``, 3 ``MEAS``, 4 ``COARSE``, 5 ``DREQ``, 6 ``DREQ_LOST``,
        7 ``DREQ_ABANDONED``, 8 ``DOMAIN``, 9 ``MASTER``, 10 ``DUPLICATE``, 11 ``STALE``, 12 ``SOF_BAD``,
        13 ``FUP_NO_SYNC``, 14 ``SYNC_NO_FUP``, 15 ``RESP_PORT``, 16 ``RESP_UNKNOWN``, 17 ``EPOCH_SYNC``,
-       18 ``EPOCH_DELAY``, 19 ``RANGE``
+       18 ``EPOCH_DELAY``, 19 ``RANGE``. ``MEAS`` counts every measurement sent, coarse ones included, and
+       ``COARSE`` the coarse ones among them.
    * - 0x900
      - ``LAST_T1_NS``
      - RO
