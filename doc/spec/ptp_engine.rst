@@ -441,7 +441,10 @@ when any discard counter moves (``DOMAIN`` to ``RANGE`` in the table below), and
 
 Every status field comes from a flop. The master in use and the master-known bit are registered copies, so they
 change in the same cycle as the learned identity and show a change of ``learn`` or ``master_port`` one cycle
-after it reaches ``i_cfg``. The decisions use the configuration of their own compare cycle.
+after it reaches ``i_cfg``. The decisions use the configuration of their own compare cycle. The exchange pending
+bit (``STATUS`` bit 9) is set in cycle m + 13 for an accepted Delay_Resp of cycle m (as in Timing) whose sm has no
+range error, and cleared in the cycle in which the normal measurement that takes or drops the exchange is on
+``o_meas``.
 
 Registers
 ---------
