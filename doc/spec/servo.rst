@@ -304,11 +304,12 @@ Holdover
 --------
 
 The quiet timer counts cycles since the last accepted measurement. When ``holdover_timeout`` is not zero,
-the state is FREQ, DELAY or TRACK, and the timer reaches ``holdover_timeout``·1024, the servo enters
+the state is FREQ, DELAY or TRACK, and the timer reaches or passes ``holdover_timeout``·1024, the servo enters
 holdover: ``fbase`` = ``favg``, ``integ`` = 0, ``locked`` = 0, clamp(favg) >> 16 is written as the addend,
 ``holdover`` = 1, the state becomes HOLDOVER, and ``cnt_holdover`` and ``evt_holdover`` are raised. The
 counter then runs on the averaged frequency with no phase correction. The next accepted measurement leaves
-holdover through step 5, with a step only if the offset is beyond ``step_thresh``.
+holdover through step 5, with a step only if the offset is beyond ``step_thresh``. A timeout lowered below the
+time already waited starts holdover at once.
 
 The entry is a short run of the datapath (see Timing), and what happens during it follows the ideal order,
 in which the entry takes place at once when the timer expires. A bus step that the servo did not command
