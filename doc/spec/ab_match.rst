@@ -257,7 +257,8 @@ same slot as the set, the entry at 5,000,000,400 would not be exact whatever its
    * - ``skew``
      - B's stamp minus A's stamp as a signed record interval: the difference in 2^-16 ns shifted right by 8
        (floor), saturated to 32 bits. When the seconds of the two stamps differ by more than one, it is
-       0x7FFF_FFFF if B's seconds are the later and 0x8000_0000 otherwise.
+       0x7FFF_FFFF if B's seconds are the later and 0x8000_0000 otherwise. The seconds are compared as unsigned
+       48-bit numbers.
    * - ``lat_a``, ``lat_b``
      - A's and B's decision latency as carried by the messages
 
