@@ -287,9 +287,10 @@ earlier still go out, so every data burst and descriptor read of the running rin
 presented on AW or AR in cycle t + 2 at the latest. Write-backs go on in ``ERROR``.
 
 A ring reset pulse is taken in any state except ``RESETTING`` and changes the state in the next
-cycle. It clears the error code and error address. It wins over an error response in the same
-cycle, which is counted and pulses ``evt_err`` but changes neither the state nor the error report,
-so the first error after the pulse is the one reported. In
+cycle. A descriptor read or data burst decided in the pulse cycle may still be presented in the next
+cycle, and a descriptor it reads is not used. The pulse clears the error code and error address. It
+wins over an error response in the same cycle, which is counted and pulses ``evt_err`` but changes
+neither the state nor the error report, so the first error after the pulse is the one reported. In
 ``RESETTING`` and ``ERROR`` the unit
 
 1. counts matcher records offered as lost and grants no histogram input,
