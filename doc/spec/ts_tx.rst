@@ -559,7 +559,7 @@ Where two events meet
 Reset and restart
 -----------------
 
-Reset ends everything in flight: ``tvalid`` is low from the cycle after the first reset cycle, a frame in the middle
+Reset ends everything in flight: ``tvalid`` is low in every cycle with ``i_rst_n`` low, a frame in the middle
 is cut off (the MAC sees no ``tlast``), no outcome is reported for it, both sequenceIds start again at 0, the
 Follow_Up permission is withdrawn and the counters clear. No request is taken and no ready pulse goes out while
 ``i_rst_n`` is low. A request in cycle 0 is taken, with a body timestamp of 0 for our own kinds and the frame
