@@ -1,6 +1,6 @@
 # Synthesis at the slow corner: gatesyn tools/synth.tcl TOP OUT_DIR SDC FILELIST [EXTRA_SDC]
 # Reads the design from a file list (nested -f lists allowed), maps to ASAP7 RVT slow-corner cells and the
-# register file macros, and writes the netlist, area, and worst paths per unit.
+# register file macros, and writes the netlist, area, slack and every endpoint's worst path for synth_units.py.
 
 lassign $argv top out_dir sdc file_list extra_sdc
 
@@ -60,9 +60,16 @@ write_verilog $out_dir/$top.v
 report_design_area
 report_cell_usage
 report_memories
-report_wns
-report_tns
+
+# At the period of the constraints, also if the period is ever freed
+report_worst_slack -as_given
+report_wns -as_given
+report_tns -as_given
 puts "worst path"
-report_checks -path_count 1
-puts "endpoints"
-report_checks -group_path_count 1000000 -format end
+report_checks -path_count 1 -as_given
+
+# The report stops silently at its count, so synth_units.py fails a list that reaches it
+set endpoint_limit 1000000
+puts "endpoints, at most $endpoint_limit"
+report_checks -group_path_count $endpoint_limit -format end -as_given
+puts "end of endpoints"
