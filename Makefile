@@ -39,7 +39,8 @@ help:
 	@echo "make elab        synthesis lint of the whole design, failing on any warning not waived"
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
 	@echo "make coverage    line and branch coverage in Verilator at one seed, less the suites in dv/coverage/unsupported.txt"
-	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner (outside CI)"
+	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner, failing on negative slack or a unit"
+	@echo "                 under $(SYNTH_MARGIN) ps (outside CI)"
 	@echo "make gls         gate-level test of the synthesized block, started from X (outside CI)"
 	@echo "make formal      SymbiYosys proofs and the same properties in simulation"
 	@echo "make formal-planted  deliberate test bugs that the newer proofs must fail on (outside CI)"
@@ -297,10 +298,13 @@ SYNTH_TOP ?= $(TOP)
 SYNTH_FILES ?= $(TOP_FILES)
 SYNTH_OUT := $(BUILD)/synth/$(SYNTH_TOP)
 
+# Least setup slack of every unit in ps, an early warning for layout
+SYNTH_MARGIN := 150
+
 synth:
 	@mkdir -p $(SYNTH_OUT)
 	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_OUT),$(SDC),$(SYNTH_FILES),$(SYNTH_SDC)) 2>&1 | tee $(SYNTH_OUT)/synth.log
-	$(SYNTH_REPORT) $(SYNTH_OUT)/synth.log | tee $(SYNTH_OUT)/units.txt
+	$(SYNTH_REPORT) --margin $(SYNTH_MARGIN) $(SYNTH_OUT)/synth.log | tee $(SYNTH_OUT)/units.txt
 
 # Gate-level test of the synthesized block, started from X. GLS_NETLIST may name a netlist made elsewhere.
 
