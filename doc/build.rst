@@ -48,8 +48,11 @@ Targets
      - the rows whose unit is listed in ``dv/mutants/joined.txt``
    * - ``make synth``
      - the whole design at 333 MHz on the ASAP7 slow corner with the macros' Liberty views, then the
-       worst setup slack of each unit in ``build/synth/lh_tsu/units.txt``. ``SYNTH_TOP`` and
-       ``SYNTH_FILES`` take one unit and its file list instead.
+       worst setup slack of each unit in ``build/synth/lh_tsu/units.txt``. The target fails on any negative
+       setup slack, on a unit that keeps less than the 150 ps margin (``SYNTH_MARGIN`` in the Makefile), on a
+       layout estimate of the synthesis tool that misses the clock, and on a log whose summary, estimate or
+       endpoint list is missing, cut short or unreadable (``tools/README.rst`` gives the lines it reads).
+       ``SYNTH_TOP`` and ``SYNTH_FILES`` take one unit and its file list instead.
    * - ``make coverage``
      - every suite in Verilator with line coverage at one seed, merged and summarized by unit, see the coverage
        page. Suites with the same harness and files share one build.

@@ -24,15 +24,20 @@ Checks not run
   7.4 ps at BC.
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
-* The whole-design synthesis (``make synth``) moves a unit's slack by up to about 400 ps between runs in which the
-  unit's own text did not change. The PTP parser, whose synthesized text has not changed since, kept between
-  34.2 and 438.3 ps in earlier runs and 50.5 ps on the commit before the matcher's 64x64 payload. On the release
-  commit every unit keeps at least 217.7 ps, so none is under the 150 ps margin that the project keeps as an early
-  warning for layout.
+* ``make synth`` fails on a unit that keeps less than the 150 ps margin, and the whole-design synthesis moves a
+  unit's slack by up to about 400 ps between runs in which the unit's own text did not change. The PTP parser kept
+  between 34.2 and 438.3 ps in such runs. An edit in one unit can therefore fail the margin check in another.
+* The synthesis tool's layout estimate, which ``make synth`` requires to meet the clock, treats the whole design as
+  one flat die, while the block is laid out unit by unit. A miss there can fail the target where every unit's own
+  layout meets the clock.
+* A synthesis of the matcher alone (``make synth SYNTH_TOP=lh_ab_match``, with a file list of the package, the common
+  units and the matcher) fails the check with negative slack. Bits 136 and 137 of the record stage's ``first_r`` and
+  ``second_r``, on the seconds rebuild from ``req_r``, miss by up to 68.7 ps. In the whole design the same endpoints
+  keep at least 344.3 ps, and the matcher's layout on the release commit met the clock. Only the whole design is the
+  sign-off of ``make synth``.
 * Before placement the reset is one unbuffered net from its port to every flop and to the reset gating of the valid
-  outputs, so ``make synth`` leaves the paths from ``i_rst_n`` out (``syn/synth_whole.sdc``, with the reason). On
-  the commit before that change the synthesis tool's own layout estimate missed the clock by 18 ps on such a path.
-  The routed units keep the reset timed and report it (the build page).
+  outputs, so ``make synth`` leaves the paths from ``i_rst_n`` out (``syn/synth_whole.sdc``, with the reason). The
+  routed units keep the reset timed and report it (the build page).
 * CI runs ``top`` and ``rec_long`` at seed 1 and ``stress`` at seeds 1 and 2, fewer seeds than ``make test``, and
   leaves ten proof tasks to ``make formal``, to keep its length within its limits. The release commit ran every
   seed and every task.
