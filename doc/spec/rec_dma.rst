@@ -466,9 +466,12 @@ come in one run. Whether the head write continues the last run is decided as it 
 and the head's buffer address is read from the table then too. An assertion compares the bases
 with the table at every data response.
 
-The completion unit's parameter ``LOG_DEPTH`` is the number of writes its log holds. It defaults to
-36, the 32 data bursts and 4 write-backs that can be in flight, and the record writer leaves it at
-that default, so the logic is the same as before the parameter. Only the formal proof sets it lower.
+The record writer's parameters set the depth of each matcher queue (``MATCH_QUEUE_DEPTH``, 16), of the
+main FIFO (``MAIN_FIFO_DEPTH``, 64, a power of two) and the number of data bursts in flight
+(``DATA_BURSTS``, 32). The defaults give the design described here. They may only be lowered, and
+only the layout of the whole unit lowers them (the build page). The completion unit's parameter
+``LOG_DEPTH`` is the number of writes its log holds, which the record writer sets to ``DATA_BURSTS``
+plus the 4 write-backs, 36 by default. The formal proof of the completion unit sets it lower.
 
 Verification
 ------------

@@ -269,7 +269,10 @@ bind lh_rec_dma lh_rec_dma_fv u_fv (
 module lh_rec_dma_intake
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
-(
+#(
+    parameter int MATCH_QUEUE_DEPTH = MATCH_FIFO_DEPTH,
+    parameter int MAIN_FIFO_DEPTH = MAIN_DEPTH
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  ts_t                           i_time,
@@ -346,7 +349,9 @@ endmodule
 module lh_rec_dma_cpl
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
-(
+#(
+    parameter int LOG_DEPTH = TRACK_DEPTH
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_clear,

@@ -5,7 +5,13 @@
 module lh_rec_dma
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
-(
+#(
+    // Sizes, smaller only in the layout of the whole unit. DATA_BURSTS, the data bursts in flight, also sets the
+    // depth of the completion unit's write log.
+    parameter int MATCH_QUEUE_DEPTH = MATCH_FIFO_DEPTH,
+    parameter int MAIN_FIFO_DEPTH = MAIN_DEPTH,
+    parameter int DATA_BURSTS = MAX_DATA_BURSTS
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  tod_bus_t                       i_tod,
@@ -91,6 +97,7 @@ module lh_rec_dma
   // Intake and main FIFO
   logic q_push;
   qent_t q_push_data;
+  logic [$clog2(MAIN_FIFO_DEPTH + 1)-1:0] q_fill;
   logic [MAIN_COUNT_W-1:0] q_count;
   logic q_valid;
   logic q_pop;
@@ -271,7 +278,10 @@ module lh_rec_dma
     end
   end
 
-  lh_rec_dma_intake u_intake (
+  lh_rec_dma_intake #(
+      .MATCH_QUEUE_DEPTH(MATCH_QUEUE_DEPTH),
+      .MAIN_FIFO_DEPTH  (MAIN_FIFO_DEPTH)
+  ) u_intake (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_time      (tod_time),
@@ -294,17 +304,19 @@ module lh_rec_dma
 
   lh_rec_dma_ramq #(
       .WIDTH(QENT_W),
-      .DEPTH(MAIN_DEPTH)
+      .DEPTH(MAIN_FIFO_DEPTH)
   ) u_main_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (q_push),
       .i_data (q_push_data),
-      .o_count(q_count),
+      .o_count(q_fill),
       .o_valid(q_valid),
       .i_ready(q_pop),
       .o_data (q_data)
   );
+
+  assign q_count = MAIN_COUNT_W'(q_fill);
 
   lh_rec_dma_fetch u_fetch (
       .i_clk        (i_clk),
@@ -336,7 +348,9 @@ module lh_rec_dma
       .o_idle       (fetch_idle)
   );
 
-  lh_rec_dma_burst u_burst (
+  lh_rec_dma_burst #(
+      .DATA_BURSTS(DATA_BURSTS)
+  ) u_burst (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_running       (running),
@@ -393,7 +407,9 @@ module lh_rec_dma
       .o_burst         (burst_issued)
   );
 
-  lh_rec_dma_cpl u_cpl (
+  lh_rec_dma_cpl #(
+      .LOG_DEPTH(DATA_BURSTS + MAX_WB_BURSTS)
+  ) u_cpl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_clear          (clear),
@@ -584,6 +600,13 @@ module lh_rec_dma
   end
 
 `ifndef SYNTHESIS
+  // The counts between the sub-units keep their full widths, so the sizes may only shrink
+  initial begin
+    assert ((MATCH_QUEUE_DEPTH <= MATCH_FIFO_DEPTH) && (MAIN_FIFO_DEPTH <= MAIN_DEPTH)
+        && (DATA_BURSTS <= MAX_DATA_BURSTS))
+    else $error("lh_rec_dma sizes above the full ones");
+  end
+
   // Writes in flight, counted at the handshakes
   int aw_open;
   int w_beats;
@@ -621,7 +644,7 @@ module lh_rec_dma
 
   a_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_open <= MAX_DATA_BURSTS + MAX_WB_BURSTS);
+      aw_open <= DATA_BURSTS + MAX_WB_BURSTS);
   a_w_burst_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_wvalid |-> (w_beats < BURST_BEATS) && ((w_beats == BURST_BEATS - 1) -> o_axi_wlast));

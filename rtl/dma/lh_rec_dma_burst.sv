@@ -5,7 +5,9 @@
 module lh_rec_dma_burst
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
-(
+#(
+    parameter int DATA_BURSTS = MAX_DATA_BURSTS
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_running,
@@ -171,7 +173,7 @@ module lh_rec_dma_burst
   assign aw_free = !aw_valid_r || i_axi_awready;
   assign wb_pick = i_wb_valid && (wb_out_r < 3'(MAX_WB_BURSTS));
   assign issue_wb = wb_pick && aw_free && wcmd_ready;
-  assign data_ready = want && !wb_pick && wcmd_ready && (data_out_r < 6'(MAX_DATA_BURSTS));
+  assign data_ready = want && !wb_pick && wcmd_ready && (data_out_r < 6'(DATA_BURSTS));
   assign issue_data = data_ready && aw_free;
   assign o_wb_issue = issue_wb;
   assign o_issue_valid = issue_data;
@@ -468,7 +470,7 @@ module lh_rec_dma_burst
 
   // Outstanding limits
   a_data_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_out_r <= 6'(MAX_DATA_BURSTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_out_r <= 6'(DATA_BURSTS));
   a_wb_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_out_r <= 3'(MAX_WB_BURSTS));
 

@@ -6,7 +6,7 @@ module lh_rec_dma_cpl
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
 #(
-    // Writes the log can hold, smaller only in the formal proof
+    // Writes the log can hold, smaller only in the formal proof and the layout of the whole record writer
     parameter int LOG_DEPTH = TRACK_DEPTH
 ) (
     input  logic                      i_clk,

@@ -5,7 +5,10 @@
 module lh_rec_dma_intake
   import lh_pkg::*;
   import lh_rec_dma_pkg::*;
-(
+#(
+    parameter int MATCH_QUEUE_DEPTH = MATCH_FIFO_DEPTH,
+    parameter int MAIN_FIFO_DEPTH = MAIN_DEPTH
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  ts_t                           i_time,
@@ -34,7 +37,9 @@ module lh_rec_dma_intake
   logic [N_FEEDS-1:0] head_pop;
   logic [N_FEEDS-1:0] queue_empty;
 
-  logic [N_FEEDS-1:0][4:0] queue_level;
+  localparam int LEVEL_W = $clog2(MATCH_QUEUE_DEPTH + 1);
+
+  logic [N_FEEDS-1:0][LEVEL_W-1:0] queue_level;
   logic space;
   logic backlog;
   logic [N_FEEDS-1:0] match_gnt;
@@ -52,7 +57,7 @@ module lh_rec_dma_intake
   for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_srcq
     lh_rec_dma_srcq #(
         .SOURCE(4'(feed)),
-        .DEPTH (MATCH_FIFO_DEPTH)
+        .DEPTH (MATCH_QUEUE_DEPTH)
     ) u_srcq (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -74,7 +79,7 @@ module lh_rec_dma_intake
   end
 
   // Room for the staged record and this one
-  assign space = (int'(i_q_count) + int'(stage_valid_r)) < MAIN_DEPTH;
+  assign space = (int'(i_q_count) + int'(stage_valid_r)) < MAIN_FIFO_DEPTH;
 
   // Levels for the scrubbers
   // Two full bursts waiting in the main FIFO mean the memory side is behind, so we show every matcher queue as
@@ -82,7 +87,7 @@ module lh_rec_dma_intake
   assign backlog = i_q_count >= MAIN_COUNT_W'(MAIN_DEPTH / 4);
 
   for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_level
-    assign o_mrec_level[feed] = backlog ? 5'(MATCH_FIFO_DEPTH) : queue_level[feed];
+    assign o_mrec_level[feed] = backlog ? 5'(MATCH_FIFO_DEPTH) : 5'(queue_level[feed]);
   end
 
   lh_rr_arb #(
