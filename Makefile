@@ -327,16 +327,18 @@ gls: $(GLS_NETLIST)
 # Place and route unit by unit at both corners (outside CI)
 #
 # Each entry names a layout, its top module and its parameters. Units past 40,000 cells are laid out at a
-# smaller size (lh_hist) or as their sub-units (lh_rec_dma), and the hard ones go first.
+# smaller size (lh_hist, lh_rec_dma), and the hard ones go first. The record writer's sub-units are laid out
+# on their own as well, at full size.
 
 PNR_OUT := $(BUILD)/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 1
-PNR_UNITS := lh_ab_match lh_rec_dma_intake lh_servo lh_ptp_engine lh_csr lh_rec_dma_cpl lh_hist \
+PNR_UNITS := lh_ab_match lh_rec_dma lh_rec_dma_intake lh_servo lh_ptp_engine lh_csr lh_rec_dma_cpl lh_hist \
   lh_msg_stamp lh_ts_tx lh_tod lh_ts_rx_feed lh_ts_rx_timing lh_ptp_parse lh_rec_dma_burst lh_rec_dma_fetch \
   lh_rec_dma_ramq lh_lane_route lh_pps
 lh_ab_match_PARAMS := FEED 0
 lh_hist_PARAMS := FEED 0 CNT_W 20
+lh_rec_dma_PARAMS := MATCH_QUEUE_DEPTH 4 MAIN_FIFO_DEPTH 16 DATA_BURSTS 8
 lh_ts_rx_feed_TOP := lh_ts_rx
 lh_ts_rx_feed_PARAMS := FEED 1
 lh_ts_rx_timing_TOP := lh_ts_rx

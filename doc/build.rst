@@ -619,8 +619,8 @@ Each layout has its own folder ``build/pnr/NAME``. Two layouts run side by side 
 ``syn/pnr_table.py`` collects them into ``build/pnr/table.txt``. The table script fails on a missing report, a
 missing section or a line it cannot parse, and ``make pnr`` fails if any unit misses.
 
-Three units are past 40,000 cells at full size. Two are laid out at a smaller size or as their sub-units, and
-the matcher whole:
+Three units are past 40,000 cells at full size. Two are laid out at a smaller size, and the matcher whole at full
+size. Every other unit is laid out whole at full size.
 
 .. list-table::
    :header-rows: 1
@@ -630,8 +630,8 @@ the matcher whole:
      - laid out as
    * - ``lh_rec_dma``
      - 65,930
-     - its sub-units ``lh_rec_dma_intake``, ``lh_rec_dma_cpl``, ``lh_rec_dma_burst``, ``lh_rec_dma_fetch`` and
-       ``lh_rec_dma_ramq`` (the main queue, 259 bits by 64), each with the port delays above
+     - the whole unit with smaller queues (36,779 cells), and each of its five sub-units alone at full size, see
+       the next table
    * - ``lh_hist``
      - 47,544
      - the whole unit at ``CNT_W = 20`` instead of 40 (25,164 cells), with ``FEED = 0``
@@ -643,11 +643,44 @@ the matcher whole:
 The feed and timing receive units are ``lh_ts_rx`` at ``FEED = 1`` and ``FEED = 0``. The cell counts above are
 from the synthesis step of ``make pnr``, the matcher's from its own layout run on 64x64 macros.
 
+The record writer has six layouts. The whole unit holds the logic of ``lh_rec_dma.sv`` itself (the ring state
+machine, the ring base and mask, the copy of the time bus, the status counters, the first-error capture and the
+event flops) and its paths to and from every sub-unit, which no sub-unit layout contains. It is laid out with three
+sizes made smaller through the parameters of ``lh_rec_dma``, whose defaults give the full design. The five sub-unit
+layouts are the full-size check of the sub-units, each with the port delays above at its own ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layout
+     - contains
+     - sizes
+   * - ``lh_rec_dma``
+     - the writer's own logic and all five sub-units
+     - matcher queues of 4 records instead of 16 (``MATCH_QUEUE_DEPTH = 4``), a main FIFO of 16 entries instead
+       of 64 on six macros (``MAIN_FIFO_DEPTH = 16``), and 8 data bursts in flight instead of 32 with a write log
+       of 12 writes instead of 36 (``DATA_BURSTS = 8``)
+   * - ``lh_rec_dma_intake``
+     - both matcher queues with their loss intervals, both arbiters and the stage into the main FIFO
+     - full
+   * - ``lh_rec_dma_cpl``
+     - the completion table, the write log and the B channel
+     - full
+   * - ``lh_rec_dma_burst``
+     - the open buffer, the burst cutting and the AW and W channels
+     - full
+   * - ``lh_rec_dma_fetch``
+     - the descriptor cache and the AR and R channels
+     - full
+   * - ``lh_rec_dma_ramq``
+     - the main FIFO, 259 bits by 64 on twelve macros, and its prefetch buffer
+     - full
+
 Where the reference of the equivalence check holds an x, the routed netlist may hold any value there. The RTL
 writes no x of its own and no unit reads past the end of an array. A fresh synthesis of every unit's reference
 finds x constants in ``lh_ab_match``, ``lh_csr``, ``lh_pps``, ``lh_ptp_engine``, ``lh_rec_dma_burst``,
-``lh_rec_dma_intake``, ``lh_servo``, ``lh_tod`` and ``lh_ts_tx``. Each such run lists them in
-``build/pnr/NAME/equiv_dont_care.txt``.
+``lh_rec_dma_intake``, ``lh_servo``, ``lh_tod`` and ``lh_ts_tx``, and the whole ``lh_rec_dma`` holds those of its
+intake and burst units. Each such run lists them in ``build/pnr/NAME/equiv_dont_care.txt``.
 
 Results
 ~~~~~~~
@@ -1014,6 +1047,59 @@ The whole design synthesizes to 460,983 cells (117,820 registers, 128,733 um2) w
 synthesis tool's layout estimate meets the clock by 120 ps (``make synth`` with ``SYNTH_THREADS=2``). Every unit
 keeps at least 249.3 ps, the PTP engine 325.2 ps. Before the responder's correction add was split, the engine kept
 only 137.5 ps, on the upper half of that add, under the 150 ps early warning.
+
+The record writer whole
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole record writer, at the sizes given above, was laid out on its own with four cores by the rule that
+``make pnr`` uses for it, and its table line was made by ``syn/pnr_table.py``::
+
+   make build/pnr/lh_rec_dma/unit.done PNR_CORES=4
+   python3 syn/pnr_table.py --out build/pnr lh_rec_dma:lh_rec_dma
+
+The first attempt met every check, with no setting of its own in ``syn/config.mk``, and the routed netlist was
+proved equal to the RTL at the same parameters with the six macros compared at their pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - area (um2)
+     - utilization (%)
+     - setup WC (ps)
+     - hold BC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - unrouted
+     - DRC
+     - equivalent
+     - wall time
+   * - ``lh_rec_dma``
+     - 43,634
+     - 6
+     - 6,593
+     - 44.0
+     - 410.0
+     - 14.5
+     - 480.7
+     - 26.3
+     - 0
+     - 0
+     - yes
+     - 101 s
+
+Synthesis gave 36,779 cells, 10,173 of them registers, and the routed count adds the clock tree, the buffers and
+the hold buffers. The wall time covers synthesis and the reference (6 s), the layout (88 s) and the equivalence
+check (7 s). The worst setup path at WC is the intake's histogram grant, from ``i_hrec_valid[1]`` to
+``o_hrec_ready[0]``, a port-to-port path under both port budgets. The worst path between registers at WC runs from
+the completion unit's lost-record valid into the writer's own lost-record counter (``cnt_lost_r``) and keeps
+803.9 ps. So the counters' events, which reach the sub-unit layouts' ports against the 1,200 ps budget, keep a wide
+margin on their routed wires here. The worst hold path at BC runs from the intake's stage into a main FIFO macro.
+The clock reaches the registers at 132.5 to 214.3 ps (WC) and 81.7 to 126.1 ps (BC), and the smallest clock-to-Q
+(33.3 ps, BC) and the largest hold time (25.7 ps, WC) lie within the 32 ps and 29 ps that the constraint file's
+minimum delays assume.
 
 The matcher
 ~~~~~~~~~~~

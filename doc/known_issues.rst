@@ -15,8 +15,8 @@ selection, 100GbE ports) is not built.
 Checks not run
 --------------
 
-* ``make pnr`` lays out the block unit by unit (18 layouts), with two units past 40,000 cells at a smaller size or
-  as their sub-units (the build page). The matcher is laid out whole at full size.
+* ``make pnr`` lays out the block unit by unit (19 layouts), with two units past 40,000 cells at a smaller size
+  (the build page). The matcher is laid out whole at full size.
 * Port minimum delays are referenced to one flop's clock pin of each unit, so skew inside the unit (8 to 26 ps in
   four units) is not covered. Where an input feeds a macro pin directly, as the matcher's sequence input feeds the
   payload's read address, the sending unit's output check is 21 ps short of the macro's 50 ps hold time. Hold
@@ -49,7 +49,10 @@ Checks not run
   therefore run in Verilator's compiled form in ``make test`` (the README's testing section), where about half of
   their CPU is the bench's Python, and every other suite keeps this cost. The tools page gives the measurements
   (section on the simulator with cocotb).
-* The sub-units of ``lh_rec_dma`` are laid out with the block's port budgets, not those of their neighbours.
+* The record writer's own logic and the paths between its sub-units are laid out only at the smaller sizes of its
+  whole layout (matcher queues of 4, a main FIFO of 16, 8 data bursts in flight). At full size each sub-unit is laid
+  out alone, with the block's port budgets rather than those of its neighbours. No test runs the record writer at
+  the smaller sizes, where it is only proved equal to its routed netlist.
 
 Weaknesses
 ----------
