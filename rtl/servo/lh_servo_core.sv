@@ -79,6 +79,8 @@ module lh_servo_core
   logic anchor_skip_r;
   logic [SPACING_W-1:0] spacing_r;
   logic [SHIFT_W-1:0] shift_r;
+  logic [ADDEND_W-1:0] clamp_min_r;
+  logic [ADDEND_W-1:0] clamp_max_r;
 
   // Temporaries
   wide_t t0_r;
@@ -183,8 +185,8 @@ module lh_servo_core
 
   lh_servo_operands u_operands (
       .i_cfg            (i_cfg),
-      .i_addend_min     (i_addend_min),
-      .i_addend_max     (i_addend_max),
+      .i_addend_min     (clamp_min_r),
+      .i_addend_max     (clamp_max_r),
       .i_step           (step),
       .i_meas           (meas_r),
       .i_locked         (locked_r),
@@ -302,6 +304,16 @@ module lh_servo_core
       anchor_skip_r <= anchor_distance == '0 || anchor_distance > PTP_SEQ_W'(SPACING_MAX);
       spacing_r <= anchor_distance[SPACING_W-1:0];
       shift_r <= SHIFT_W'(8'sd24 + i_meas.log_interval);
+    end
+  end
+
+  // Clamp range, taken in a run's start cycle and held to its commit, so that every clamp of the run uses the
+  // same bounds whatever is written meanwhile. For an update they are the bounds of its measurement's cycle.
+  // The load follows the idle flop rather than the late start decision.
+  always_ff @(posedge i_clk) begin
+    if (!running) begin
+      clamp_min_r <= i_addend_min;
+      clamp_max_r <= i_addend_max;
     end
   end
 
@@ -516,11 +528,11 @@ module lh_servo_core
       meas_r.log_interval, meas_r.sm_fresh};
 
 `ifndef SYNTHESIS
-  // The addend written lies inside the clamp range
+  // The addend written lies inside the range that the run's clamps used
   a_addend_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit && outcome inside {OUTCOME_FREQ, OUTCOME_STEP, OUTCOME_TRACK, OUTCOME_HOLD} &&
-      i_addend_min <= i_addend_max |-> o_addend >= i_addend_min && o_addend <= i_addend_max);
+      clamp_min_r <= clamp_max_r |-> o_addend >= clamp_min_r && o_addend <= clamp_max_r);
 
   // An update in peer-to-peer mode leaves the filtered delay as it found it
   a_p2p_delay_kept :
