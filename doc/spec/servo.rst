@@ -71,9 +71,10 @@ bit-exact model follows them literally.
   comes near that limit.
 * ``sat48(x)`` limits x to the range -2^47 to 2^47 - 1.
 * ``clamp(x)`` is ``lo`` when x < ``lo``, otherwise ``hi`` when x > ``hi``, otherwise x, with
-  ``lo`` = ``addend_min``·2^16 and ``hi`` = ``addend_max``·2^16 + 0xFFFF. The bounds are those of
-  ``i_tod_sts`` during the update. Note that ``clamp(x) >> 16`` equals the addend x >> 16 clamped to
-  ``addend_min`` .. ``addend_max``.
+  ``lo`` = ``addend_min``·2^16 and ``hi`` = ``addend_max``·2^16 + 0xFFFF. Every clamp of an update uses
+  the bounds that ``i_tod_sts`` shows in cycle a, in which its measurement arrives (see Timing), whatever is
+  written later. A holdover entry uses those of the cycle before its start. Note that ``clamp(x) >> 16``
+  equals the addend x >> 16 clamped to ``addend_min`` .. ``addend_max``.
 
 Two constants are used.
 
