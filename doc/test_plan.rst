@@ -111,6 +111,12 @@ Cases
        entry, a register step in the cycle of a measurement, and the counter's answers to a servo step after a
        restart and while enable is low
      - ``servo:test_lh_servo``, ``servo:test_lh_servo_bounds``
+   * - the addend range written at every offset from the cycle of a tracking measurement to the cycle after its
+       update's commit (0 to 160), one update per offset, with the minimum moved just above the addend in use or
+       the maximum just below it, in one step and with the minimum and maximum moving six cycles apart. Every
+       update must clamp with the bounds of its measurement's cycle, as the model does, and write an addend
+       inside them
+     - ``servo:test_lh_servo_range``
    * - targets 2, 3 and 4 through real PTP frames at a Sync interval of 2^-16 s
      - ``sync:test_target2`` (both signs of 50 ppm, with the target 4 comparison), ``sync_var:test_target3``,
        ``sync_reset:test_reset_locked.test_reset_while_locked``
@@ -726,6 +732,29 @@ Pdelay_Resp alone, or both frames. Where the bench gives the peer our time, as i
 suite, the answer's timestamps and turnaround are checked exactly against it, and the peer's check of the link
 delay that it measures from our answer allows half the difference between our turnaround and its own time over
 it, because the servo slews our clock far beyond 100 ppm while it acquires.
+
+Range writes during a servo update
+----------------------------------
+
+The tests in ``test_lh_servo_range`` of the ``servo`` suite write the addend range while an update runs. The
+testbench's stand-in for the counter shows the new range in ``i_tod_sts`` from the cycle of the write and clamps its
+addend in use again one cycle later. The update under test is the second of two tracking updates, of 1 ns and then
+3 ns (or -1 ns and -3 ns) at logSyncInterval -8, with a lock window of 0 so that both use the acquire gains. The
+addend in use then lies between the inputs of the update's two clamps, about 600 addend LSBs from the first and
+3,000 from the second. The bound on the side to which the update moves the addend is placed one LSB past the
+addend in use, so the result changes whenever the update uses it. In the staggered form the other bound moves as
+well, halfway between the addend in use and the first clamp's input, so every mix of old and new bounds within an
+update gives a result of its own.
+
+At the commit the addend write, the update trace and the whole status are compared with the bit-exact model
+clamped with the bounds of the measurement's cycle, and the addend must lie inside those bounds. A failed
+assertion fails the run through the simulator. The test goes on through every offset and ends by listing the
+offsets that failed. After an update that differs from the model, the counters differ for good, so the unit is
+reset and brought back to TRACK.
+
+Each test runs 322 updates in about 105,000 cycles, and every update that differs from the model adds about 490
+cycles for the reset. With about 200 updates differing in each test, the tests took 10 to 13 s each at seeds 1 and
+2, and the module 24 s per seed (``make test-servo TEST_MODULE=test_lh_servo_range``).
 
 Cover points
 ------------
