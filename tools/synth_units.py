@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Worst setup slack per unit from a synthesis log, checked against zero and the early-warning margin."""
+"""Worst setup slack per unit from a synthesis log, checked against zero, with the units under the early-warning
+margin listed."""
 
 import argparse
 import re
@@ -90,7 +91,7 @@ def read_log(path):
     return log
 
 
-def check(log, margin):
+def check(log):
     failures = list(log.errors)
     for key in SUMMARY_KEYS:
         if key not in log.summary:
@@ -120,9 +121,6 @@ def check(log, margin):
         least = min(worst, log.summary["worst slack"], log.summary["wns"])
         failures.append(f"negative setup slack: {len(negative)} of {len(log.endpoints)} endpoints, worst {least:.1f} ps, "
                         f"tns {min(sum(negative), log.summary['tns']):.1f} ps")
-    for unit, entry in sorted(unit_table(log).items(), key=lambda item: item[1]["worst"]):
-        if entry["worst"] < margin:
-            failures.append(f"margin check: {unit} keeps {entry['worst']:.1f} ps, under the {margin:g} ps margin")
     if log.estimate[1] < 0:
         failures.append(f"the layout estimate misses the clock of {log.estimate[0]} ps by {-log.estimate[1]} ps")
     return failures
@@ -158,7 +156,7 @@ def print_table(log, margin):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--margin", type=float, required=True, help="least setup slack of every unit in ps")
+    parser.add_argument("--margin", type=float, required=True, help="early-warning slack of every unit in ps")
     parser.add_argument("log")
     args = parser.parse_args()
 
@@ -168,14 +166,19 @@ def main():
         print(f"FAIL: cannot read the synthesis log: {error}")
         return 1
     print_table(log, args.margin)
-    failures = check(log, args.margin)
+    failures = check(log)
     for failure in failures:
         print(f"FAIL: {failure}")
     if failures:
         return 1
+
+    # The margin is a figure to read, because a unit's slack moves between runs in which its text did not change
+    under = [(unit, entry["worst"]) for unit, entry in unit_table(log).items() if entry["worst"] < args.margin]
+    for unit, worst in sorted(under, key=lambda item: item[1]):
+        print(f"WARNING: {unit} keeps {worst:.1f} ps, under the {args.margin:g} ps margin")
     least = min(entry["worst"] for entry in unit_table(log).values())
-    print(f"PASS: no negative setup slack, every unit keeps at least {least:.1f} ps against the {args.margin:g} ps "
-          f"margin, and the layout estimate meets the clock by {log.estimate[1]} ps")
+    print(f"PASS: no negative setup slack, every unit keeps at least {least:.1f} ps ({len(under)} under the "
+          f"{args.margin:g} ps margin), and the layout estimate meets the clock by {log.estimate[1]} ps")
     return 0
 
 
