@@ -39,8 +39,8 @@ help:
 	@echo "make elab        synthesis lint of the whole design, failing on any warning not waived"
 	@echo "make mutants     every row of dv/mutants/mutants.tsv; mutants-ci: rows of joined units"
 	@echo "make coverage    line and branch coverage in Verilator at one seed, less the suites in dv/coverage/unsupported.txt"
-	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner, failing on negative slack or a unit"
-	@echo "                 under $(SYNTH_MARGIN) ps (outside CI)"
+	@echo "make synth       whole design at 3.0 ns on the ASAP7 slow corner, failing on negative slack and warning of a"
+	@echo "                 unit under $(SYNTH_MARGIN) ps (outside CI)"
 	@echo "make gls         gate-level test of the synthesized block, started from X (outside CI)"
 	@echo "make formal      SymbiYosys proofs and the same properties in simulation"
 	@echo "make formal-planted  deliberate test bugs that the newer proofs must fail on (outside CI)"
@@ -298,7 +298,7 @@ SYNTH_TOP ?= $(TOP)
 SYNTH_FILES ?= $(TOP_FILES)
 SYNTH_OUT := $(BUILD)/synth/$(SYNTH_TOP)
 
-# Least setup slack of every unit in ps, an early warning for layout
+# Setup slack in ps under which a unit is warned of, an early warning for layout
 SYNTH_MARGIN := 150
 
 synth:

@@ -49,9 +49,10 @@ Targets
    * - ``make synth``
      - the whole design at 333 MHz on the ASAP7 slow corner with the macros' Liberty views, then the
        worst setup slack of each unit in ``build/synth/lh_tsu/units.txt``. The target fails on any negative
-       setup slack, on a unit that keeps less than the 150 ps margin (``SYNTH_MARGIN`` in the Makefile), on a
-       layout estimate of the synthesis tool that misses the clock, and on a log whose summary, estimate or
-       endpoint list is missing, cut short or unreadable (``tools/README.rst`` gives the lines it reads).
+       setup slack, on a layout estimate of the synthesis tool that misses the clock, and on a log whose
+       summary, estimate or endpoint list is missing, cut short or unreadable (``tools/README.rst`` gives the
+       lines it reads). A unit that keeps less than the 150 ps margin (``SYNTH_MARGIN`` in the Makefile) is
+       marked in the table and warned of.
        ``SYNTH_TOP`` and ``SYNTH_FILES`` take one unit and its file list instead.
    * - ``make coverage``
      - every suite in Verilator with line coverage at one seed, merged and summarized by unit, see the coverage

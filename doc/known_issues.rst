@@ -24,9 +24,9 @@ Checks not run
   7.4 ps at BC.
 * ``make gls`` simulates the synthesized netlist of the whole block without timing, not a routed one, because the
   block is laid out unit by unit.
-* ``make synth`` fails on a unit that keeps less than the 150 ps margin, and the whole-design synthesis moves a
-  unit's slack by up to about 400 ps between runs in which the unit's own text did not change. The PTP parser kept
-  between 34.2 and 438.3 ps in such runs. An edit in one unit can therefore fail the margin check in another.
+* The whole-design synthesis moves a unit's slack by up to about 400 ps between runs in which the unit's own text
+  did not change. The PTP parser kept between 34.2 and 438.3 ps in such runs. ``make synth`` therefore warns of a
+  unit under the 150 ps margin and does not fail on it.
 * The synthesis tool's layout estimate, which ``make synth`` requires to meet the clock, treats the whole design as
   one flat die, while the block is laid out unit by unit. A miss there can fail the target where every unit's own
   layout meets the clock.
