@@ -340,7 +340,9 @@ async def test_slew_amount_bytes(dut):
         for offset in (-1, 0, 1):
             amounts += [(1 << shift) + offset, -(1 << shift) - offset]
     amounts += [rng.randint(-(1 << 63), (1 << 63) - 1) for _ in range(8)]
-    amounts += [-(rng.randint(1, 255) << rng.choice(range(8, 64, 8))) for _ in range(8)]
+    for _ in range(8):
+        shift = rng.choice(range(8, 64, 8))
+        amounts.append(-(rng.randint(1, min(255, 1 << (63 - shift))) << shift))
     for index, amount in enumerate(amounts):
         env.rate = rng.choice([0xFFFF_FFFF, rng.randint(1, 0x0100_0000)])
         await env.tick(slew_wr=1, slew_amt=amount)
