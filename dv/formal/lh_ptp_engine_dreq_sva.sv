@@ -78,7 +78,8 @@ module lh_ptp_engine_dreq_sva (
   a_req_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_req |-> !i_dreq_busy);
   a_req_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_req && !i_clear |=> o_state != DREQ_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_dreq_req && !i_clear |=> o_state != DREQ_IDLE);
 
   // The timeout bound, against the register's current value
   a_timeout_bound :

@@ -94,7 +94,8 @@ module lh_ptp_pdelay_req_sva #(
   a_outcome_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome |-> open_r);
   a_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> (outcomes != '0) == $past(outcome) || !i_rst_n);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !i_clear |=> (outcomes != '0) == $past(outcome) || !i_rst_n);
   a_counted_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(outcomes));
   a_sent_once :
@@ -109,10 +110,10 @@ module lh_ptp_pdelay_req_sva #(
   // A due request is offered as soon as nothing is held, and stays due until then
   a_due_raised :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      due_r && state_r == PREQ_IDLE && !i_clear |=> state_r == PREQ_ASK || i_clear || !i_rst_n);
+      i_rst_n && due_r && state_r == PREQ_IDLE && !i_clear |=> state_r == PREQ_ASK || i_clear || !i_rst_n);
   a_due_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      due_r && state_r != PREQ_IDLE && !i_clear |=> due_r || i_clear || !i_rst_n);
+      i_rst_n && due_r && state_r != PREQ_IDLE && !i_clear |=> due_r || i_clear || !i_rst_n);
 
   // Induction helpers of the proof
   a_timer :

@@ -182,7 +182,7 @@ module lh_rec_dma_burst_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> ahead_r < q_count_r);
   a_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      track_leaves && w_load_rec |=> o_axi_wvalid && o_axi_wdata == $past(
+      i_rst_n && track_leaves && w_load_rec |=> o_axi_wvalid && o_axi_wdata == $past(
       i_q_data.rec
   ));
 

@@ -100,7 +100,7 @@ module lh_rec_dma_intake_sva (
   // The staged record is the one taken a cycle before
   a_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (match_take || hist_take) |=> o_q_push && o_q_data == $past(
+      i_rst_n && (match_take || hist_take) |=> o_q_push && o_q_data == $past(
       take_entry
   ));
   a_push_only :

@@ -241,7 +241,7 @@ module lh_ptp_engine_dreq
   // A Delay_Resp is compared with the identity of the request cycle for as long as the request is outstanding
   a_request_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      request |=> o_resp_port == $past(i_own_port));
+      i_rst_n && request |=> o_resp_port == $past(i_own_port));
 
   a_port_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -529,7 +529,8 @@ module lh_ptp_pdelay_req
 
   // The exchange holds still from the close to the outcome, and only an open request takes answers
   a_exchange_still :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {PREQ_EVAL, PREQ_CALC} |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && state_r inside {PREQ_EVAL, PREQ_CALC} |=> $stable(
       {t1_r, t4_r, t2_sec_r, t2_ns_r, t3_sec_r, t3_ns_r, c1_r, c2_r, seq_r, responder_r}
   ) || i_clear);
   a_decide_held :

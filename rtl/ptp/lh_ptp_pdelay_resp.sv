@@ -325,12 +325,12 @@ module lh_ptp_pdelay_resp
   // Requests to the transmitter are held with their fields until taken, and never both at once
   a_resp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_resp_valid && !i_resp_ready && !i_clear |=> o_resp_valid && $stable(
+      i_rst_n && o_resp_valid && !i_resp_ready && !i_clear |=> o_resp_valid && $stable(
       o_resp
   ));
   a_fup_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fup_valid && !i_fup_ready && !i_clear |=> o_fup_valid && $stable(
+      i_rst_n && o_fup_valid && !i_fup_ready && !i_clear |=> o_fup_valid && $stable(
       o_fup
   ));
   a_one_request :

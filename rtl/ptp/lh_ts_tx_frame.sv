@@ -591,7 +591,7 @@ module lh_ts_tx_frame
   // The image is ready a fixed time after the request
   a_ready_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> (!o_ready) [* (SUM_WAIT + 1)] ##1 o_ready);
+      i_rst_n && i_start |-> (!o_ready) [* (SUM_WAIT + 1)] ##1 o_ready);
 `endif
 
 endmodule
