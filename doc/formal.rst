@@ -279,13 +279,13 @@ leaves the task out.
      - 5-entry write log (3 data bursts and 2 write-backs in flight), 8-buffer table, any power-of-two ring
      - prove, 4
      - pass
-     - 102 (CPU)
+     - 53 (CPU)
    * - ``lh_rec_dma_cpl``
      - ``cover``
      - as ``prove``
      - cover, 24
      - pass
-     - 41 (CPU)
+     - 62 (CPU)
    * - ``lh_rec_dma``
      - ``prove``
      - as built, with the intake, main FIFO, descriptor fetch and completion unit cut
@@ -416,7 +416,9 @@ task run alone with ``sby``, or in a run of ``dv/formal/run.sh`` with one job as
 before it (a task's CPU seconds are not its own when tasks of one proof run side by side). Five tasks take
 more than the two minutes a proof task is allowed in CI: the matcher queue's ``d4`` (126 s, also without its
 two checks of the running state), and the ``records`` (151 s), ``ring4`` (147 s), ``cover_ring`` (125 s) and
-``cover_ring4`` (150 s) tasks of ``lh_rec_dma_e2e``. The completion unit's ``prove`` took 102 s alone. With
+``cover_ring4`` (150 s) tasks of ``lh_rec_dma_e2e``. The completion unit's rows were measured again after its
+ring-size rule changed, with ``make build/formal/proofs/lh_rec_dma_cpl/summary.txt`` and ``FORMAL_JOBS=1`` on the
+shared eight-core machine, and give the process time SymbiYosys reports for each task. With
 ``make formal-proofs`` and ``FORMAL_JOBS=1`` the whole ``lh_rec_dma_e2e`` proof took 590 s of wall time. The
 ``records`` task gets dearer with every step, about 90 s for its eleventh step alone, and run for 20 steps it
 was still on its twelfth step when it was stopped after six minutes. Yices and ABC's ``bmc3`` were slower than
@@ -747,7 +749,10 @@ waiting to be logged. The table never holds more than 8 buffers. The write-backs
 buffers between the done and write-back pointers, and ``o_table_room`` and ``o_idle`` are exact. For each
 buffer the unit's count of bursts without a B equals the checker's, which equals the data writes of that
 buffer in the log or waiting for it. The ring index of the next write-back, and that of the next buffer
-taken, are the head plus the buffers before them, modulo the ring size.
+taken, are the head plus the buffers before them, modulo the ring size. The ring size may change in a clear or
+reset cycle and then until the first buffer is taken, because the record writer takes a new size in the cycle
+after a restart and follows ``RING_LOG2`` up to the first tail write. Until that first buffer the table, the
+head and both ring indices are zero, so a new size meets no index.
 
 For the rest the checker follows one data burst and one buffer. The data burst is picked freely as it is
 logged and waits in the log behind exactly the writes logged before it. The B that answers it is the first
@@ -1013,8 +1018,9 @@ Assumptions
        issue, in issue order, and a data write with 1 to 8 beats, as the burst writer's command queue
        gives, which no proof covers. A B comes only for a logged write, because a write is logged as its
        last W beat is loaded and the memory may answer only after that beat. The ring size is a power of
-       two that changes only with a clear, and a clear comes only from a drained ring (no buffer open,
-       no write in flight, the table empty), as the top's drain logic gives
+       two that changes only in a clear or reset cycle and until the first buffer is taken after it, as
+       the top's size rule gives, and a clear comes only from a drained ring (no buffer open, no write in
+       flight, the table empty), as the top's drain logic gives
    * - ``lh_rec_dma``
      - a matcher record is lost exactly when it is offered outside ``RUNNING``, and a drop only comes
        with an offered record in ``RUNNING`` (source queue proof). The main FIFO is pushed only below
@@ -1073,9 +1079,9 @@ error responses that change at random, slow phases that fill the queues) and a s
 posts descriptors behind ``RING_HEAD``, pauses the ring and resets it now and then and after every
 error. Its own stream of random numbers leaves the other units' traffic unchanged. Every sub-unit
 checker is bound in it too, so the assumptions of the top proof and of the sub-unit proofs are checked
-there against the real units. The ring has eight entries and ``RING_LOG2`` stays at 3, resets included,
-because the completion proof still takes the ring size as fixed outside a clear, and the top takes a new
-size in the cycle after a clear or while the ring is unused. The stand-alone descriptor fetch takes a new
+there against the real units. The ring has eight entries and ``RING_LOG2`` stays at 3, resets included, so
+the whole record writer never changes its ring size there. The stand-alone completion unit takes a new size
+at each clear, and the stand-alone descriptor fetch takes a new
 size at random while its ring is unused, as the top would, and the closing check asks for at least ten
 such changes. The test checks that at least ten discards, discarded loss records, losses from responses, answered data bursts
 and answered write-backs were seen.
@@ -1195,8 +1201,9 @@ a few records, and the ring is fixed at two or four descriptors. Induction was n
 would need the invariants of every kept unit at once, and the burst writer's record invariants alone take its
 ``records`` task over three minutes. The top's rule for the ring size (a new size only while the ring is
 unused) is checked by its own assertions in simulation and not proved, and the ``lh_rec_dma_e2e`` tasks hold
-``RING_LOG2`` fixed from the first cycle. The completion proof still assumes that the size changes only with a
-clear, which is stronger than the top gives. The burst writer's addresses and buffer closing are checked only
+``RING_LOG2`` fixed from the first cycle. The completion proof takes a new size only in a clear or reset cycle
+and until the first buffer is taken after it, which the top's rule implies, because no buffer can be taken
+before the tail write that freezes the size. The burst writer's addresses and buffer closing are checked only
 by its own assertions in the unit tests.
 
 The ``*_sva.sv`` files are bound only in the harness above, and the unit and top-level suites do not

@@ -242,10 +242,11 @@ Other units:
   and mark-age parts of the exactness rule are checked by the matcher's assertions in simulation only.
 * The record writer's completion unit is proved with a 5-entry write log (3 data bursts and 2 write-backs in
   flight) instead of the built 36. Its proof assumes that the burst writer logs its writes in issue order, which
-  no proof covers, and it leaves out the interrupt moderation and the counters. It also assumes that the ring size
-  changes only with a clear, while the record writer takes a new size in the cycle after a clear and while the
-  ring is unused. So the formal simulation holds the whole record writer's ``RING_LOG2`` at 3 (eight entries)
-  through resets, and the record writer's ring-size rule is checked by its assertions in simulation, not proved.
+  no proof covers, and it leaves out the interrupt moderation and the counters. Its ring-size assumption (a new
+  size only in a clear or reset cycle and until the first buffer is taken after it) rests on the record writer's
+  own ring-size rule, which is checked by its assertions in simulation, not proved. The formal simulation holds
+  the whole record writer's ``RING_LOG2`` at 3 (eight entries) through resets, so there the assumption is
+  exercised with new sizes only by the stand-alone completion unit.
 * The record writer's top is proved for its loss counters and the writes outstanding at the AXI ports, with the
   intake, main FIFO, descriptor fetch and completion unit cut. Each assumption it makes on a cut unit is proved by
   that unit's proof, the B decoding under the completion proof's issue-order assumption.

@@ -100,20 +100,31 @@ module lh_rec_dma_cpl_fv
   assign checking = started_r && i_rst_n;
   assign restart  = !i_rst_n || i_clear;
 
-  // Ring size, a power of two that changes only with a clear
+  // Ring size, a power of two that may change in a clear or reset cycle and while no buffer has been taken since.
+  // The record writer takes a new size in the cycle after a restart and follows RING_LOG2 up to the first tail
+  // write, so the size of a restart cycle need not be the one in force after it.
+  logic        unused_r;
   logic [15:0] mask_r;
+  logic [15:0] ring_mask;
 
   always_ff @(posedge i_clk) begin
     if (restart) begin
+      unused_r <= 1'b1;
+    end else if (i_alloc_valid) begin
+      unused_r <= 1'b0;
+    end
+    if (unused_r) begin
       mask_r <= i_ring_mask;
     end
   end
+
+  assign ring_mask = unused_r ? i_ring_mask : mask_r;
 
   always_comb begin
     if (started_r) begin
       assume ((i_ring_mask & (i_ring_mask + 1'b1)) == '0);
       assume (i_ring_mask != '0);
-      if (!restart) begin
+      if (!restart && !unused_r) begin
         assume (i_ring_mask == mask_r);
       end
     end
@@ -266,7 +277,7 @@ module lh_rec_dma_cpl_fv
     if (restart) begin
       alloc_idx_r <= '0;
     end else if (i_alloc_valid) begin
-      alloc_idx_r <= (alloc_idx_r + 1'b1) & mask_r;
+      alloc_idx_r <= (alloc_idx_r + 1'b1) & ring_mask;
     end
   end
 
@@ -384,9 +395,11 @@ module lh_rec_dma_cpl_fv
           && !closed_r[open_slot_r]));
       a_slots_out : assert (slots_out);
       a_slots_closed : assert (slots_closed);
-      a_ring_alloc : assert (alloc_idx_r == ((o_head + 16'(live)) & mask_r));
-      a_ring_wb : assert (wb_idx_r == ((o_head + 16'(written)) & mask_r));
-      a_ring_head : assert (o_head == (o_head & mask_r));
+      a_ring_alloc : assert (alloc_idx_r == ((o_head + 16'(live)) & ring_mask));
+      a_ring_wb : assert (wb_idx_r == ((o_head + 16'(written)) & ring_mask));
+      a_ring_head : assert (o_head == (o_head & ring_mask));
+      a_unused_empty : assert (!unused_r || (alloc_ptr_r == '0 && wb_ptr_r == '0 && done_ptr_r == '0 && o_head == '0
+          && wb_idx_r == '0 && alloc_idx_r == '0 && !open_r));
     end
   end
 
@@ -655,7 +668,7 @@ module lh_rec_dma_cpl_fv
     buffer_done_r     <= i_rst_n && buffer_done;
     buffer_lost_r     <= i_rst_n && buffer_done && !b_ok;
     buffer_err_r      <= i_rst_n && buffer_done && !b_ok;
-    buffer_next_idx_r <= (buffer_idx_r + 1'b1) & mask_r;
+    buffer_next_idx_r <= (buffer_idx_r + 1'b1) & ring_mask;
     buffer_desc_r     <= desc_addr(i_ring_base, i_ring_hi_inc, buffer_idx_r);
   end
 
@@ -666,7 +679,7 @@ module lh_rec_dma_cpl_fv
         a_buffer_live : assert (is_live(buffer_slot_r) && 4'(pos(buffer_slot_r)) == buffer_done_ahead_r);
         a_buffer_order : assert (buffer_written_r == (PTR_W'(pos(buffer_slot_r)) < written)
             && (buffer_written_r || buffer_wb_ahead_r == 4'(PTR_W'(pos(buffer_slot_r)) - written)));
-        a_buffer_idx : assert (buffer_idx_r == ((o_head + 16'(pos(buffer_slot_r))) & mask_r));
+        a_buffer_idx : assert (buffer_idx_r == ((o_head + 16'(pos(buffer_slot_r))) & ring_mask));
         a_buffer_credit : assert (t_acked_r[buffer_slot_r] == buffer_bytes_r
             && t_weight_r[buffer_slot_r] == buffer_weight_r && t_addr_r[buffer_slot_r] == buffer_addr_r);
         a_buffer_flags : assert (t_err_r[buffer_slot_r] == buffer_status_r[DESC_ST_ERROR]
@@ -677,6 +690,7 @@ module lh_rec_dma_cpl_fv
             && buffer_status_r[DESC_ST_DONE] && buffer_status_r[31:DESC_ST_RESET+1] == '0);
         a_buffer_closed : assert (!buffer_status_r[DESC_ST_BAD] || closed_r[buffer_slot_r]);
         a_buffer_once : assert (!(buffer_written_r && i_wb_issue && wb_slot == buffer_slot_r));
+        a_buffer_used : assert (!unused_r);
       end
 
       // Written back in its ring place, once closed and every burst into it answered
@@ -722,7 +736,7 @@ module lh_rec_dma_cpl_fv
       c_log_full : cover (logged_r == 4'(LOG_DEPTH));
       c_table_full : cover (live == PTR_W'(TABLE_DEPTH) && b_fire);
       c_table_wrap : cover (alloc_ptr_r == '0 && done_ptr_r == PTR_W'(TABLE_DEPTH) && live != '0);
-      c_ring_wrap : cover (o_b_wb && o_head == mask_r && mask_r == 16'd1 && alloc_ptr_r > 2);
+      c_ring_wrap : cover (o_b_wb && o_head == ring_mask && ring_mask == 16'd1 && alloc_ptr_r > 2);
     end
   end
 

@@ -97,14 +97,23 @@ module lh_rec_dma_cpl_sva
     end
   end
 
-  // Ring size, a power of two that changes only with a clear
+  // Ring size, a power of two that may change in a clear or reset cycle and while no buffer has been taken since
+  logic        unused_r;
   logic [15:0] mask_r;
+  logic [15:0] ring_mask;
 
   always_ff @(posedge i_clk) begin
     if (restart) begin
+      unused_r <= 1'b1;
+    end else if (i_alloc_valid) begin
+      unused_r <= 1'b0;
+    end
+    if (unused_r) begin
       mask_r <= i_ring_mask;
     end
   end
+
+  assign ring_mask = unused_r ? i_ring_mask : mask_r;
 
   a_mask_pow2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -114,7 +123,7 @@ module lh_rec_dma_cpl_sva
       i_ring_mask != '0);
   a_mask_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !restart |-> i_ring_mask == mask_r);
+      !restart && !unused_r |-> i_ring_mask == mask_r);
 
   // Burst writer as the unit sees it
   logic b_fire;
@@ -293,7 +302,7 @@ module lh_rec_dma_cpl_sva
     if (restart) begin
       alloc_idx_r <= '0;
     end else if (i_alloc_valid) begin
-      alloc_idx_r <= (alloc_idx_r + 1'b1) & mask_r;
+      alloc_idx_r <= (alloc_idx_r + 1'b1) & ring_mask;
     end
   end
 
@@ -439,13 +448,17 @@ module lh_rec_dma_cpl_sva
       slots_closed);
   a_ring_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_idx_r == ((o_head + 16'(live)) & mask_r));
+      alloc_idx_r == ((o_head + 16'(live)) & ring_mask));
   a_ring_wb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wb_idx_r == ((o_head + 16'(written)) & mask_r));
+      wb_idx_r == ((o_head + 16'(written)) & ring_mask));
   a_ring_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_head == (o_head & mask_r));
+      o_head == (o_head & ring_mask));
+  a_unused_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unused_r |-> alloc_ptr_r == '0 && wb_ptr_r == '0 && done_ptr_r == '0 && o_head == '0 && wb_idx_r == '0
+      && alloc_idx_r == '0 && !open_r);
 
   // Credits in one run per buffer
   a_seq_ordered :
@@ -715,7 +728,7 @@ module lh_rec_dma_cpl_sva
     buffer_done_r     <= i_rst_n && buffer_done;
     buffer_lost_r     <= i_rst_n && buffer_done && !b_ok;
     buffer_err_r      <= i_rst_n && buffer_done && !b_ok;
-    buffer_next_idx_r <= (buffer_idx_r + 1'b1) & mask_r;
+    buffer_next_idx_r <= (buffer_idx_r + 1'b1) & ring_mask;
     buffer_desc_r     <= desc_addr(i_ring_base, i_ring_hi_inc, buffer_idx_r);
   end
 
@@ -728,7 +741,7 @@ module lh_rec_dma_cpl_sva
       buffer_r |-> buffer_written_r == (PTR_W'(pos(buffer_slot_r, done_slot)) < written) && (buffer_written_r || buffer_wb_ahead_r == 4'(PTR_W'(pos(buffer_slot_r, done_slot)) - written)));
   a_buffer_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      buffer_r |-> buffer_idx_r == ((o_head + 16'(pos(buffer_slot_r, done_slot))) & mask_r));
+      buffer_r |-> buffer_idx_r == ((o_head + 16'(pos(buffer_slot_r, done_slot))) & ring_mask));
   a_buffer_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       buffer_r |-> t_acked_r[buffer_slot_r] == buffer_bytes_r && t_weight_r[buffer_slot_r] == buffer_weight_r && t_addr_r[buffer_slot_r] == buffer_addr_r);
@@ -741,6 +754,8 @@ module lh_rec_dma_cpl_sva
   a_buffer_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       buffer_r |-> !(buffer_written_r && i_wb_issue && wb_slot == buffer_slot_r));
+  a_buffer_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_r |-> !unused_r);
 
   // Written back in its ring place, once closed and every burst into it answered
   a_wb_slot :
