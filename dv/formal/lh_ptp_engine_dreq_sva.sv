@@ -70,36 +70,36 @@ module lh_ptp_engine_dreq_sva (
 
   // The receive unit accepts a Delay_Resp only for a timed request
   a_resp_timed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp_accept |-> o_state == DREQ_TIMED);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_resp_accept |-> o_state == DREQ_TIMED);
 
   // One request outstanding, sent only to a free transmitter
   a_one_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_req |-> !open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_dreq_req |-> !open_r);
   a_req_not_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_req |-> !i_dreq_busy);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_dreq_req |-> !i_dreq_busy);
   a_req_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_dreq_req && !i_clear |=> o_state != DREQ_IDLE);
 
   // The timeout bound, against the register's current value
   a_timeout_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) over_bound |-> ending);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) over_bound |-> ending);
   a_timeout_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) over_bound && !i_clear |=> o_state == DREQ_IDLE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) over_bound && !i_clear |=> o_state == DREQ_IDLE);
 
   // State and age agree with the checker
   a_state_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r == (o_state != DREQ_IDLE));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) open_r == (o_state != DREQ_IDLE));
   a_due_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_due |-> !open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_due |-> !open_r);
   a_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> age_r == age_seen_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) open_r |-> age_r == age_seen_r);
 
   // A Delay_Resp is compared with the identity of its request, or with the registers while none is open
   a_port_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> o_resp_port == port_seen_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) open_r |-> o_resp_port == port_seen_r);
   a_port_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !open_r |-> o_resp_port == i_own_port);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !open_r |-> o_resp_port == i_own_port);
 
 endmodule
 

@@ -109,44 +109,44 @@ module lh_ptp_parse_sva (
 
   // A descriptor or drop pulse comes exactly four cycles after a last beat, never both
   a_msg_when :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_valid |-> last_r[OUT_AT]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_msg_valid |-> last_r[OUT_AT]);
   a_drop_when :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sts.evt_drop |-> last_r[OUT_AT]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_sts.evt_drop |-> last_r[OUT_AT]);
   a_msg_not_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_msg_valid && o_sts.evt_drop));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(o_msg_valid && o_sts.evt_drop));
 
   // Pipeline stages hold exactly the frame ends on their way
   a_rx_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rx_valid_r && rx_last_r) == last_r[1]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (rx_valid_r && rx_last_r) == last_r[1]);
   a_held_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_valid_r && held_last_r) == last_r[2]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (held_valid_r && held_last_r) == last_r[2]);
   a_judge_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) judge_valid_r == last_r[3]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) judge_valid_r == last_r[3]);
   a_outcome_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome_valid_r == last_r[OUT_AT]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) outcome_valid_r == last_r[OUT_AT]);
   a_outcome_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(outcome_r) < N_OUTCOMES);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(outcome_r) < N_OUTCOMES);
 
   // A frame counts once, in exactly one outcome counter and in CNT_FRAMES, five cycles after its last beat
   a_count_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> (moved | unmoved) == '1);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) live_r |-> (moved | unmoved) == '1);
   a_count_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> moves == int'(last_r[COUNT_AT]));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) live_r |-> moves == int'(last_r[COUNT_AT]));
   a_frames_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       live_r |-> o_sts.cnt_frames == frames_r + CNT_W'(last_r[COUNT_AT]));
 
   // The descriptor's frame counts as its message type, and a dropped frame as a drop
   a_count_msg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> msg_r == described);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) live_r |-> msg_r == described);
   a_count_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> drop_r == dropped);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) live_r |-> drop_r == dropped);
   // A frame with the MAC error flag on its last beat counts as a MAC error, and no other frame does
   a_count_mac_err :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       live_r |-> moved[OUT_MAC_ERR] == (last_r[COUNT_AT] && user_r[COUNT_AT]));
   a_count_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       live_r && msg_r |-> moved[OUT_SYNC] == (msg_type_r == PTP_SYNC) &&
       moved[OUT_FOLLOW_UP] == (msg_type_r == PTP_FOLLOW_UP) &&
       moved[OUT_DELAY_RESP] == (msg_type_r == PTP_DELAY_RESP) &&
@@ -155,7 +155,7 @@ module lh_ptp_parse_sva (
 
   // Reset clears the counters
   a_reset_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !live_r |-> o_sts.cnt_frames == '0 && counts == '0);
 
 endmodule

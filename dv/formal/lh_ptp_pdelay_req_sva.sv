@@ -79,54 +79,54 @@ module lh_ptp_pdelay_req_sva #(
 
   // At most one exchange
   a_one_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) take |-> !open_r);
   a_open_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r == !(state_r inside {PREQ_IDLE, PREQ_ASK}));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) open_r == !(state_r inside {PREQ_IDLE, PREQ_ASK}));
   a_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_outstanding |-> open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_outstanding |-> open_r);
 
   // The request stays offered until it is taken, unless a clear withdraws it
   a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_preq_valid && !i_preq_ready && !i_clear |=> o_preq_valid || i_clear || !i_rst_n);
 
   // One counted outcome per take
   a_outcome_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome |-> open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) outcome |-> open_r);
   a_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && !i_clear |=> (outcomes != '0) == $past(outcome) || !i_rst_n);
   a_counted_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(outcomes));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(outcomes));
   a_sent_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt[PCNT_REQ_SENT] |-> open_r && !t1_reported_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_cnt[PCNT_REQ_SENT] |-> open_r && !t1_reported_r);
   a_link_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_valid == o_cnt[PCNT_SAMPLE]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_link_valid == o_cnt[PCNT_SAMPLE]);
 
   // Every open exchange ends within the bound
   a_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_age_r <= 8'(BOUND));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) open_age_r <= 8'(BOUND));
 
   // A due request is offered as soon as nothing is held, and stays due until then
   a_due_raised :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && due_r && state_r == PREQ_IDLE && !i_clear |=> state_r == PREQ_ASK || i_clear || !i_rst_n);
   a_due_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && due_r && state_r != PREQ_IDLE && !i_clear |=> due_r || i_clear || !i_rst_n);
 
   // Induction helpers of the proof
   a_timer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       waiting |-> 9'(open_age_r) + 9'(timer_r) <= 9'(1 << TIMER_W));
   a_calc_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == PREQ_CALC |-> $onehot(calc_stages));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r == PREQ_CALC |-> $onehot(calc_stages));
   a_calc_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != PREQ_CALC |-> calc_stages == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r != PREQ_CALC |-> calc_stages == '0);
   a_calc_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == PREQ_CALC |-> open_age_r >= 8'd2);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r == PREQ_CALC |-> open_age_r >= 8'd2);
   a_state_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       state_r inside {PREQ_IDLE, PREQ_ASK, PREQ_TAKEN, PREQ_OPEN, PREQ_CLOSE, PREQ_EVAL, PREQ_CALC});
 
 endmodule

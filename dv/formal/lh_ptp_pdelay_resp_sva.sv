@@ -215,125 +215,128 @@ module lh_ptp_pdelay_resp_sva
 
   // Transmitter rules, assumed by the proof
   a_env_one_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_resp_ready && i_fup_ready));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(i_resp_ready && i_fup_ready));
   a_env_resp_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp_ready |-> o_resp_valid && !tx_hold_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_resp_ready |-> o_resp_valid && !tx_hold_r);
   a_env_fup_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fup_ready |-> o_fup_valid && !tx_hold_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_fup_ready |-> o_fup_valid && !tx_hold_r);
   a_env_report :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_done_valid && report_kind_ours |-> tx_hold_r && i_done.kind == tx_kind_r && i_done.seq_id == tx_seq_r);
 
   // Never more than two waiting, and the status shows them
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) count_r <= 2'd2);
   a_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_waiting == count_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_waiting == count_r);
 
   // A Pdelay_Resp for the head, asked for only while it has none, with t2 and a zero correction
   a_resp_when :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> count_r != '0 && phase_r == M_WAIT);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      o_resp_valid |-> count_r != '0 && phase_r == M_WAIT);
   a_resp_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.seq_id == head.seq_id);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_resp_valid |-> o_resp.seq_id == head.seq_id);
   a_resp_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.req_port == head.port);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_resp_valid |-> o_resp.req_port == head.port);
   a_resp_body :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_resp_valid |-> o_resp.body_sec == head.t2.sec && o_resp.body_ns == head.t2.ns);
   a_resp_correction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> o_resp.correction == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_resp_valid |-> o_resp.correction == '0);
 
   // A Follow_Up only after an ok report of its Pdelay_Resp in the same epoch, and only once
   a_fup_when :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid |-> phase_r == M_FUP_DUE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_fup_valid |-> phase_r == M_FUP_DUE);
   a_fup_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_fup_valid |-> o_fup.seq_id == head.seq_id && o_fup.req_port == head.port);
   a_fup_body :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_fup_valid |-> o_fup.body_sec == model_t3_r.sec && o_fup.body_ns == model_t3_r.ns);
   a_fup_correction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid |-> o_fup.correction == correction_expect);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      o_fup_valid |-> o_fup.correction == correction_expect);
   a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_resp_valid && o_fup_valid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(o_resp_valid && o_fup_valid));
 
   // Held until taken
   a_resp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_resp_valid && !i_resp_ready && !i_clear |=> o_resp_valid && $stable(
       o_resp
   ));
   a_fup_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_fup_valid && !i_fup_ready && !i_clear |=> o_fup_valid && $stable(
       o_fup
   ));
 
   // Progress bounds
   a_resp_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_age_r >= 3'd1 |-> o_resp_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) wait_age_r >= 3'd1 |-> o_resp_valid);
   a_fup_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fup_age_r >= 3'd2 |-> o_fup_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) fup_age_r >= 3'd2 |-> o_fup_valid);
 
   // Counter pulses
   a_pulses :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt_pulse == pulse_expect_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_cnt_pulse == pulse_expect_r);
 
   // Transmitter and phase agree
   a_tx_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       tx_hold_r |-> tx_kind_r == TX_PDELAY_RESP || tx_kind_r == TX_PDELAY_FUP);
   a_tx_ours :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_ours_r |-> tx_hold_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) tx_ours_r |-> tx_hold_r);
   a_tx_resp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (phase_r == M_RESP) == (tx_hold_r && tx_ours_r && tx_kind_r == TX_PDELAY_RESP));
   a_tx_fup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (phase_r == M_FUP) == (tx_hold_r && tx_ours_r && tx_kind_r == TX_PDELAY_FUP));
   a_tx_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_hold_r && tx_ours_r |-> tx_seq_r == head.seq_id);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      tx_hold_r && tx_ours_r |-> tx_seq_r == head.seq_id);
   a_phase_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == '0 |-> phase_r == M_WAIT);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) count_r == '0 |-> phase_r == M_WAIT);
 
   // Queue and state agree with the reference
   a_valid_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       slot_valid_r == ((count_r == '0) ? 2'b00 : (count_r == 2'd1) ? 2'b01 : 2'b11));
   a_slot0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> slot0 == SLOT_W'(model_r[0]));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) count_r != '0 |-> slot0 == SLOT_W'(model_r[0]));
   a_slot1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == 2'd2 |-> slot1 == SLOT_W'(model_r[1]));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) count_r == 2'd2 |-> slot1 == SLOT_W'(model_r[1]));
   a_state_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       3'(in_idle) + 3'(in_resp) + 3'(in_resp_out) + 3'(in_sum_low) + 3'(in_sum_high) + 3'(in_fup) + 3'(in_fup_out)
       == 3'd1);
   a_state_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_WAIT) == (in_idle || in_resp));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (phase_r == M_WAIT) == (in_idle || in_resp));
   a_state_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == '0 |-> in_idle);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) count_r == '0 |-> in_idle);
   a_state_resp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_RESP) == in_resp_out);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (phase_r == M_RESP) == in_resp_out);
   a_state_fup_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (phase_r == M_FUP_DUE) == (in_sum_low || in_sum_high || in_fup));
   a_state_fup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == M_FUP) == in_fup_out);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (phase_r == M_FUP) == in_fup_out);
   a_resp_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid == in_resp);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_resp_valid == in_resp);
   a_fup_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid == in_fup);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_fup_valid == in_fup);
   a_wait_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_idle |-> wait_age_r == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) in_idle |-> wait_age_r == '0);
   a_fup_age_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sum_low |-> fup_age_r == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) in_sum_low |-> fup_age_r == '0);
   a_fup_age_high :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sum_high |-> fup_age_r == 3'd1);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) in_sum_high |-> fup_age_r == 3'd1);
   a_t3 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       phase_r == M_FUP_DUE || phase_r == M_FUP |-> t3_r == model_t3_r);
   a_low_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       in_sum_high |-> {low_carry_r, low_sum_r} == low_expect && diff_negative_r == subns_diff[16]);
 
 endmodule

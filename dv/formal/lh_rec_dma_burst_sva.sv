@@ -132,56 +132,56 @@ module lh_rec_dma_burst_sva
 
   // Environment: responses answer issued writes, and the record FIFO is honest
   a_b_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_b_data && i_b_wb));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(i_b_data && i_b_wb));
   a_b_data_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_data |-> data_open_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_b_data |-> data_open_r != '0);
   a_b_wb_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_wb |-> wb_open_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_b_wb |-> wb_open_r != '0);
   a_q_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_valid |-> q_count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_q_valid |-> q_count_r != '0);
   a_q_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_push |-> int'(q_count_r) < MAIN_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_q_push |-> int'(q_count_r) < MAIN_DEPTH);
   a_q_head_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_head && head_seen_r |-> i_q_data == track_data_r);
 
   // Outstanding bounds
   a_data_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(data_open_r) <= MAX_DATA_BURSTS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(data_open_r) <= MAX_DATA_BURSTS);
   a_wb_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wb_open_r) <= MAX_WB_BURSTS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(wb_open_r) <= MAX_WB_BURSTS);
   a_data_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_data_out == 6'(data_open_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_data_out == 6'(data_open_r));
   a_wb_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_out == 3'(wb_open_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_wb_out == 3'(wb_open_r));
   a_one_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_data && issue_wb));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(issue_data && issue_wb));
 
   // Every queued record is either not yet in a burst or in one and not yet on W
   a_records :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       8'(unassigned_r) + assigned_r == 8'(q_count_r));
   a_assigned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) assigned_r == queued_beats - 8'(w_beat_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) assigned_r == queued_beats - 8'(w_beat_r));
   a_data_cmds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(w_data_cmds_r) == queued_cmds);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(w_data_cmds_r) == queued_cmds);
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_pop |-> i_q_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_q_pop |-> i_q_valid);
   a_beat_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       w_beat_r != '0 |-> wcmd_count != '0 && !head.wb && w_beat_r < head.beats);
 
   // A record leaves once, as a W beat or as a counted discard
   a_one_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(w_load_rec && o_discard));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(w_load_rec && o_discard));
   a_pop_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_pop == (w_load_rec || o_discard));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_q_pop == (w_load_rec || o_discard));
   a_discard_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_discard |-> assigned_r == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_discard |-> assigned_r == '0);
   a_track_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> ahead_r < q_count_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) track_r |-> ahead_r < q_count_r);
   a_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && track_leaves && w_load_rec |=> o_axi_wvalid && o_axi_wdata == $past(
       i_q_data.rec
   ));

@@ -116,13 +116,13 @@ module lh_rec_dma_cpl_sva
   assign ring_mask = unused_r ? i_ring_mask : mask_r;
 
   a_mask_pow2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (i_ring_mask & (i_ring_mask + 1'b1)) == '0);
   a_mask_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_ring_mask != '0);
   a_mask_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !restart && !unused_r |-> i_ring_mask == mask_r);
 
   // Burst writer as the unit sees it
@@ -198,66 +198,66 @@ module lh_rec_dma_cpl_sva
 
   // A buffer is taken only with room and none open, and bursts go to the open buffer
   a_alloc_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_alloc_valid || (o_table_room && !open_r));
   a_issue_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_issue_valid || (open_r && i_issue_slot == open_slot_r));
   a_close_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_close_valid || (open_r && i_close_slot == open_slot_r));
   a_close_timeout :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !(i_close_timeout && (i_close_reset || i_close_error)));
   a_close_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !(i_close_reset && i_close_error));
   a_wb_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_wb_issue || o_wb_valid);
   a_one_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !(i_issue_valid && i_wb_issue));
 
   // Outstanding bounds of the burst writer, from AW issue to B
   a_data_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_issue_valid || int'(data_out_r) < MAX_DATA);
   a_wb_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_wb_issue || int'(wb_out_r) < MAX_WB);
   a_pend_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !issue_any || int'(pend_count_r) < PEND_DEPTH);
 
   // A write is logged after its issue and in issue order
   a_log_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_trk_valid || pend_count_r != '0);
   a_log_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_trk_valid |-> i_trk.wb == pend_wb_r[0]);
   a_log_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_trk_valid && !i_trk.wb |-> i_trk.slot == pend_slot_r[0]);
   a_log_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_trk_valid && !i_trk.wb |-> i_trk.beats != '0 && int'(i_trk.beats) <= BURST_BEATS);
 
   // B comes only for a logged write, as the last W beat is logged before it is presented
   a_b_logged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_axi_bvalid || logged_r != '0);
 
   // A clear comes from a drained ring
   a_clear_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_clear |-> !open_r && data_out_r == '0 && wb_out_r == '0 && pend_count_r == '0);
   a_clear_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_clear |-> alloc_ptr_r == done_ptr_r);
   a_clear_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_clear |-> !i_alloc_valid && !issue_any && !i_close_valid && !i_trk_valid);
 
   // Data bursts issued to each buffer and not answered, and closed buffers
@@ -401,83 +401,83 @@ module lh_rec_dma_cpl_sva
 
   // Bounds
   a_log_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !trk_fifo_push || trk_fifo_ready);
   a_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       int'(data_out_r) <= MAX_DATA && int'(wb_out_r) <= MAX_WB && int'(pend_count_r) <= PEND_DEPTH
       && int'(log_count) <= FIFO_DEPTH);
   a_log_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       6'(log_count) + 6'(trk_valid_r) == logged_r);
   a_bready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_axi_bready == (logged_r != '0));
   a_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       7'(logged_r) + 7'(pend_count_r) == 7'(data_out_r) + 7'(wb_out_r));
   a_table_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       live <= PTR_W'(TABLE_DEPTH));
   a_written_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       written <= live);
   a_wb_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       PTR_W'(wb_out_r) == written);
   a_table_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_table_room == (live != PTR_W'(TABLE_DEPTH)));
   a_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_idle == (live == '0 && logged_r == '0));
   a_seq_wbs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       seq_wbs == 6'(wb_out_r));
   a_seq_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       seq_live && seq_beats_ok && (log_count == '0 || trk_valid_r));
   a_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !open_r || (is_live(open_slot_r, done_slot, live) && pos(open_slot_r, done_slot) == SLOT_W'(live - 1'b1) && !closed_r[open_slot_r]));
   a_slots_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       slots_out);
   a_slots_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       slots_closed);
   a_ring_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       alloc_idx_r == ((o_head + 16'(live)) & ring_mask));
   a_ring_wb :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       wb_idx_r == ((o_head + 16'(written)) & ring_mask));
   a_ring_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_head == (o_head & ring_mask));
   a_unused_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       unused_r |-> alloc_ptr_r == '0 && wb_ptr_r == '0 && done_ptr_r == '0 && o_head == '0 && wb_idx_r == '0
       && alloc_idx_r == '0 && !open_r);
 
   // Credits in one run per buffer
   a_seq_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       seq_ordered);
   a_zero_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       seq_zero_credit);
   a_slots_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       slots_credit);
   a_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !run_valid_r || (run_acked_r == t_acked_r[run_slot_r] && run_weight_r == t_weight_r[run_slot_r]));
   a_head_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !(trk_valid_r && !trk_head_r.wb) || (run_valid_r && run_slot_r == trk_head_r.slot));
   a_head_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !(trk_valid_r && !trk_head_r.wb) || trk_addr_r == t_addr_r[trk_head_r.slot]);
 
   // Kinds of the writes issued and not answered, in issue order, so that each B can be checked against
@@ -528,20 +528,20 @@ module lh_rec_dma_cpl_sva
 
   // Every B handshake is decoded as one response, of the kind of the oldest write
   a_b_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_b_data && o_b_wb));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(o_b_data && o_b_wb));
   a_b_fire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_b_data || o_b_wb) == b_fire);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_b_data || o_b_wb) == b_fire);
   a_b_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> o_b_wb == order_wb_r[0]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) b_fire |-> o_b_wb == order_wb_r[0]);
   a_b_data_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_b_data |-> data_out_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_b_data |-> data_out_r != '0);
   a_b_wb_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_b_wb |-> wb_out_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_b_wb |-> wb_out_r != '0);
   a_order_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       int'(order_count_r) == int'(data_out_r) + int'(wb_out_r));
   a_order_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_match && order_seen == order_count_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) order_match && order_seen == order_count_r);
 
   // Sticky write error as the specification gives it
   logic werr_model_r;
@@ -555,7 +555,7 @@ module lh_rec_dma_cpl_sva
   end
 
   a_werr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       werr_r == werr_model_r);
 
   // Followed data burst, picked by the LFSR as it is logged and again once it is answered
@@ -617,23 +617,23 @@ module lh_rec_dma_cpl_sva
 
   // The burst waits in the log behind the writes logged before it
   a_burst_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !burst_r || (burst_ahead_r < logged_r && burst_in_log && !burst_trk_r.wb));
 
   // Its B is taken against it alone, and credits only without an error so far
   a_burst_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       burst_answer |-> o_b_data && !o_b_wb && trk_head_r == burst_trk_r);
   a_burst_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       burst_answer |-> credit == (b_ok && !werr_model_r));
 
   // An uncredited burst is counted lost with its weights
   a_burst_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       burst_lost_r |-> o_lost_valid && o_lost == burst_weight);
   a_burst_err :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       burst_err_r |-> o_berr && !o_berr_wb && o_berr_resp == burst_resp_r && o_berr_addr == burst_err_addr_r);
 
   // Followed buffer, picked by the LFSR as it is taken and again once its write-back is answered
@@ -734,61 +734,61 @@ module lh_rec_dma_cpl_sva
 
   // Where the followed buffer sits, and what the table holds for it
   a_buffer_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_r |-> is_live(buffer_slot_r, done_slot, live) && 4'(pos(buffer_slot_r, done_slot)) == buffer_done_ahead_r);
   a_buffer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_r |-> buffer_written_r == (PTR_W'(pos(buffer_slot_r, done_slot)) < written) && (buffer_written_r || buffer_wb_ahead_r == 4'(PTR_W'(pos(buffer_slot_r, done_slot)) - written)));
   a_buffer_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_r |-> buffer_idx_r == ((o_head + 16'(pos(buffer_slot_r, done_slot))) & ring_mask));
   a_buffer_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_r |-> t_acked_r[buffer_slot_r] == buffer_bytes_r && t_weight_r[buffer_slot_r] == buffer_weight_r && t_addr_r[buffer_slot_r] == buffer_addr_r);
   a_buffer_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_r |-> t_err_r[buffer_slot_r] == buffer_status_r[DESC_ST_ERROR] && t_loss_r[buffer_slot_r] == buffer_status_r[DESC_ST_LOSS] && t_bad_r[buffer_slot_r] == buffer_status_r[DESC_ST_BAD] && t_timeout_r[buffer_slot_r] == buffer_status_r[DESC_ST_TIMEOUT] && t_reset_r[buffer_slot_r] == buffer_status_r[DESC_ST_RESET] && buffer_status_r[DESC_ST_DONE] && buffer_status_r[31:DESC_ST_RESET+1] == '0);
   a_buffer_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_r |-> !buffer_status_r[DESC_ST_BAD] || closed_r[buffer_slot_r]);
   a_buffer_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_r |-> !(buffer_written_r && i_wb_issue && wb_slot == buffer_slot_r));
   a_buffer_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_r |-> !unused_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) buffer_r |-> !unused_r);
 
   // Written back in its ring place, once closed and every burst into it answered
   a_wb_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_wb |-> wb_slot == buffer_slot_r);
   a_wb_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_wb |-> closed_r[buffer_slot_r] && out_r[buffer_slot_r] == '0);
   a_wb_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_wb |-> o_wb_addr == desc_addr(i_ring_base, i_ring_hi_inc, buffer_idx_r));
   a_wb_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_wb |-> o_wb_count == buffer_bytes_r);
   a_wb_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_wb |-> o_wb_status == buffer_status_r);
   a_wb_other :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (buffer_r && i_wb_issue && !buffer_wb) |-> wb_slot != buffer_slot_r);
 
   // Its write-back's B advances the head past it, and an error loses its credited records
   a_done_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_done |-> buffer_written_r && trk_head_r.wb);
   a_done_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_done_r |-> o_head == buffer_next_idx_r);
   a_done_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_lost_r |-> o_lost_valid && o_lost == buffer_weight_r);
   a_done_err :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       buffer_err_r |-> o_berr && o_berr_wb && o_berr_addr == buffer_desc_r);
 
 

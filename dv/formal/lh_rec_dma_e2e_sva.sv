@@ -119,12 +119,12 @@ module lh_rec_dma_e2e_sva (
     // The followed record leaves the main FIFO as itself after exactly the items of its source ahead
     // of it, then waits on W until its beat is taken, unless it was discarded
     a_track_inside :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> ahead_r < inside_r[track_src_r]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) track_r |-> ahead_r < inside_r[track_src_r]);
     a_track_pop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         track_leave |-> !q_data.loss && q_data.rec == track_rec_r);
     a_track_w :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         wait_w_r |-> o_axi_wvalid && o_axi_wdata == AXI_DATA_W'(track_rec_r));
   end
 
@@ -142,12 +142,12 @@ module lh_rec_dma_e2e_sva (
 
   // The head never passes the fetch index, and the fetch index never passes the tail
   a_head_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head & ~ring_mask_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (head & ~ring_mask_r) == '0);
   a_index_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (fetch_idx & ~ring_mask_r) == '0 && (tail_copy & ~ring_mask_r) == '0);
   a_head_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ((fetch_idx - head) & ring_mask_r) <= ((tail_copy - head) & ring_mask_r));
 
 endmodule

@@ -74,50 +74,50 @@ module lh_rec_dma_fetch_sva (
   // tail write), a tail that never laps, single-beat responses to accepted reads, and a clear only from a
   // drained and stopped ring
   a_mask_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ring_mask & (i_ring_mask + 1'b1)) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (i_ring_mask & (i_ring_mask + 1'b1)) == '0);
   a_mask_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !unused_r |-> i_ring_mask == mask_last_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !unused_r |-> i_ring_mask == mask_last_r);
   a_tail_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_tail_wr && !i_clear |-> posted_r + 17'(tail_step) <= 17'(i_ring_mask));
   a_r_accepted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_axi_rvalid |-> accepted_r != '0 && i_axi_rlast);
   a_clear_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_clear |-> !i_running && accepted_r == '0 && !o_axi_arvalid);
 
   // The fetch index never passes the tail
   a_no_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_issue |-> posted_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) ar_issue |-> posted_r != '0);
   a_posted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) posted_r <= 17'(i_ring_mask));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) posted_r <= 17'(i_ring_mask));
   a_tail_distance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       16'(posted_r) == ((tail_r - fetch_idx_r) & i_ring_mask));
   a_indices_in_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ((fetch_idx_r | resp_idx_r | tail_r) & ~i_ring_mask) == '0);
 
   // An unused ring is at its reset point, so a new size meets no index
   a_unused_at_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       unused_r |-> fetch_idx_r == '0 && resp_idx_r == '0 && tail_r == '0 && posted_r == '0
       && inflight_r == '0 && accepted_r == '0 && cache_count_r == '0);
 
   // The response index follows the fetch index by the reads in flight
   a_resp_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ((fetch_idx_r - resp_idx_r) & i_ring_mask) == (16'(inflight_r) & i_ring_mask));
   a_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r == accepted_r + 4'(o_axi_arvalid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) inflight_r == accepted_r + 4'(o_axi_arvalid));
   a_accepted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(accepted_r) <= DESC_CACHE_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(accepted_r) <= DESC_CACHE_DEPTH);
   a_cache_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       int'(cache_count_r) + int'(inflight_r) <= DESC_CACHE_DEPTH);
   a_head_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid == (cache_count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_head_valid == (cache_count_r != '0));
 
 endmodule
 

@@ -67,44 +67,44 @@ module lh_rec_dma_intake_sva (
     end
 
     a_match_fair :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(passed_r[feed]) <= N_FEEDS - 1);
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(passed_r[feed]) <= N_FEEDS - 1);
   end
 
   // Matcher queues strictly ahead, histogram inputs only while running
   a_match_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_hrec_ready) |-> !(|head_valid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|o_hrec_ready) |-> !(|head_valid));
   a_hist_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_hrec_ready) |-> i_running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|o_hrec_ready) |-> i_running);
 
   // Grant shape
   a_one_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes <= 1);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) takes <= 1);
   a_pop_presented :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_pop & ~head_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (head_pop & ~head_valid) == '0);
   a_grant_presented :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hrec_ready & ~i_hrec_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_hrec_ready & ~i_hrec_valid) == '0);
 
   // Room, and service of a waiting source
   a_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) match_take || hist_take |-> room);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) match_take || hist_take |-> room);
   a_match_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) room && (|head_valid) |-> match_take);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) room && (|head_valid) |-> match_take);
   a_hist_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       room && i_running && !(|head_valid) && (|i_hrec_valid) |-> hist_take);
 
   // The main FIFO never overflows
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_push |-> int'(i_q_count) < MAIN_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_q_push |-> int'(i_q_count) < MAIN_DEPTH);
 
   // The staged record is the one taken a cycle before
   a_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && (match_take || hist_take) |=> o_q_push && o_q_data == $past(
       take_entry
   ));
   a_push_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_push |-> stage_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_q_push |-> stage_r);
 
 endmodule
 

@@ -70,43 +70,43 @@ module lh_rec_dma_ramq_sva #(
 
   // Pushed only below DEPTH, which the intake gives
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> occ_r < OCC_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_push |-> occ_r < OCC_W'(DEPTH));
 
   // Count and head agree with pushes minus pops
   a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) OCC_W'(o_count) == occ_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) OCC_W'(o_count) == occ_r);
   a_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= OCC_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) occ_r <= OCC_W'(DEPTH));
   a_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> occ_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_valid |-> occ_r != '0);
   a_valid_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (pf_count != '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_valid == (pf_count != '0));
 
   // Storage agrees with the count
   a_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r == OCC_W'(ram_count_r) + near);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) occ_r == OCC_W'(ram_count_r) + near);
   a_prefetch_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) near <= OCC_W'(PREFETCH));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) near <= OCC_W'(PREFETCH));
   a_ram_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r <= COUNT_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) ram_count_r <= COUNT_W'(DEPTH));
   a_ram_ptr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ADDR_W'((OCC_W'(rd_ptr_r) + OCC_W'(ram_count_r)) % OCC_W'(DEPTH)) == wr_ptr_r);
   a_pf_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       2'((3'(pf_rd_ptr) + 3'(pf_count)) % 3'(PREFETCH)) == pf_wr_ptr);
 
   // The followed entry is held once, in order, with its data
   a_track_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> ahead_r < occ_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) track_r |-> ahead_r < occ_r);
   a_track_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r && ahead_r < OCC_W'(pf_count) |-> pf_entries[pf_slot] == track_data_r);
   a_track_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r && ahead_r == OCC_W'(pf_count) && inflight_r |-> ram_rd_data == track_data_r);
   a_track_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r && pop && ahead_r == '0 |-> o_data == track_data_r);
 
 endmodule

@@ -125,63 +125,63 @@ module lh_rec_dma_srcq_sva #(
 
   // The intake pops only a presented head
   a_pop_presented :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_head_pop |-> o_head_valid);
 
   // Exactly one outcome per offered record, and none without one
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rec_valid ? (32'(accept) + 32'(o_drop) + 32'(o_lost) == 1) : !(accept || o_drop || o_lost));
   a_lost_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost |-> !i_running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_lost |-> !i_running);
   a_queued_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) accept |-> i_running);
   a_drop_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |-> i_running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_drop |-> i_running);
   a_drop_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_drop |-> !queue_ready || (open_any && slot_valid_r));
   a_no_overtake :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && open_any |-> o_loss_made);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) accept && open_any |-> o_loss_made);
   a_freeze_prompt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_loss_made == (open_any && !slot_valid_r && !o_drop));
 
   // Drop accounting
   a_open_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_count == run_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) open_count == run_r);
   a_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       owed_r == open_count + (slot_valid_r ? slot_count : '0));
   a_slot_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_valid_r |-> slot_count != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) slot_valid_r |-> slot_count != '0);
   a_loss_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_loss |-> head_count != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) pop_loss |-> head_count != '0);
 
   // Items and the head
   a_items :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       items_r == ITEM_W'(o_level) + ITEM_W'(slot_valid_r));
   a_head_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid == (items_r != '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_head_valid == (items_r != '0));
   a_slot_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_valid_r |-> slot_ahead_r <= o_level);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) slot_valid_r |-> slot_ahead_r <= o_level);
   a_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty == (items_r == '0 && !open_any));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_empty == (items_r == '0 && !open_any));
 
   // The followed item leaves at its place with its content
   a_track_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> ahead_r < items_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) track_r |-> ahead_r < items_r);
   a_track_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r && track_loss_r |->
       slot_valid_r && ITEM_W'(slot_ahead_r) == ahead_r && slot_count == track_count_r);
   a_track_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r && !track_loss_r |->
       (!slot_valid_r || ITEM_W'(slot_ahead_r) != ahead_r) && queue_pos < ITEM_W'(o_level) &&
       queue_entries[queue_slot] == track_rec_r);
   a_out_item :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r && i_head_pop && ahead_r == '0 |->
       o_head_loss == track_loss_r &&
       (track_loss_r ? head_count == track_count_r : o_head == track_rec_r));

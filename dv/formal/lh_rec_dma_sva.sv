@@ -137,68 +137,68 @@ module lh_rec_dma_sva (
 
   // The proof's assumptions on the cut sub-units and the memory, checked here on the real ones
   a_lost_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_lost == (i_mrec_valid & {N_FEEDS{!running}}));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) in_lost == (i_mrec_valid & {N_FEEDS{!running}}));
   a_drop_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (in_drop & ~(i_mrec_valid & {N_FEEDS{running}})) == '0);
   a_q_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_count == q_count_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) q_count == q_count_r);
   a_q_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_push |-> int'(q_count_r) < MAIN_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) q_push |-> int'(q_count_r) < MAIN_DEPTH);
   a_q_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_valid |-> q_count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) q_valid |-> q_count_r != '0);
   a_b_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(b_data && b_wb));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(b_data && b_wb));
   a_b_decoded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (b_data || b_wb) == b_take);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (b_data || b_wb) == b_take);
   a_b_data_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_data |-> data_open_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) b_data |-> data_open_r != '0);
   a_b_wb_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> wb_open_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) b_wb |-> wb_open_r != '0);
   a_b_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> aw_open_r != '0 && w_open_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) b_take |-> aw_open_r != '0 && w_open_r != '0);
 
   // Every loss event reaches its source's counter once, with its weight
   for (genvar source = 0; source < N_REC_SRC; source++) begin : g_lost
     a_lost_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         lost_sum_r[source] == cnt_lost_r[source] + lost_in_r[source] + lost_discard_r[source]);
   end
 
   // Drops and loss records counted once each
   for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_drop
     a_drop_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_drop_r[feed] == drop_sum_r[feed]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) cnt_drop_r[feed] == drop_sum_r[feed]);
   end
   a_loss_records :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_loss_records_r == loss_made_sum_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) cnt_loss_records_r == loss_made_sum_r);
 
   // A discarded record is counted with its source and weight
   a_discard_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> !running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) discard |-> !running);
   a_discard_src :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> discard_src == q_data.src);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) discard |-> discard_src == q_data.src);
   a_discard_weight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       discard |-> discard_weight == (q_data.loss ? q_data.rec[LOSS_COUNT_LSB+:CNT_W] : CNT_W'(1)));
 
   // Writes outstanding at the ports, by kind
   a_data_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(data_open_r) <= MAX_DATA_BURSTS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(data_open_r) <= MAX_DATA_BURSTS);
   a_wb_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wb_open_r) <= MAX_WB_BURSTS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(wb_open_r) <= MAX_WB_BURSTS);
   a_data_out_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(data_out) <= MAX_DATA_BURSTS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(data_out) <= MAX_DATA_BURSTS);
   a_wb_out_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wb_out) <= MAX_WB_BURSTS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(wb_out) <= MAX_WB_BURSTS);
   a_data_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       7'(data_out) == data_open_r + 7'(o_axi_awvalid && !aw_wb_r));
   a_wb_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       4'(wb_out) == wb_open_r + 4'(o_axi_awvalid && aw_wb_r));
   a_wb_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid && aw_wb_r |-> o_axi_awlen == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_axi_awvalid && aw_wb_r |-> o_axi_awlen == '0);
 
 endmodule
 

@@ -427,76 +427,78 @@ module lh_ts_tx_sva #(
 
   // At most one frame held: a request is taken only with none, busy until its report
   a_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_busy == (phase_r != P_IDLE));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_dreq_busy == (phase_r != P_IDLE));
 
   // Request order, and a Follow_Up only after an ok Pdelay_Resp report with no answer taken since
   a_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_fup_ready == (take && take_kind == TX_PDELAY_FUP) &&
       o_preq_ready == (take && take_kind == TX_PDELAY_REQ) &&
       o_resp_ready == (take && take_kind == TX_PDELAY_RESP));
   a_fup_after_resp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_ready |-> resp_ok_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_fup_ready |-> resp_ok_r);
 
   // One announcement per taken request, of its kind and sequenceId
   a_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (o_dreq_sent_valid || o_pd_sent_valid) == sent_r && !(o_dreq_sent_valid && o_pd_sent_valid));
   a_sent_dreq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_dreq_sent_valid |-> kind_want_r == TX_DELAY_REQ && o_dreq_sent_seq == seq_want_r);
   a_sent_pd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_pd_sent_valid |->
       kind_want_r != TX_DELAY_REQ && o_pd_sent_kind == kind_want_r && o_pd_sent_seq == seq_want_r);
 
   // Beats only for a request whose frame is not complete, 4 to 8 of them with tlast on the last
   a_beat_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid |-> phase_r inside {P_BUILD, P_SEND});
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_tx_tvalid |-> phase_r inside {P_BUILD, P_SEND});
   a_beat_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_SEND |-> o_tx_tvalid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) phase_r == P_SEND |-> o_tx_tvalid);
   a_beats_min :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat && o_tx_tlast |-> beats_r >= 4'(MIN_BEATS - 1));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      beat && o_tx_tlast |-> beats_r >= 4'(MIN_BEATS - 1));
   a_beats_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat && !o_tx_tlast |-> beats_r < 4'(MAX_BEATS - 1));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      beat && !o_tx_tlast |-> beats_r < 4'(MAX_BEATS - 1));
 
   // One report per taken request, after the last beat, of its kind and sequenceId
   a_done_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       done_any |-> phase_r == P_WAIT && !(o_dreq_done_valid && o_pd_done_valid));
   a_done_dreq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_dreq_done_valid |-> kind_want_r == TX_DELAY_REQ && o_dreq_done.seq_id == seq_want_r);
   a_done_pd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_pd_done_valid |->
       kind_want_r != TX_DELAY_REQ && o_pd_done.kind == kind_want_r && o_pd_done.seq_id == seq_want_r);
   a_abandon :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_sts.evt_abandon |-> o_dreq_done_valid && !o_dreq_done.ok);
 
   // Bound: the first beat in exactly r + 9, the report by L + T + 8
   a_first_beat_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       phase_r == P_BUILD |-> o_tx_tvalid == (build_age_r >= 4'(BUILD_CYCLES)));
   a_report_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_WAIT |-> wait_age_r <= limit_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) phase_r == P_WAIT |-> wait_age_r <= limit_r);
 
   // The report within T + 24 cycles that are not stalls, whatever the registers did
   a_total_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       phase_r == P_WAIT |-> total_r <= limit_r + WIDE_W'(FRAME_CYCLES));
   a_build_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       state_r == ST_BUILD |-> total_r == WIDE_W'(build_age_r) && build_age_r < 4'(BUILD_CYCLES));
   a_first_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       phase_r == P_BUILD && o_tx_tvalid |-> total_r == WIDE_W'(BUILD_CYCLES));
   a_send_total_cycles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       phase_r == P_SEND |-> total_r == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r));
   a_wait_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       state_r == ST_WAIT |->
       total_r + WIDE_W'(1) == WIDE_W'(BUILD_CYCLES) + WIDE_W'(beats_r) + wait_age_r &&
       beats_r <= 4'(MAX_BEATS) && beats_r != '0);
@@ -504,83 +506,88 @@ module lh_ts_tx_sva #(
   // The frame is built from the frame registers of the request cycle, or of the Pdelay_Resp's cycle for a
   // Follow_Up, with the peer delay destinations for every peer delay kind
   a_frame_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r != P_IDLE |-> frame_copy_r == taken_cfg_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) phase_r != P_IDLE |-> frame_copy_r == taken_cfg_r);
   a_frame_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       phase_r != P_IDLE |-> kind_r == kind_want_r && frame_kind_r == kind_want_r && seq_r == seq_want_r);
   a_answer_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       resp_ok_r || (phase_r != P_IDLE && kind_want_r == TX_PDELAY_RESP) |-> answer_copy_r == resp_cfg_r);
   a_armed_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fup_armed_r == resp_ok_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) fup_armed_r == resp_ok_r);
   a_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_sts.next_seq == dreq_count_r && o_sts.next_pd_seq == preq_count_r);
 
   // Unit state against the phase
   a_state_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_IDLE) == (phase_r == P_IDLE || done_any));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      (state_r == ST_IDLE) == (phase_r == P_IDLE || done_any));
   a_state_build :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (state_r == ST_BUILD) == (phase_r == P_BUILD && !o_tx_tvalid));
   a_state_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (state_r == ST_WAIT) == (phase_r == P_WAIT && !done_any));
   a_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r == sent_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) start_r == sent_r);
   a_build_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_BUILD |-> sent_r == (build_age_r == 4'd1));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      phase_r == P_BUILD |-> sent_r == (build_age_r == 4'd1));
   a_build_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == P_BUILD |-> beats_r == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) phase_r == P_BUILD |-> beats_r == '0);
 
   // Timeout copy and the sum wait
   a_cfg_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) timeout_r == timeout_copy_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) timeout_r == timeout_copy_r);
   a_build_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       phase_r == P_BUILD && build_age_r >= 4'd2 |->
       wait_r == ((build_age_r >= 4'(SUM_WAIT + 2)) ? 3'd0 : 3'(4'(SUM_WAIT + 2) - build_age_r)));
 
   // Beats of the frame in flight, as many as its kind, transport and tag give
   a_send_left :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SEND |-> beats_left_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r == ST_SEND |-> beats_left_r != '0);
   a_send_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       state_r == ST_SEND |-> frame_beats == 5'(beats_of(
       kind_want_r != TX_DELAY_REQ, taken_cfg_r
   )));
   a_send_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_SEND |-> first_beat_r == (beats_r == '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      state_r == ST_SEND |-> first_beat_r == (beats_r == '0));
 
   // Timeout count after the last beat
   a_wait_remain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_WAIT |-> WIDE_W'(remain_r) == remain_want);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      state_r == ST_WAIT |-> WIDE_W'(remain_r) == remain_want);
   a_wait_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_WAIT |-> limit_r >= WIDE_W'(REPORT_CYCLES));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      state_r == ST_WAIT |-> limit_r >= WIDE_W'(REPORT_CYCLES));
 
   // Sideband window and the t3 pipeline
   a_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (state_r == ST_SEND && !first_beat_r) || state_r == ST_WAIT |-> armed_r == !sof_seen_r);
   a_unarmed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !((state_r == ST_SEND && !first_beat_r) || state_r == ST_WAIT) |-> !armed_r && !sof_seen_r);
   a_t3_seen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t3_valid_r |-> sof_seen_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) t3_valid_r |-> sof_seen_r);
   a_sof_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       sof_seen_r && !t3_valid_r |-> sof_age_r >= 4'd1 && sof_age_r < 4'(T3_CYCLES));
   a_pipe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       sof_seen_r && !t3_valid_r |-> cap_valid_r == (sof_age_r == 4'd1) && part_valid_r == (sof_age_r == 4'd2) &&
       sum_valid_r == (sof_age_r == 4'd3) && ival_valid_r == (sof_age_r == 4'd4) &&
       add_stage_r == (sof_age_r == 4'd5) && add_valid == (sof_age_r == 4'd6));
   a_sof_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       sof_seen_r && !t3_valid_r && state_r == ST_WAIT |->
       wait_age_r <= limit_r - WIDE_W'(REPORT_CYCLES) + WIDE_W'(sof_age_r));
   a_idle_pipe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !(sof_seen_r && !t3_valid_r) |->
       !cap_valid_r && !part_valid_r && !sum_valid_r && !ival_valid_r && !add_stage_r && !add_valid);
 

@@ -170,42 +170,42 @@ module lh_csr_axil
 `ifndef SYNTHESIS
   // One write in flight: no address or data accepted from the handshake until its response is taken
   a_aw_one_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (aw_held_r || bvalid_r) |-> !o_csr_awready);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (aw_held_r || bvalid_r) |-> !o_csr_awready);
   a_w_one_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (w_held_r || bvalid_r) |-> !o_csr_wready);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (w_held_r || bvalid_r) |-> !o_csr_wready);
   a_ar_one_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (rd_decode_r || rd_select_r || rvalid_r) |-> !o_csr_arready);
 
   // Responses hold until taken
   a_bvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (o_csr_bvalid && !i_csr_bready) |=> o_csr_bvalid);
   a_rvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (o_csr_rvalid && !i_csr_rready) |=> (o_csr_rvalid && $stable(
       o_csr_rdata
   )));
 
   // Exactly one response per request, at the fixed distance
   a_write_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && do_write |=> (o_csr_bvalid && $rose(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_rst_n && do_write |=> (o_csr_bvalid && $rose(
       o_csr_bvalid
   )));
   a_read_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fire |=> ##2 $rose(o_csr_rvalid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) ar_fire |=> ##2 $rose(o_csr_rvalid));
   a_no_stray_bvalid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_csr_bvalid) |-> $past(do_write));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $rose(o_csr_bvalid) |-> $past(do_write));
 
   // The master must hold valid until ready. One that is reset with the block may drop it in reset.
   a_awvalid_master_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (i_rst_n && i_csr_awvalid && !o_csr_awready) |=> i_csr_awvalid);
   a_wvalid_master_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (i_rst_n && i_csr_wvalid && !o_csr_wready) |=> i_csr_wvalid);
   a_arvalid_master_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (i_rst_n && i_csr_arvalid && !o_csr_arready) |=> i_csr_arvalid);
 
   // Nothing offered or accepted in any cycle of reset

@@ -204,7 +204,7 @@ module lh_csr_dma
 `ifndef SYNTHESIS
   // The ring base changes only on a write of its high word, or by reset in the cycle before
   a_base_commit_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       ring_base_r
@@ -212,7 +212,7 @@ module lh_csr_dma
       wr_block && wr_word == RING_BASE_HI
   ));
   a_command_pulses :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (ring_reset_r || tail_wr_r) |=> !(ring_reset_r || tail_wr_r));
 `endif
 

@@ -248,7 +248,7 @@ module lh_csr_engine
 `ifndef SYNTHESIS
   // The restart bit is a one-cycle pulse
   a_restart_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |=> !restart_r || $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) restart_r |=> !restart_r || $past(
       i_wr.en
   ));
 `endif

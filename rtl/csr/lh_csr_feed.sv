@@ -247,7 +247,7 @@ module lh_csr_feed
 `ifndef SYNTHESIS
   // Soft-reset and snapshot commands are single-cycle pulses
   a_flush_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       |(flush_r | resync_r | snap_req_r) |=> !(|(flush_r | resync_r | snap_req_r)));
 `endif
 

@@ -106,7 +106,7 @@ module lh_csr_global
   // because a reset in that cycle clears the bits.
   for (genvar bit_index = 0; bit_index < N_IRQ; bit_index++) begin : g_sticky
     a_irq_status_sticky :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         (i_rst_n && irq_status_r[bit_index] && !write_hit(
         i_wr, CSR_IRQ_STATUS
     )) |=> irq_status_r[bit_index]);
@@ -114,7 +114,7 @@ module lh_csr_global
 
   // A source pulse always sets its bit
   a_irq_set_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && |i_irq_events |=> ((irq_status_r & $past(
       i_irq_events
   )) == $past(

@@ -116,7 +116,7 @@ module lh_csr_parse
 `ifndef SYNTHESIS
   // Only a write changes the enables, apart from reset in the cycle before
   a_ctrl_write_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       ctrl_r

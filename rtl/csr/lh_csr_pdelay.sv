@@ -162,7 +162,7 @@ module lh_csr_pdelay
 `ifndef SYNTHESIS
   // Settings change only by a register write, apart from reset in the cycle before
   a_cfg_write_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       o_cfg
@@ -172,7 +172,7 @@ module lh_csr_pdelay
 
   // The latch moves only on a read of PDELAY_LAST_SEQ, and then takes the exchange of that cycle
   a_latch_read_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       last_latch_r
@@ -180,14 +180,14 @@ module lh_csr_pdelay
       latch_take
   ));
   a_latch_value :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && latch_take |=> last_latch_r == $past(
       i_sts.last
   ));
 
   // An address outside the group reads as zero, so the words of all groups can be ORed
   a_outside_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && i_rd.en && !rd_block |=> o_rd_data == '0);
 `endif
 

@@ -120,7 +120,7 @@ module lh_csr_port
 `ifndef SYNTHESIS
   // Only software writes change a receive latency, apart from reset in the cycle before
   a_latency_write_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       rx_latency_r

@@ -152,9 +152,9 @@ module lh_csr_pps
 `ifndef SYNTHESIS
   // The pop lasts one cycle and follows a read of the last event word
   a_pop_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_r |=> !pop_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) pop_r |=> !pop_r);
   a_pop_from_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_r |-> $past(read_evt_subns));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) pop_r |-> $past(read_evt_subns));
 `endif
 
 endmodule

@@ -267,7 +267,7 @@ module lh_csr_servo
 `ifndef SYNTHESIS
   // Settings change only by a register write, apart from reset in the cycle before
   a_cfg_write_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       cfg_r

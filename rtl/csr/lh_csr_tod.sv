@@ -394,32 +394,32 @@ module lh_csr_tod
 `ifndef SYNTHESIS
   // Command pulses last one cycle
   a_pulses_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (addend_wr_r || clamp_wr_r || step_wr_r || set_wr_r || slew_wr_r || utc_wr_r || snap_req_r)
       |=> !(addend_wr_r || clamp_wr_r || step_wr_r || set_wr_r || slew_wr_r || utc_wr_r || snap_req_r));
 
   // A group's value changes only on its commit. The change that reset itself makes is left out by
   // asking for i_rst_n high in the cycle before.
   a_addend_commit_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       addend_r
   ) |-> addend_wr_r);
   a_step_commit_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       {step_sec_r, step_ns_r, step_subns_r}
   ) |-> step_wr_r);
   a_set_commit_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       set_time_r
   ) |-> set_wr_r);
   a_clamp_commit_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       {addend_min_r, addend_max_r}

@@ -313,7 +313,7 @@ module lh_csr_tstx
   assign clock_id_commit = write_hit(i_wr, CLOCK_ID_HI);
 
   a_dst_mac_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       dst_mac_r
@@ -321,7 +321,7 @@ module lh_csr_tstx
       dst_mac_commit
   ));
   a_src_mac_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       src_mac_r
@@ -329,7 +329,7 @@ module lh_csr_tstx
       src_mac_commit
   ));
   a_src_ip6_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       src_ip6_r
@@ -337,7 +337,7 @@ module lh_csr_tstx
       src_ip6_commit
   ));
   a_dst_ip6_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       dst_ip6_r
@@ -345,7 +345,7 @@ module lh_csr_tstx
       dst_ip6_commit
   ));
   a_clock_id_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       clock_id_r

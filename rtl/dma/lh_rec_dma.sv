@@ -643,39 +643,39 @@ module lh_rec_dma
   end
 
   a_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       aw_open <= DATA_BURSTS + MAX_WB_BURSTS);
   a_w_burst_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_axi_wvalid |-> (w_beats < BURST_BEATS) && ((w_beats == BURST_BEATS - 1) -> o_axi_wlast));
 
   // Read channel
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_araddr
   ));
   a_ar_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_axi_arvalid |-> (o_axi_araddr[4:0] == '0));
 
   // Histogram inputs are never taken outside the running state
   a_hist_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_hrec_ready) |-> running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|o_hrec_ready) |-> running);
 
   // A ring reset ends with nothing left inside
   a_clear_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       clear |-> (q_count == '0) && intake_empty);
 
   // Ring size changes only at the ring's reset point
   a_ring_size_at_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       $changed(ring_mask_r) |-> (u_fetch.fetch_idx_r == '0) && (u_fetch.resp_idx_r == '0)
       && (u_fetch.tail_r == '0) && (head == '0) && (u_cpl.wb_idx_r == '0) && fetch_idle && !head_valid
       && burst_idle && cpl_idle && (data_out == '0) && (wb_out == '0));
   a_ring_size_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && i_cfg.tail_wr && !clear |=> $stable(ring_mask_r));
 `endif
 

@@ -462,40 +462,40 @@ module lh_rec_dma_burst
 `ifndef SYNTHESIS
   // The queued command is of the kind that issued
   a_wcmd_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wcmd_push |-> (wcmd_in.wb == issue_wb));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) wcmd_push |-> (wcmd_in.wb == issue_wb));
 
   // A buffer is never taken while a burst is ready
   a_take_no_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !data_ready);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) take |-> !data_ready);
 
   // Outstanding limits
   a_data_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_out_r <= 6'(DATA_BURSTS));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) data_out_r <= 6'(DATA_BURSTS));
   a_wb_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_out_r <= 3'(MAX_WB_BURSTS));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) wb_out_r <= 3'(MAX_WB_BURSTS));
 
   // The upper half moves on by exactly one at a 4 GB line
   a_hi_plus :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       issue_data && (seg_next == FULL_BURST) && seg_index_next[SEG_INDEX_W] |->
       (open_hi_plus_r == open_addr_r[AXI_ADDR_W-1:32] + 1'b1));
 
   // A burst never runs past its segment or its buffer
   a_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       issue_data |-> (len != '0) && (len <= room) && (LEFT_W'(len) <= open_left_r));
   a_open_left :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       open_valid_r |-> (open_left_r >= LEFT_W'(room)));
 
   // W never waits for data inside a data burst
   a_no_bubble :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       wcmd_valid && !wcmd_head.wb && (w_beat_r != '0) |-> i_q_valid);
 
   // AXI handshake stability
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid
       && $stable(
       o_axi_awaddr
@@ -503,7 +503,7 @@ module lh_rec_dma_burst
       o_axi_awlen
   ));
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid
       && $stable(
       o_axi_wdata
@@ -515,10 +515,10 @@ module lh_rec_dma_burst
 
   // No burst crosses 256 bytes
   a_no_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_axi_awvalid |-> ((9'(o_axi_awaddr[7:0]) + ((9'(o_axi_awlen) + 9'd1) << BEAT_SHIFT)) <= 9'd256));
   a_aw_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_axi_awvalid |-> (o_axi_awaddr[BEAT_SHIFT-1:0] == '0) && (o_axi_awlen < 8'(BURST_BEATS)));
 `endif
 

@@ -448,40 +448,40 @@ module lh_rec_dma_cpl
 `ifndef SYNTHESIS
   // The log never overflows, and every B answers a logged write
   a_trk_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trk_fifo_push |-> trk_fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) trk_fifo_push |-> trk_fifo_ready);
   a_trk_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trk_fifo_valid |-> trk_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) trk_fifo_valid |-> trk_valid_r);
   a_b_logged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> trk_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_axi_bvalid |-> trk_valid_r);
 
   // The bases of a data response are the buffer's byte count and weights in the table, and the
   // address read ahead is its buffer's
   a_credit_base :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       b_data |-> (credit_base == t_weight_r[b_slot]) && (acked_base == t_acked_r[b_slot]));
   a_trk_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       trk_valid_r && !trk_head_r.wb |-> (trk_addr_r == t_addr_r[b_slot]));
 
   // Table order
   a_alloc_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_table_room);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_alloc_valid |-> o_table_room);
   a_ptr_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ((wb_ptr_r - done_ptr_r) <= (alloc_ptr_r - done_ptr_r))
       && ((alloc_ptr_r - done_ptr_r) <= PTR_W'(TABLE_DEPTH)));
 
   // Data responses land in buffers not yet written back
   a_b_slot_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_data |-> (t_out_r[b_slot] != '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) b_data |-> (t_out_r[b_slot] != '0));
 
   // A write-back answers the oldest buffer
   a_wb_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_wb |-> (wb_ptr_r != done_ptr_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) b_wb |-> (wb_ptr_r != done_ptr_r));
 
   // The count pulses once it reaches IRQ_COUNT, so it never reaches 255 and never wraps
   a_irq_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_pending_r != '1);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) irq_pending_r != '1);
 `endif
 
 endmodule

@@ -176,18 +176,18 @@ module lh_rec_dma_fetch (
 `ifndef SYNTHESIS
   // Every response answers a read in flight, one beat each
   a_r_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |-> (inflight_r != '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_axi_rvalid |-> (inflight_r != '0));
   a_r_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |-> i_axi_rlast);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_axi_rvalid |-> i_axi_rlast);
 
   // Reservations cover the cache
   a_cache_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (int'(cache_count_r) + int'(inflight_r)) <= CACHE_DEPTH);
 
   // AR held stable until accepted
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_araddr
   ));

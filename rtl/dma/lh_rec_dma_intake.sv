@@ -147,20 +147,20 @@ module lh_rec_dma_intake
 `ifndef SYNTHESIS
   // Matcher queues always win over histogram inputs
   a_match_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_hrec_ready) |-> !(|head_valid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|o_hrec_ready) |-> !(|head_valid));
 
   // Histogram inputs wait while the ring is not running
   a_hist_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_hrec_ready) |-> i_running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|o_hrec_ready) |-> i_running);
 
   // One record per cycle
   a_one_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(match_take && hist_take));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(match_take && hist_take));
 
   // Offered histogram records are held until taken
   for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_hist_sva
     a_hrec_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         i_rst_n && i_hrec_valid[feed] && !o_hrec_ready[feed] |=> i_hrec_valid[feed]);
   end
 `endif

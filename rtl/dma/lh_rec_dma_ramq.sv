@@ -95,11 +95,11 @@ module lh_rec_dma_ramq #(
   end
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (total_r < COUNT_W'(DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_push |-> (total_r < COUNT_W'(DEPTH)));
   a_prefetch_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r |-> pf_ready);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) inflight_r |-> pf_ready);
   a_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       int'(total_r) == int'(ram_count_r) + int'(inflight_r) + int'(pf_count));
 `endif
 

@@ -155,26 +155,26 @@ module lh_rec_dma_srcq #(
 `ifndef SYNTHESIS
   // The slot never counts more records ahead than are queued
   a_ahead_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       slot_valid_r |-> (slot_ahead_r <= queue_count));
 
   // A frozen interval is never empty
   a_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_valid_r |-> (slot_r.count != '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) slot_valid_r |-> (slot_r.count != '0));
 
   // Pop only a presented head
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_head_pop |-> o_head_valid);
 
   // One outcome per offered record
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_valid |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_rec_valid |-> $onehot(
       {accept, drop, lost}
   ));
 
   // A held head does not change
   a_head_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_head_valid && !i_head_pop |=> o_head_valid && $stable(
       o_head
   ));

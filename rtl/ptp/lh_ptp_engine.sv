@@ -355,7 +355,7 @@ module lh_ptp_engine
 `ifndef SYNTHESIS
   // Rx counter pulses stay within the rx's own counters
   a_rx_counters :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (rx_cnt & ((N_ECNT'(1) << ECNT_DREQ) | (N_ECNT'(1) << ECNT_DREQ_LOST)
                | (N_ECNT'(1) << ECNT_DREQ_ABANDONED) | (N_ECNT'(1) << ECNT_MEAS)
                | (N_ECNT'(1) << ECNT_COARSE) | (N_ECNT'(1) << ECNT_EPOCH_DELAY)
@@ -363,18 +363,19 @@ module lh_ptp_engine
 
   // The parser sends only these six types, at least four cycles apart, so the queue always has room
   a_msg_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_msg_valid |-> i_msg.msg_type inside {PTP_SYNC, PTP_FOLLOW_UP, PTP_DELAY_RESP, PTP_PDELAY_REQ,
                                              PTP_PDELAY_RESP, PTP_PDELAY_RESP_FU});
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push && !clear |-> queue_ready);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) queue_push && !clear |-> queue_ready);
 
   // The mechanism moves only with a restart, and in peer-to-peer mode no Delay_Req is asked for
   a_mech_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && !$stable(mech_r) |-> $past(i_cfg.restart));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      $past(i_rst_n) && !$stable(mech_r) |-> $past(i_cfg.restart));
   a_p2p_no_dreq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2p |-> !o_dreq_req);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) p2p |-> !o_dreq_req);
 `endif
 
 endmodule

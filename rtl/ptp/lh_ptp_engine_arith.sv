@@ -291,17 +291,17 @@ module lh_ptp_engine_arith
 `ifndef SYNTHESIS
   // The adder runs in step with the valid chain whenever it holds an operation
   a_add_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_4_r |-> add_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) valid_4_r |-> add_valid);
 
   // The seconds relation is one of three at most
   a_sec_relation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_6_r |-> $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) valid_6_r |-> $onehot0(
       {sec_same_6_r, sec_ahead_6_r, sec_behind_6_r}
   ));
 
   // A good difference is under two seconds
   a_diff_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       valid_7_r && !diff_err_7_r |-> (diff_7_r < 2 * $signed(
       IVAL_PER_SEC
   )) && (diff_7_r > -2 * $signed(
@@ -310,7 +310,7 @@ module lh_ptp_engine_arith
 
   // A coarse result is normalized
   a_coarse_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_res_valid && o_res.coarse && !o_res.range_err |-> o_res.coarse_ns < NS_PER_SEC);
 `endif
 

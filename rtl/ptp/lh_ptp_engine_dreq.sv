@@ -222,34 +222,35 @@ module lh_ptp_engine_dreq
 `ifndef SYNTHESIS
   // A request is due only with nothing outstanding, so at most one is ever outstanding
   a_due_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) due_r |-> state_r == DREQ_IDLE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) due_r |-> state_r == DREQ_IDLE);
 
   // Requests only while the transmitter is free
   a_req_not_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dreq_req |-> !i_dreq_busy);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_dreq_req |-> !i_dreq_busy);
 
   // A request ends exactly once
   a_one_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(
       {expire, abandon, i_resp_accept}
   ));
 
   // The LFSR never reaches the all-zero lockup state
   a_lfsr_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lfsr_r != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) lfsr_r != '0);
 
   // A Delay_Resp is compared with the identity of the request cycle for as long as the request is outstanding
   a_request_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && request |=> o_resp_port == $past(i_own_port));
 
   a_port_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       state_r != DREQ_IDLE |=> state_r == DREQ_IDLE || $stable(o_resp_port));
 
   // With nothing outstanding, the compare follows the registers
   a_idle_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == DREQ_IDLE |-> o_resp_port == i_own_port);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      state_r == DREQ_IDLE |-> o_resp_port == i_own_port);
 `endif
 
 endmodule

@@ -159,7 +159,7 @@ module lh_ptp_engine_out
 `ifndef SYNTHESIS
   // The measurement and its status change together
   a_last_with_meas :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !$stable(
       last_r
@@ -167,7 +167,8 @@ module lh_ptp_engine_out
 
   // Only a normal measurement is fresh
   a_fresh_normal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_meas_valid && o_meas.sm_fresh |-> !o_meas.coarse);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      o_meas_valid && o_meas.sm_fresh |-> !o_meas.coarse);
 `endif
 
 endmodule

@@ -417,16 +417,16 @@ module lh_ptp_engine_rx
 `ifndef SYNTHESIS
   // One message in flight: the queue is popped only outside the compare phase
   a_pop_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_queue_pop |-> phase_r != PHASE_COMPARE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_queue_pop |-> phase_r != PHASE_COMPARE);
 
   // A compare phase is always followed by its decision unless cleared
   a_compare_decide :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && phase_r == PHASE_COMPARE && !i_clear |=> phase_r == PHASE_DECIDE);
 
   // The status copy equals the master in use once the configuration has held for a cycle
   a_status_master :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && $stable(
       i_learn
@@ -436,11 +436,11 @@ module lh_ptp_engine_rx
 
   // An accepted Delay_Resp only ever meets a request waiting for it
   a_resp_timed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_accept |-> i_dreq_state == DREQ_TIMED);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_resp_accept |-> i_dreq_state == DREQ_TIMED);
 
   // At most one outcome counter per decision, apart from the side counts of an accepted Sync
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(
       cnt_next & ~((N_ECNT'(1) << ECNT_SYNC_NO_FUP) | (N_ECNT'(1) << ECNT_EPOCH_SYNC))
   ));
 `endif

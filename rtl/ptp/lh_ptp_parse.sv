@@ -503,65 +503,65 @@ module lh_ptp_parse
 `ifndef SYNTHESIS
   // A last beat is written out in the cycle after it is held, whatever the stream does
   a_last_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid_r && held_last_r |-> write_beat);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) held_valid_r && held_last_r |-> write_beat);
   a_last_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && rx_valid_r && rx_last_r |=> held_valid_r && held_last_r);
 
   // The four-lane rotation relies on every base being 2 modulo 4
   a_base_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_beat |-> base_use[1:0] == 2'b10);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) write_beat |-> base_use[1:0] == 2'b10);
 
   // Every frame is judged exactly three cycles after its last beat
   a_judge_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && i_rx_tvalid && i_rx_tlast ##1 i_rst_n [* 3] |-> judge_valid_r);
   a_judge_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) judge_valid_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) judge_valid_r |-> $past(
       i_rx_tvalid && i_rx_tlast, 3
   ));
 
   // A passed message has four beats or more, so descriptors are at least four cycles apart
   a_msg_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       judge_valid_r && accept |-> judge_len_r >= LEN_W'(3 * KEEP_W + 1));
   a_msg_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_valid |=> !o_msg_valid [* 3]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_msg_valid |=> !o_msg_valid [* 3]);
 
   // Descriptors carry only supported, well-formed messages
   a_msg_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_msg_valid |-> o_msg.version == VERSION_2 &&
       (o_msg.msg_type == PTP_SYNC || o_msg.msg_type == PTP_FOLLOW_UP ||
        o_msg.msg_type == PTP_DELAY_RESP || o_msg.msg_type == PTP_PDELAY_REQ ||
        o_msg.msg_type == PTP_PDELAY_RESP || o_msg.msg_type == PTP_PDELAY_RESP_FU) &&
       o_msg.msg_len >= LEN_SYNC);
   a_msg_ns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_msg_valid && o_msg.msg_type != PTP_PDELAY_REQ |-> o_msg.body_ns < NS_PER_SEC);
 
   // Delay_Resp and peer delay messages are 54 bytes or more, and only the answers carry a requesting port
   a_msg_long :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_msg_valid && o_msg.msg_type != PTP_SYNC && o_msg.msg_type != PTP_FOLLOW_UP |->
       o_msg.msg_len >= LEN_LONG);
   a_req_port_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_msg_valid && (o_msg.msg_type == PTP_SYNC || o_msg.msg_type == PTP_FOLLOW_UP ||
       o_msg.msg_type == PTP_PDELAY_REQ) |-> o_msg.req_port == '0);
 
   // Every peer delay descriptor is counted as one, and nothing else is
   a_pdelay_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       outcome_valid_r |-> (o_msg_valid && (o_msg.msg_type == PTP_PDELAY_REQ ||
       o_msg.msg_type == PTP_PDELAY_RESP || o_msg.msg_type == PTP_PDELAY_RESP_FU)) ==
       (outcome_r == OUT_PDELAY));
 
   // One outcome per judged frame, and a drop pulse only with a drop outcome
   a_outcome_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_valid || drop_r |-> outcome_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_msg_valid || drop_r |-> outcome_valid_r);
   a_msg_not_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_msg_valid && drop_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(o_msg_valid && drop_r));
 `endif
 
 endmodule

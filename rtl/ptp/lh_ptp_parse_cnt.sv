@@ -34,7 +34,7 @@ module lh_ptp_parse_cnt
 `ifndef SYNTHESIS
   // Every outcome has a counter
   a_outcome_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> int'(i_outcome) < N_OUTCOMES);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_valid |-> int'(i_outcome) < N_OUTCOMES);
 `endif
 
 endmodule

@@ -169,15 +169,15 @@ module lh_ptp_pdelay
 `ifndef SYNTHESIS
   // Each source keeps to its own counters, apart from the shared DOMAIN
   a_requester_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (requester_cnt & ~PCNT_REQUESTER) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (requester_cnt & ~PCNT_REQUESTER) == '0);
   a_responder_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (responder_cnt & PCNT_REQUESTER & ~(N_PCNT'(1) << PCNT_DOMAIN)) == '0);
 
   // A counter moves only in the cycle after a pulse of one of its sources
   for (genvar index = 0; index < N_PCNT; index++) begin : g_cnt_check
     a_cnt_event :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
         i_rst_n
     ) && !$stable(
         cnt_r[index]
@@ -188,7 +188,7 @@ module lh_ptp_pdelay
 
   // Nothing of the peer delay unit moves in end-to-end mode but the count of ignored messages
   a_e2e_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !i_p2p |-> !o_preq_valid && !o_resp_valid && !o_fup_valid && !o_link_valid);
 `endif
 

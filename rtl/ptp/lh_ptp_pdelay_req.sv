@@ -500,45 +500,47 @@ module lh_ptp_pdelay_req
 
   // One request at a time: the take only from the asking state, which holds nothing
   a_take_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !held && state_r == PREQ_ASK);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) take |-> !held && state_r == PREQ_ASK);
 
   // Valid stays up until the take, unless a clear withdraws it
   a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_preq_valid && !i_preq_ready && !i_clear |=> o_preq_valid || i_clear || !i_rst_n);
 
   // Every held request ends in exactly one outcome, and only a held one
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(
       {state_r == PREQ_EVAL && !clean, state_r == PREQ_CALC && calc_valid}
   ));
   a_outcome_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome |-> held);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) outcome |-> held);
   a_outcome_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome && !i_clear |=> !held);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) outcome && !i_clear |=> !held);
 
   // At most one count per decision, and exactly one per outcome
   a_msg_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(msg_cnt));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(msg_cnt));
   a_msg_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) compare_valid_r && !resp_other |-> $onehot(msg_cnt));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      compare_valid_r && !resp_other |-> $onehot(msg_cnt));
   a_eval_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == PREQ_EVAL && !clean |-> $onehot(eval_cnt));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      state_r == PREQ_EVAL && !clean |-> $onehot(eval_cnt));
   a_cnt_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cnt_r & ~PCNT_REQUESTER) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (cnt_r & ~PCNT_REQUESTER) == '0);
 
   // The exchange holds still from the close to the outcome, and only an open request takes answers
   a_exchange_still :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && state_r inside {PREQ_EVAL, PREQ_CALC} |=> $stable(
       {t1_r, t4_r, t2_sec_r, t2_ns_r, t3_sec_r, t3_ns_r, c1_r, c2_r, seq_r, responder_r}
   ) || i_clear);
   a_decide_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) deciding && flags_r.open |-> held);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) deciding && flags_r.open |-> held);
 
   // Answers arrive at least four cycles apart
   a_msg_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> !msg_valid_r && !compare_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_msg_valid |-> !msg_valid_r && !compare_valid_r);
 `endif
 
 endmodule

@@ -173,18 +173,19 @@ module lh_ptp_pdelay_req_calc
 `ifndef SYNTHESIS
   // A start is only taken with the pipeline empty, because the operands are not copied
   a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_start |-> !(valid_1_r || valid_2_r || valid_3_r || valid_4_r || valid_5_r || valid_6_r));
 
   a_operands_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || i_clear)
       valid_1_r || valid_2_r || valid_3_r || valid_4_r || valid_5_r |-> $stable(
       {i_t1, i_t4, i_t2_sec, i_t2_ns, i_t3_sec, i_t3_ns, i_c1, i_c2}
   ));
 
   // The seconds relation is one of three at most
   a_relation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_1_r |-> $onehot0(rel_41_1_r) && $onehot0(rel_32_1_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      valid_1_r |-> $onehot0(rel_41_1_r) && $onehot0(rel_32_1_r));
 `endif
 
 endmodule

@@ -314,48 +314,49 @@ module lh_ptp_pdelay_resp
 
   // Slot 1 is filled only behind slot 0, so at most two wait
   a_queue_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_valid_r[1] |-> slot_valid_r[0]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) slot_valid_r[1] |-> slot_valid_r[0]);
   a_waiting_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_waiting <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_waiting <= 2'd2);
 
   // An answer is always for a waiting request
   a_answer_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != ANS_IDLE |-> slot_valid_r[0]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r != ANS_IDLE |-> slot_valid_r[0]);
 
   // Requests to the transmitter are held with their fields until taken, and never both at once
   a_resp_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_resp_valid && !i_resp_ready && !i_clear |=> o_resp_valid && $stable(
       o_resp
   ));
   a_fup_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_fup_valid && !i_fup_ready && !i_clear |=> o_fup_valid && $stable(
       o_fup
   ));
   a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_resp_valid && o_fup_valid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(o_resp_valid && o_fup_valid));
 
   // One Pdelay_Resp per request, then at most one Follow_Up, only after an ok report in the same epoch
   a_resp_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resp_valid |-> !head_resp_taken_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_resp_valid |-> !head_resp_taken_r);
   a_fup_after_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid |-> head_resp_ok_r && head_resp_taken_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      o_fup_valid |-> head_resp_ok_r && head_resp_taken_r);
   a_fup_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_valid |-> !head_fup_taken_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_fup_valid |-> !head_fup_taken_r);
   a_finish_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> head_resp_taken_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) finish |-> head_resp_taken_r);
   a_fup_report_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fup_report |-> head_fup_taken_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) fup_report |-> head_fup_taken_r);
 
   // The transmitter reports the frame we had taken, with its sequenceId
   a_report_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (resp_report || fup_report) |-> i_done.seq_id == head.seq_id);
 
   // Only Pdelay_Req descriptors come here
   a_req_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.msg_type == PTP_PDELAY_REQ);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_req_valid |-> i_req.msg_type == PTP_PDELAY_REQ);
 `endif
 
 endmodule

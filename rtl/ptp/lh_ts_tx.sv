@@ -589,7 +589,7 @@ module lh_ts_tx
 
   // AXI4-Stream: a beat that is not taken stays as it is
   a_stream_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_tx_tvalid && !i_tx_tready |=> o_tx_tvalid && $stable(
       o_tx_tdata
   ) && $stable(
@@ -600,33 +600,33 @@ module lh_ts_tx
 
   // Only the last beat may be partial, and it is never empty
   a_keep_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid && !o_tx_tlast |-> o_tx_tkeep == '1);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_tx_tvalid && !o_tx_tlast |-> o_tx_tkeep == '1);
   a_keep_some :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid |-> o_tx_tkeep[0]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_tx_tvalid |-> o_tx_tkeep[0]);
 
   // One frame at a time: a request is taken only with no frame held, and beats belong to the frame held
   a_take_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_take |-> !busy_r && state_r == ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) req_take |-> !busy_r && state_r == ST_IDLE);
   a_stream_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_tx_tvalid |-> busy_r && !o_dreq_done_valid && !o_pd_done_valid);
   a_one_sideband :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_take |-> !sof_seen_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) sof_take |-> !sof_seen_r);
 
   // One announcement and one report per taken request, of its kind and with its sequenceId
   a_sent_after_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && req_take |=> busy_r && (o_dreq_sent_valid != o_pd_sent_valid) &&
       o_dreq_sent_valid == (kind_r == TX_DELAY_REQ));
   a_done_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_dreq_done_valid || o_pd_done_valid |-> busy_r && !(o_dreq_done_valid && o_pd_done_valid));
   a_done_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_dreq_done_valid || o_pd_done_valid |->
       o_dreq_done_valid == (kind_r == TX_DELAY_REQ) && done_r.kind == kind_r && done_r.seq_id == seq_r);
   a_done_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && busy_r |=> busy_r == !($past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_rst_n && busy_r |=> busy_r == !($past(
       o_dreq_done_valid
   ) || $past(
       o_pd_done_valid
@@ -634,20 +634,20 @@ module lh_ts_tx
 
   // Request order: Follow_Up, then our own with Delay_Req first, then Pdelay_Resp
   a_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (!o_fup_ready || i_fup_valid) && (!o_preq_ready || i_preq_valid) && (!o_resp_ready || i_resp_valid));
   a_order_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_preq_ready || dreq_take |-> !fup_wanted && (o_preq_ready -> !i_dreq_req));
   a_order_resp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_resp_ready |-> !fup_wanted && !i_dreq_req && !i_preq_valid);
 
   // A Follow_Up only after an ok report of a Pdelay_Resp, with no answer taken since
   a_fup_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fup_ready |-> fup_armed_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_fup_ready |-> fup_armed_r);
   a_fup_arming :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && !fup_armed_r ##1 fup_armed_r |->
       $past(
       o_pd_done_valid && o_pd_done.kind == TX_PDELAY_RESP && o_pd_done.ok
@@ -656,12 +656,12 @@ module lh_ts_tx
   // A waiting answer keeps its fields. The engine withdraws waiting requests at a PTP restart, so a valid may
   // fall without its ready, and nothing here depends on a request before it is taken.
   a_resp_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && i_resp_valid && !o_resp_ready |=> !i_resp_valid || $stable(
       i_resp
   ));
   a_fup_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && i_fup_valid && !o_fup_ready |=> !i_fup_valid || $stable(
       i_fup
   ));
@@ -670,12 +670,12 @@ module lh_ts_tx
   localparam int FIRST_BEAT_CYCLES = 9;
 
   a_first_beat_fixed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       req_take |=> (!o_tx_tvalid && state_r == ST_BUILD) [* (FIRST_BEAT_CYCLES - 1)] ##1 o_tx_tvalid);
 
   // The lane offset and latency stay far below one second, so the adder never errs
   a_t3_add_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) add_valid |-> !add_err);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) add_valid |-> !add_err);
 `endif
 
 endmodule

@@ -582,15 +582,15 @@ module lh_ts_tx_frame
 
   // A ready image holds checksums that verify
   a_ip4_checksum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_ready && loaded_r && is_ip4 |-> ip4_check == 16'hFFFF);
   a_udp6_checksum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_ready && loaded_r && is_ip6 |-> udp6_check == 16'hFFFF);
 
   // The image is ready a fixed time after the request
   a_ready_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && i_start |-> (!o_ready) [* (SUM_WAIT + 1)] ##1 o_ready);
 `endif
 

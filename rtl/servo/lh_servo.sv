@@ -501,57 +501,58 @@ module lh_servo
 
 `ifndef SYNTHESIS
   a_cmd_pulses_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (cmd_r.addend_wr || cmd_r.step_wr) |=> !(cmd_r.addend_wr || cmd_r.step_wr));
 
   a_cmd_only_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cmd_r.addend_wr || cmd_r.step_wr) |-> cmd_r.own);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (cmd_r.addend_wr || cmd_r.step_wr) |-> cmd_r.own);
 
   // No command while our last step is outstanding
   a_no_cmd_in_step_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_wait_r |-> !commit);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) step_wait_r |-> !commit);
 
   // An update that nothing abandons commits exactly at its fixed latency
   a_update_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && accept ##1 (enabled && !init && !extern_step)[*(SERVO_LATENCY - 3)]
       ##1 (enabled && !init && !extern_step && !extern_next) |-> commit);
 
   a_accept_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(
       {accept, drop_epoch, drop_interval, drop_busy}
   ));
 
   // Bus step in the commit cycle
   a_step_before_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) extern_next |-> !(commit && outcome != OUTCOME_HOLD));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      extern_next |-> !(commit && outcome != OUTCOME_HOLD));
 
   a_withheld_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) withheld_r |-> extern_step && discard);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) withheld_r |-> extern_step && discard);
 
   a_no_update_in_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running_update |-> !step_wait_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) running_update |-> !step_wait_r);
 
   // Step wait only for a step that went out, and never while disabled
   a_wait_for_sent_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(step_wait_r) |-> cmd_r.step_wr);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $rose(step_wait_r) |-> cmd_r.step_wr);
 
   a_sent_step_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_r.step_wr |-> step_wait_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) cmd_r.step_wr |-> step_wait_r);
 
   a_no_wait_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !enabled |=> !step_wait_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !enabled |=> !step_wait_r);
 
   // The mode changes only as the servo re-initializes, and end-to-end mode runs no link sample
   a_mode_at_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init |=> $stable(p2p_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !init |=> $stable(p2p_r));
 
   a_link_only_p2p :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_valid_r || link_run) |-> p2p_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (wait_valid_r || link_run) |-> p2p_r);
 
   // Every sample seen is taken, waits, runs or is counted: at most two leave in one cycle
   a_link_drops_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_drops <= 3'd2);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) link_drops <= 3'd2);
 `endif
 
 endmodule

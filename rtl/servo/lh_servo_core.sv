@@ -530,29 +530,30 @@ module lh_servo_core
 `ifndef SYNTHESIS
   // The addend written lies inside the range that the run's clamps used
   a_addend_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       commit && outcome inside {OUTCOME_FREQ, OUTCOME_STEP, OUTCOME_TRACK, OUTCOME_HOLD} &&
       clamp_min_r <= clamp_max_r |-> o_addend >= clamp_min_r && o_addend <= clamp_max_r);
 
   // An update in peer-to-peer mode leaves the filtered delay as it found it
   a_p2p_delay_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       commit && i_p2p && !hold_run && !meas_r.coarse |->
       delay_new_r == delay_r && delay_valid_new_r == delay_valid_r);
 
   a_link_commit_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_commit |-> !commit && !running);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) link_commit |-> !commit && !running);
 
   a_locked_in_track :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> state_r == SERVO_TRACK);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) locked_r |-> state_r == SERVO_TRACK);
 
   // The supported intervals keep the rate shift inside the product
   a_shift_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) running && !hold_run |-> shift_r inside {[8 : 27]});
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      running && !hold_run |-> shift_r inside {[8 : 27]});
 
   // An exact 68-bit sum: the operands never carry past the top
   a_sum_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (running || link_run) && alu_last |->
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (running || link_run) && alu_last |->
       result == op_a_r + op_b_r + WIDE_W'(op_cin_r));
 `endif
 

@@ -174,15 +174,15 @@ module lh_servo_mul (
 `ifndef SYNTHESIS
   // A narrow operation has no upper slice in its second operand
   a_narrow_operand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !i_wide |-> i_b[31:16] == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_start && !i_wide |-> i_b[31:16] == '0);
 
   // Operands are held until the product is out, and a new start waits for it
   a_no_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_start |-> !(issuing_r || select_valid_r || product_valid_r || finish_r));
 
   a_exact_product :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       done_r |-> product_r == 80'(a_r * $signed(
       {1'b0, b_r}
   )));

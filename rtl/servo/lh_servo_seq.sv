@@ -280,22 +280,22 @@ module lh_servo_seq
 `ifndef SYNTHESIS
   // Every run reaches its wait step before the commit cycle
   a_run_finished :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_due |-> step_r == S_WAIT);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) commit_due |-> step_r == S_WAIT);
 
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (i_start_update || i_start_hold) |-> !running_r && !(i_start_update && i_start_hold));
 
   // A link run only fills an idle datapath, and its steps are adds alone. An update or holdover entry that
   // starts in the same cycle takes the datapath instead.
   a_link_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_link |-> !running_r && !link_run_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_start_link |-> !running_r && !link_run_r);
 
   a_link_run_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_run_r |-> !running_r && !o_mul_start);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) link_run_r |-> !running_r && !o_mul_start);
 
   a_link_run_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (i_start_link && !i_start_update && !i_start_hold)
       ##1 (!i_start_update && !i_start_hold && !i_init && !i_abandon)[*(LINK_RUN_CYCLES - 1)]
       ##1 (!i_init && !i_abandon) |-> o_link_commit);

@@ -616,7 +616,7 @@ module lh_tsu (
   // that follows a reset edge while reset is still low
   for (genvar lane = 0; lane < N_FEED_PORTS; lane++) begin : g_check
     a_stamp_per_event :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         (i_evt_valid[lane] && o_evt_ready[lane]) |-> ##STAMP_LATENCY o_stamp_valid[lane]);
     a_no_event_in_reset :
     assert property (@(posedge i_clk) (!i_rst_n ##1 !i_rst_n) |-> !o_evt_ready[lane]);

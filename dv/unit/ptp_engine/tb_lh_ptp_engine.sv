@@ -170,7 +170,7 @@ module tb_lh_ptp_engine;
 
   // These tests stay in end-to-end mode, where the peer delay unit must show nothing
   a_e2e_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !p2p && !preq_valid && !resp_valid && !fup_valid && !link_valid && pd_sts.cnt == '0 && !pd_sts.mech_cur);
 
   // Cycle watchdog over the whole run
