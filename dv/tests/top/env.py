@@ -589,8 +589,11 @@ class Csr:
         self.master.read_if.r_channel.set_pause_generator(gen(r_ready))
 
     def clear_backpressure(self):
-        self.master.write_if.b_channel.clear_pause_generator()
-        self.master.read_if.r_channel.clear_pause_generator()
+        # Clearing a pause generator leaves its last draw in force, so we release the channels ourselves. A last
+        # draw of pause would otherwise hold BREADY or RREADY low for good.
+        for channel in (self.master.write_if.b_channel, self.master.read_if.r_channel):
+            channel.clear_pause_generator()
+            channel.pause = False
 
 
 class Levels:
