@@ -211,7 +211,9 @@ class FeedPort:
         self.source.set_pause_generator(line_rate_pauses(self, bytes_per_cycle))
 
     def full_rate(self):
+        # Clearing the generator keeps its last draw, which may be a pause
         self.source.clear_pause_generator()
+        self.source.pause = False
 
     def idle(self):
         return self.source.idle() and not self.pending
