@@ -34,6 +34,13 @@ CTRL_LOCK_GATE = REGS["LH_PPS_CTRL_LOCK_GATE_MASK"]
 CTRL_EVT_ENABLE = REGS["LH_PPS_CTRL_EVT_ENABLE_MASK"]
 WIDTH_RESET = REGS["LH_PPS_WIDTH_RESET"]
 
+REGISTER_RESET = {
+    PPS_CTRL: 0, PPS_LEAD: 0, PPS_WIDTH: WIDTH_RESET, PPS_STATUS: 0, PPS_LAST_SEC_LO: 0, PPS_LAST_SEC_HI: 0,
+    PPS_EVT_NS: 0, PPS_EVT_SEC_LO: 0, PPS_EVT_SEC_HI: 0, PPS_EVT_SUBNS: 0, PPS_CNT_PULSES: 0, PPS_CNT_EVENTS: 0,
+    PPS_CNT_OVERFLOW: 0,
+}
+CFG_RESET = Cfg(width=WIDTH_RESET)
+
 OUT_SIGNALS = {
     "pulse": "sts_pulse", "locked": "sts_locked", "last_sec": "sts_last_sec", "evt_valid": "sts_evt_valid",
     "evt_level": "sts_evt_level", "evt_sec": "sts_evt_sec", "evt_ns": "sts_evt_ns", "evt_subns": "sts_evt_subns",
@@ -89,8 +96,10 @@ class PpsEnv:
         dut.bus_sec_edge.value = bus.sec_edge
         dut.bus_stepped.value = bus.stepped
 
-    async def reset(self, cycles=3, restart_bus=False, at_rising_edge=False):
-        """With at_rising_edge the reset changes just after rising edges, as a synchronizer flop drives it."""
+    async def reset(self, cycles=3, restart_bus=False, at_rising_edge=False, bus_in_reset=False):
+        """With at_rising_edge the reset changes just after rising edges, as a synchronizer flop drives it. With
+        bus_in_reset the bus runs on through the reset cycles, as the counter's output does until the reset edge
+        reaches it, instead of reading zero."""
         dut = self.dut
         edge = RisingEdge if at_rising_edge else FallingEdge
         if at_rising_edge:
@@ -104,10 +113,11 @@ class PpsEnv:
         dut.rd_addr.value = 0
         dut.ext_event.value = self.pin
         dut.locked.value = self.locked
+        running = self.gen
         if restart_bus:
             self.gen = BusGen(hold=4)
         for _ in range(cycles):
-            self.drive_bus(Bus())
+            self.drive_bus(running.next() if bus_in_reset else Bus())
             dut.addend.value = ADDEND_NOMINAL
             await edge(dut.clk)
         dut.rst_n.value = 1
@@ -166,6 +176,25 @@ class PpsEnv:
         return last >> 31, ((sec_hi << 32) | sec_lo, ns, last & 0xFFFF), (last >> 16) & 0xF
 
 
+def check_reset_outputs(env, read_data=True):
+    """o_pps, every status field and every configuration output at its reset value, and with read_data the read
+    word as well (zero, with no read in the cycle before)."""
+    dut = env.dut
+    wrong = {name: value for name, value in env.read_outputs().items() if value != 0}
+    assert not wrong, f"cycle {env.cycle}: status fields off their reset value {wrong}"
+    assert int(dut.pps.value) == 0, f"cycle {env.cycle}: o_pps high"
+    assert env.read_cfg() == CFG_RESET, f"cycle {env.cycle}: configuration {env.read_cfg()}"
+    if read_data:
+        assert int(dut.rd_data.value) == 0, f"cycle {env.cycle}: read word {int(dut.rd_data.value):#x}"
+
+
+async def check_register_reset(env):
+    for addr, value in REGISTER_RESET.items():
+        seen = await env.read(addr)
+        assert seen == value, f"{addr:#x} reads {seen:#x}, reset value {value:#x}"
+        check_reset_outputs(env, read_data=False)
+
+
 async def start(dut):
     env = PpsEnv(dut)
     await env.reset(4)
@@ -209,10 +238,7 @@ async def approach(env, sec, cycles_before, settle=6):
 async def test_register_reset_and_access(dut):
     """Reset values of every register, read-back of the control registers and the lead field width."""
     env = await start(dut)
-    expected = {PPS_CTRL: 0, PPS_LEAD: 0, PPS_WIDTH: WIDTH_RESET, PPS_STATUS: 0, PPS_LAST_SEC_LO: 0,
-                PPS_LAST_SEC_HI: 0, PPS_EVT_NS: 0, PPS_EVT_SEC_LO: 0, PPS_EVT_SEC_HI: 0, PPS_EVT_SUBNS: 0,
-                PPS_CNT_PULSES: 0, PPS_CNT_EVENTS: 0, PPS_CNT_OVERFLOW: 0}
-    for addr, value in expected.items():
+    for addr, value in REGISTER_RESET.items():
         assert await env.read(addr) == value, f"{addr:#x}"
     await env.write(PPS_CTRL, 0xFFFF_FFFF)
     await env.write(PPS_LEAD, 0xFFFF_FFFF)
@@ -766,6 +792,56 @@ async def test_event_first_cycle_after_reset(dut):
     env.pin = 0
     await env.idle(10)
     assert env.model.cnt_events == 0 and await env.read(PPS_CNT_EVENTS) == 0
+
+
+@cocotb.test()
+async def test_one_cycle_reset_mid_operation(dut):
+    """A one-cycle reset with seven entries in the event FIFO, edges in the synchronizer and the capture, the pulse
+    high under lock, an entry in the EVT_* latch and seconds above 2^32 in the LAST_SEC_HI latch, while the bus
+    runs on through the reset cycle. From cycle 0 every output is at its reset value for 64 cycles, the reads of
+    EVT_SUBNS in cycle 0 and LAST_SEC_HI in cycle 1 find both latches empty and pop nothing, and every register
+    then reads its reset value."""
+    env = await start(dut)
+    env.locked = 1
+    await env.write(PPS_WIDTH, 400)
+    await env.write(PPS_LEAD, 20)
+    await env.write(PPS_CTRL, CTRL_EVT_ENABLE)
+    sec = 0x1234_0000_0100
+    env.gen.set(sec, 500_000_000, 0)
+    await env.idle(10)
+    for _ in range(6):
+        await pin_edge(env, 1, 2)
+
+    # Pulse of the next second, then both latches loaded
+    await env.write(PPS_CTRL, CTRL_ENABLE | CTRL_LOCK_GATE | CTRL_EVT_ENABLE)
+    await approach(env, sec, 60)
+    while not env.pps_trace.get(env.cycle - 1, 0):
+        await env.tick()
+    assert await env.read(PPS_LAST_SEC_LO) == 0x101
+    assert await env.read(PPS_EVT_NS) != 0
+
+    # Edges in cycles -7, -5, -3 and -1 of the reset: one stored, the others in flight
+    for level in (0, 1, 0, 1, 0, 1, 0):
+        env.pin = level
+        await env.tick()
+    env.pin = 1
+    assert env.model.last_sec == sec + 1 and env.pps_trace[env.cycle - 1] == 1
+    assert len(env.model.fifo) == 7 and env.model.cnt_pulses == 1
+
+    await env.reset(1, restart_bus=True, bus_in_reset=True)
+    env.pin = 0
+    env.locked = 0
+
+    # Accesses from the first cycle after the reset
+    check_reset_outputs(env)
+    assert await env.read(PPS_EVT_SUBNS) == 0
+    check_reset_outputs(env, read_data=False)
+    assert await env.read(PPS_LAST_SEC_HI) == 0
+    for _ in range(64):
+        check_reset_outputs(env)
+        await env.tick()
+    check_reset_outputs(env)
+    await check_register_reset(env)
 
 
 @cocotb.test()
