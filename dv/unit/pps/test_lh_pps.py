@@ -801,6 +801,17 @@ async def test_one_cycle_reset_mid_operation(dut):
     runs on through the reset cycle. From cycle 0 every output is at its reset value for 64 cycles, the reads of
     EVT_SUBNS in cycle 0 and LAST_SEC_HI in cycle 1 find both latches empty and pop nothing, and every register
     then reads its reset value."""
+    await one_cycle_reset_mid_operation(dut, at_rising_edge=False)
+
+
+@cocotb.test()
+async def test_one_cycle_reset_mid_operation_at_rising_edge(dut):
+    """The same one-cycle reset in mid-operation, changing just after the rising edges as the top level's reset
+    does."""
+    await one_cycle_reset_mid_operation(dut, at_rising_edge=True)
+
+
+async def one_cycle_reset_mid_operation(dut, at_rising_edge):
     env = await start(dut)
     env.locked = 1
     await env.write(PPS_WIDTH, 400)
@@ -828,7 +839,7 @@ async def test_one_cycle_reset_mid_operation(dut):
     assert env.model.last_sec == sec + 1 and env.pps_trace[env.cycle - 1] == 1
     assert len(env.model.fifo) == 7 and env.model.cnt_pulses == 1
 
-    await env.reset(1, restart_bus=True, bus_in_reset=True)
+    await env.reset(1, restart_bus=True, at_rising_edge=at_rising_edge, bus_in_reset=True)
     env.pin = 0
     env.locked = 0
 

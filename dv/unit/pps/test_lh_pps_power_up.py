@@ -19,9 +19,9 @@ async def record_reset(dut, levels):
 
 @cocotb.test()
 async def test_one_cycle_power_up_reset(dut):
-    """i_rst_n low at the first clock edge only, every other input idle and the counter restarting from zero: from
-    cycle 0 every output holds its reset value for 64 cycles against the model, no assertion fires, and then
-    every register reads its reset value."""
+    """i_rst_n low at the first clock edge only, rising just after it as the top level's reset does, every other
+    input idle and the counter restarting from zero: from cycle 0 every output holds its reset value for 64 cycles
+    against the model, no assertion fires, and then every register reads its reset value."""
     assert int(dut.cycles.value) == 0, "a clock edge came before this test, so the start state is not random"
     levels = []
     cocotb.start_soon(record_reset(dut, levels))
@@ -40,8 +40,8 @@ async def test_one_cycle_power_up_reset(dut):
     dut.addend.value = ADDEND_NOMINAL
     env.drive_bus(Bus())
     await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
     dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
     env.gen = BusGen(hold=4)
     env.model = PpsModel()
 
