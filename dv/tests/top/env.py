@@ -457,10 +457,13 @@ class StampChecker:
         if res.flags:
             self.flagged += 1
             return
-        # stamps of one port never go backward except across a commanded step (which changes the epoch)
+        # Stamps of one port never go backward except across a commanded step (which changes the epoch) or a reset.
+        # The reset is looked up here because after a one-cycle reset the last stamp before it can be compared after
+        # _leave_reset has cleared last_good.
         prev = self.last_good[exp.port]
         if self.monotonic and prev is not None and seen.time is not None and seen.epoch == prev[2]:
-            if seen.time < prev[0]:
+            reset_between = any(prev[1] < low <= seen.cycle for low, _ in self.env.reset_windows)
+            if seen.time < prev[0] and not reset_between:
                 self.error(f"{where}: stamp {seen.time} is earlier than the previous one {prev[0]}")
         if seen.time is not None:
             self.last_good[exp.port] = (seen.time, seen.cycle, seen.epoch)
