@@ -79,6 +79,23 @@ async def bring_up(dut, watchdog_cycles, seed=None, memory=False, **kwargs):
     return env
 
 
+async def power_up(dut, watchdog_cycles, seed=None, memory=False, **kwargs):
+    """Environment started with i_rst_n low at the first clock edge only, so that the block leaves the simulator's
+    random start state through a one-cycle reset. Cycle 0 is the first cycle with i_rst_n high. Only the first test
+    of a run sees the random state, so this must come before any other clock edge."""
+    assert get_sim_time("ps") < FIRST_EDGE_PS, "a clock edge has passed, so the start state is no longer random"
+    env = Env(dut, seed=cocotb.RANDOM_SEED if seed is None else seed, **kwargs)
+    if memory:
+        env.attach_memory()
+    env.reset_windows[0][1] = 0
+    env._leave_reset(0)
+    await env.start()
+    dut.rst_n.value = 1
+    assert env.cycle() == 0
+    env.watchdog(watchdog_cycles)
+    return env
+
+
 # Feed receive side
 
 

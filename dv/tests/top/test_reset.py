@@ -1,12 +1,15 @@
 """Hard reset at the top level: alone, in mid-traffic, and with accesses in the first cycle after it."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
-from env import N_FEED_PORTS, TestbenchError, bring_up, sample
+from cocotb.triggers import ClockCycles, Event, RisingEdge
+from env import N_FEED_PORTS, TestbenchError, bring_up, power_up, sample
 from expect import R, reset_values
 from test_csr import TimeReads, read_full_time
+from test_csr_timing import address as timing_address
+from test_csr_timing import table as timing_table
 
 from lh_model import records as rec
+from lh_model.grandmaster import Grandmaster
 from lh_model.matcher import MatchMsg, MatcherModel
 
 
@@ -19,6 +22,45 @@ async def check_reset_values(env, skip=()):
         if seen != value:
             problems.append(f"{name} ({addr:#05x}) reads {seen:#x}, reset value {value:#x}")
     assert not problems, "; ".join(problems)
+
+
+async def check_timing_reset_values(env):
+    problems = []
+    for name, value, _, _ in timing_table():
+        seen = await env.csr.read(timing_address(name))
+        if seen != value:
+            problems.append(f"{name} reads {seen:#x}, reset value {value:#x}")
+    assert not problems, "; ".join(problems)
+
+
+class QuietCheck:
+    """Outputs of an idle block after reset, sampled in every cycle: every valid output, o_pps and o_irq low, the
+    event readies high, and the register port's readies low in the first cycle and high from the second."""
+
+    def __init__(self, env, first):
+        dut = env.dut
+        self.env = env
+        self.first = first
+        self.low = [dut.csr_bvalid, dut.csr_rvalid, dut.axi_awvalid, dut.axi_wvalid, dut.axi_arvalid,
+                    dut.tim_tx_tvalid, dut.pps, dut.irq]
+        self.low += [getattr(dut, f"feed{port}_tag_valid") for port in range(N_FEED_PORTS)]
+        self.low += [getattr(dut, f"stamp{lane}_valid") for lane in range(N_FEED_PORTS)]
+        self.high = [getattr(dut, f"evt{lane}_ready") for lane in range(N_FEED_PORTS)]
+        self.csr_ready = [dut.csr_awready, dut.csr_wready, dut.csr_arready]
+        self.errors = []
+        self.checked = 0
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.env.dut.clk)
+            cycle = self.env.cycle() - 1
+            ready = 0 if cycle == self.first else 1
+            for sig, want in ([(s, 0) for s in self.low] + [(s, 1) for s in self.high]
+                              + [(s, ready) for s in self.csr_ready]):
+                seen = sample(sig)
+                if seen != want and len(self.errors) < 20:
+                    self.errors.append(f"{sig._name} is {seen} in cycle {cycle}, expected {want}")
+            self.checked += 1
 
 
 async def disturb(env):
@@ -40,6 +82,25 @@ async def disturb(env):
     await env.csr.write(R.LH_HIST_REG(0, R.LH_HIST_LAT_SHIFT), 3)
     await env.csr.write("LH_DMA_FLUSH_TIME", 9)
     await read_full_time(env)
+
+
+# Must stay the first test of the suite, because only the first test of a run sees the random start state
+@cocotb.test()
+async def test_reset_one_cycle_power_up(dut):
+    """From the random start state, i_rst_n low at the first clock edge only, then every input idle for 3,000
+    cycles: every valid output, o_pps and o_irq stay low, the event readies are high from cycle 0 and the register
+    port's readies from cycle 1, no assertion fires, and then every register reads its reset value and the time
+    reads from zero."""
+    env = await power_up(dut, 8000)
+    quiet = QuietCheck(env, 0)
+    await quiet.run(3000)
+    assert quiet.checked == 3000 and not quiet.errors, quiet.errors
+    times = TimeReads(env)
+    await check_reset_values(env)
+    await check_timing_reset_values(env)
+    await read_full_time(env)
+    assert times.checked >= 6 and not times.errors, times.errors
+    env.finish()
 
 
 @cocotb.test()
@@ -70,16 +131,36 @@ async def test_reset_alone(dut):
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """A hard reset while all four ports, the events, the register port and the record writer are busy."""
+    await reset_mid_traffic(dut, one_cycle=False)
+
+
+@cocotb.test()
+async def test_reset_one_cycle_mid_traffic(dut):
+    """A one-cycle hard reset while all four ports, the events, the register port and the record writer are busy,
+    a Sync is on the timing port with the PTP engine enabled, and the event pin toggles with capture on. A register
+    read and write presented in the first cycle after the reset are taken in the second, the read returns the reset
+    value, every setting made before the reset reads its reset value, the pin captures nothing after it, and the
+    records after it are checked as after the longer reset."""
+    await reset_mid_traffic(dut, one_cycle=True)
+
+
+async def reset_mid_traffic(dut, one_cycle):
     env = await bring_up(dut, 40000, memory=True)
     rng = env.rng
     await env.setup_ring(buffers=14, buf_len=8192, log2=4)
+    timing = await TimingTraffic.start(env) if one_cycle else None
     env.send_feed_traffic(frames=24, seq_base=0x10000)
     stop = [False]
+    hold = [False]
+    resume = Event()
     register_errors = []
 
     async def register_traffic():
         expected = 0
         while not stop[0]:
+            if hold[0]:
+                await resume.wait()
+                expected = None
             value = rng.getrandbits(32)
             try:
                 await env.csr.write("LH_GLOBAL_SCRATCH", value)
@@ -94,9 +175,22 @@ async def test_reset_mid_traffic(dut):
             expected = value
 
     task = cocotb.start_soon(register_traffic())
-    await ClockCycles(dut.clk, rng.randint(700, 1000))
-    first = await env.reset(rng.randint(3, 12))
+    if one_cycle:
+        await ClockCycles(dut.clk, rng.randint(700, 1000))
+        await timing.frame_on_wire()
+        hold[0] = True
+        first = await env.reset(1)
+        timing.stop_syncs()
+        await first_cycle_access(env, first)
+        await check_settings_reset(env, TimingTraffic.SETTINGS)
+        hold[0] = False
+        resume.set()
+    else:
+        await ClockCycles(dut.clk, rng.randint(700, 1000))
+        first = await env.reset(rng.randint(3, 12))
     reset_start = env.reset_windows[-1][0]
+    if one_cycle:
+        timing.check_on_wire(reset_start)
     # the ring again (its registers were reset), then events naming tags that only frames before the reset had
     await env.setup_ring(buffers=14, buf_len=8192, log2=4, buf_base=0x40_0000)
     for lane in range(N_FEED_PORTS):
@@ -166,20 +260,162 @@ async def test_reset_mid_traffic(dut):
         # Both copies were stamped from an invalid entry, so their records take the epoch, stamp, skew and exactness
         # of the matcher's rules like any other. The counter restarts at 0 with the reset and no step or set comes
         # after it, so the bus is in epoch 0 and second 0 when the pair is made.
+        # Which copy is looked up second, and so RF_LINE_B, is decided by the lane FIFOs and the feed's arbiter,
+        # which the ports do not show: a copy accepted a cycle earlier can wait behind more messages of its own lane.
+        # So the record must match the pair made in one of the two orders.
         feed = record.source
-        copies = sorted(((lane, post[(lane, record["seq"])]) for lane in (2 * feed, 2 * feed + 1)),
-                        key=lambda item: item[1].accept_cycle)
-        model = MatcherModel(feed)
-        for lane, exp in copies:
-            res = exp.result
-            made = model.lookup(MatchMsg(feed, lane & 1, res.seq, res.time, res.epoch, res.latency, res.lat_valid,
-                                         bool(exp.event.winner), res.flags), bus_epoch=0, bus_sec=0)
-        (want,) = made
-        want.line_b_free = copies[0][1].accept_cycle == copies[1][1].accept_cycle
-        for text in want.compare(record):
-            problems.append(f"pair {record['seq']:#x} of copies stamped from an invalid entry: {text}")
+        copies = [(lane, post[(lane, record["seq"])]) for lane in (2 * feed, 2 * feed + 1)]
+        differences = []
+        for order in (copies, copies[::-1]):
+            model = MatcherModel(feed)
+            for lane, exp in order:
+                res = exp.result
+                made = model.lookup(MatchMsg(feed, lane & 1, res.seq, res.time, res.epoch, res.latency,
+                                             res.lat_valid, bool(exp.event.winner), res.flags), bus_epoch=0, bus_sec=0)
+            (want,) = made
+            differences.append(want.compare(record))
+        if all(differences):
+            for text in differences[0]:
+                problems.append(f"pair {record['seq']:#x} of copies stamped from an invalid entry: {text}")
     assert status["LH_DMA_CNT_DROP0"] == 0
     assert not problems, problems[:8]
+    if one_cycle:
+        timing.stop_pin()
+        assert timing.edges_after(first) > 20
+        assert await env.csr.read("LH_PPS_STATUS") == 0
+        assert await env.csr.read("LH_PPS_CNT_EVENTS") == 0
+
+
+async def first_cycle_access(env, first):
+    """A read of IRQ_ENABLE and a write of SCRATCH presented in cycle `first`, driven on the register port's pins:
+    both are taken in the next cycle, the read answers the reset value in first + 4 and the write in first + 3."""
+    dut = env.dut
+    assert env.cycle() == first
+    dut.csr_araddr.value = R.LH_GLOBAL_IRQ_ENABLE
+    dut.csr_arvalid.value = 1
+    dut.csr_rready.value = 1
+    dut.csr_awaddr.value = R.LH_GLOBAL_SCRATCH
+    dut.csr_awvalid.value = 1
+    dut.csr_wdata.value = 0x600D_F00D
+    dut.csr_wstrb.value = 0xF
+    dut.csr_wvalid.value = 1
+    dut.csr_bready.value = 1
+    seen = {"ar": None, "aw": None, "w": None, "r": None, "b": None, "rdata": None}
+    for _ in range(12):
+        await RisingEdge(dut.clk)
+        cycle = env.cycle() - 1
+        for name in ("ar", "aw", "w"):
+            valid = getattr(dut, f"csr_{name}valid")
+            if sample(valid) and sample(getattr(dut, f"csr_{name}ready")):
+                seen[name] = cycle
+                valid.value = 0
+        if sample(dut.csr_rvalid) and seen["r"] is None:
+            seen["r"] = cycle
+            seen["rdata"] = sample(dut.csr_rdata)
+        if sample(dut.csr_bvalid) and seen["b"] is None:
+            seen["b"] = cycle
+    env.csr.master.read_if.r_channel.clear()
+    env.csr.master.write_if.b_channel.clear()
+    assert seen["ar"] == first + 1 and seen["aw"] == first + 1 and seen["w"] == first + 1, seen
+    assert seen["r"] == first + 4 and seen["rdata"] == 0, seen
+    assert seen["b"] == first + 3, seen
+    assert await env.csr.read("LH_GLOBAL_SCRATCH") == 0x600D_F00D
+
+
+async def check_settings_reset(env, names):
+    resets = {name: (addr, value) for addr, (name, value) in reset_values().items()}
+    resets.update({name: (timing_address(name), value) for name, value, _, _ in timing_table()})
+    problems = []
+    for name in names:
+        addr, value = resets[name]
+        seen = await env.csr.read(addr)
+        if seen != value:
+            problems.append(f"{name} reads {seen:#x}, reset value {value:#x}")
+    assert not problems, "; ".join(problems)
+
+
+class TimingTraffic:
+    """A grandmaster's Syncs every 150 cycles with the PTP engine enabled and its Delay_Reqs answered, event capture
+    on with the pin toggling every five cycles, and settings of the histograms and the interrupts moved off their
+    reset values."""
+
+    SETTINGS = ("LH_GLOBAL_IRQ_ENABLE", "HIST0_LAT_SHIFT", "LH_DMA_CTRL", "LH_DMA_RING_BASE_LO", "LH_DMA_RING_LOG2",
+                "LH_DMA_RING_TAIL", "LH_DMA_FLUSH_TIME", "LH_DMA_BUF_TIMEOUT", "LH_ENGINE_CTRL",
+                "LH_ENGINE_DREQ_EVERY", "LH_PPS_CTRL")
+    SYNC_SPACING = 150
+
+    def __init__(self, env):
+        self.env = env
+        # logMessageInterval -21 keeps the engine's random Delay_Req delay below 128 cycles
+        self.gm = Grandmaster(env.dut, seed=env.seed, log_interval=-21)
+        self.gm.tx.in_reset = env.rst_low
+        self.edges = []
+        self.pin_task = None
+        self.sync_task = None
+
+    @classmethod
+    async def start(cls, env):
+        traffic = cls(env)
+        traffic.gm.start()
+        csr = env.csr
+        await csr.write("LH_GLOBAL_IRQ_ENABLE", 0xFF)
+        await csr.write(R.LH_HIST_REG(0, R.LH_HIST_LAT_SHIFT), 3)
+        await csr.write("LH_ENGINE_DREQ_EVERY", 1)
+        await csr.write("LH_ENGINE_CTRL", R.LH_ENGINE_CTRL_ENABLE_MASK | R.LH_ENGINE_CTRL_LEARN_MASK)
+        await csr.write("LH_PPS_CTRL", R.LH_PPS_CTRL_EVT_ENABLE_MASK)
+        traffic.pin_task = cocotb.start_soon(traffic._toggle_pin())
+        traffic.start_syncs()
+        return traffic
+
+    async def _toggle_pin(self):
+        dut = self.env.dut
+        level = 0
+        while True:
+            await ClockCycles(dut.clk, 5)
+            level ^= 1
+            dut.ext_event.value = level
+            if level:
+                self.edges.append(self.env.cycle())
+
+    def start_syncs(self):
+        async def run():
+            while True:
+                self.gm.sync_nowait(at_cycle=self.env.cycle() + 2)
+                await ClockCycles(self.env.dut.clk, self.SYNC_SPACING)
+
+        self.sync_task = cocotb.start_soon(run())
+
+    def stop_syncs(self):
+        self.sync_task.cancel()
+
+    async def frame_on_wire(self):
+        """Wait until a frame on the timing port has at least three beats to go, so it spans the reset cycle of a
+        reset decided now."""
+        rx = self.gm.rx
+        for _ in range(2 * self.SYNC_SPACING):
+            if rx.current is not None and len(rx.beats) - rx.index >= 3:
+                return
+            await RisingEdge(self.env.dut.clk)
+        raise TestbenchError("no frame on the timing port")
+
+    def check_on_wire(self, reset_cycle):
+        """A PTP frame was on the timing port across the reset cycle, after at least two whole ones and a Delay_Req
+        of the block."""
+        rx = self.gm.rx
+        frames = rx.sent + ([rx.current] if rx.current is not None else [])
+        across = [f.label for f in frames if f.cycle is not None and f.cycle < reset_cycle
+                  and (f.last_cycle is None or f.last_cycle >= reset_cycle)]
+        before = [f.label for f in rx.sent if f.last_cycle < reset_cycle]
+        self.env.dut._log.info(f"timing port: {len(before)} frames before the reset, across it {across}, "
+                               f"{len(self.gm.dreqs)} Delay_Reqs")
+        assert across and len(before) >= 2 and self.gm.dreqs, (across, before, len(self.gm.dreqs))
+
+    def stop_pin(self):
+        self.pin_task.cancel()
+        self.env.dut.ext_event.value = 0
+
+    def edges_after(self, cycle):
+        return len([edge for edge in self.edges if edge >= cycle])
 
 
 @cocotb.test()
