@@ -152,6 +152,19 @@ Cases
        ``rec:test_dma.test_ring_reset_mid_traffic`` (ring reset), ``ptp:test_engine.test_restart_in_mid_exchange``
        (PTP restart), ``ptp:test_engine.test_block_reset_in_mid_exchange``,
        ``sync_reset:test_reset_locked.test_reset_while_locked``, and the unit testbenches' reset tests
+   * - a one-cycle reset at power-up, from the random start state with every assertion on and every other input
+       idle: each output at its reset value in every cycle after it, and then every register at its reset value
+     - ``top:test_reset.test_reset_one_cycle_power_up`` (3,000 idle cycles, then the register reference and the
+       timing-path groups) and ``pps:test_lh_pps_power_up.test_one_cycle_power_up_reset`` (64 cycles against the
+       unit model). Only the first test of a simulation run sees the random state, so each of these is the first
+       of its suite. ``i_rst_n`` rises just after the reset edge, as the top level's reset is driven.
+   * - a one-cycle reset in mid-operation, with a register access in the first cycle after it
+     - ``top:test_reset.test_reset_one_cycle_mid_traffic`` (feed frames, events, register traffic and the record
+       writer as in the longer reset, plus a Sync on the timing port across the reset with the PTP engine enabled
+       and the event pin toggling with capture on. The read and write are taken in the second cycle, and the
+       settings made before the reset read their reset values.) ``pps:test_lh_pps.test_one_cycle_reset_mid_operation``
+       and ``pps:test_lh_pps.test_one_cycle_reset_mid_operation_at_rising_edge`` (events stored and in flight, the
+       pulse high, both read latches loaded, and reads of them from the first cycle after the reset)
    * - every valid output, the event readies and the register port's readies low in each reset cycle
      - the top's assertion ``a_quiet_in_reset`` in every top-level test, and the burst writer's ``axi_reset``
        proof task for AWVALID and WVALID

@@ -344,4 +344,5 @@ to a calendar date, into a window, backward and during a pulse, stamps against t
 (equal, or one 2^-16 ns above) under five addends and across a second boundary, a burst of twenty edges two
 cycles apart (sixteen stored, four overflows), a capture dropped by a full FIFO despite a pop in its push
 cycle, an edge in the first cycle after reset with the counter restarted and running and with the pin held
-through reset, and 30,000 cycles of random commands, steps, sets, edges and reads.
+through reset, a one-cycle reset at power-up from the random state and one in mid-operation, and 30,000 cycles of
+random commands, steps, sets, edges and reads.
