@@ -79,6 +79,23 @@ async def bring_up(dut, watchdog_cycles, seed=None, memory=False, **kwargs):
     return env
 
 
+async def power_up(dut, watchdog_cycles, seed=None, memory=False, **kwargs):
+    """Environment started with i_rst_n low at the first clock edge only, so that the block leaves the simulator's
+    random start state through a one-cycle reset. Cycle 0 is the first cycle with i_rst_n high. Only the first test
+    of a run sees the random state, so this must come before any other clock edge."""
+    assert get_sim_time("ps") < FIRST_EDGE_PS, "a clock edge has passed, so the start state is no longer random"
+    env = Env(dut, seed=cocotb.RANDOM_SEED if seed is None else seed, **kwargs)
+    if memory:
+        env.attach_memory()
+    env.reset_windows[0][1] = 0
+    env._leave_reset(0)
+    await env.start()
+    dut.rst_n.value = 1
+    assert env.cycle() == 0
+    env.watchdog(watchdog_cycles)
+    return env
+
+
 # Feed receive side
 
 
@@ -459,10 +476,13 @@ class StampChecker:
         if res.flags:
             self.flagged += 1
             return
-        # stamps of one port never go backward except across a commanded step (which changes the epoch)
+        # Stamps of one port never go backward except across a commanded step (which changes the epoch) or a reset.
+        # The reset is looked up here because after a one-cycle reset the last stamp before it can be compared after
+        # _leave_reset has cleared last_good.
         prev = self.last_good[exp.port]
         if self.monotonic and prev is not None and seen.time is not None and seen.epoch == prev[2]:
-            if seen.time < prev[0]:
+            reset_between = any(prev[1] < low <= seen.cycle for low, _ in self.env.reset_windows)
+            if seen.time < prev[0] and not reset_between:
                 self.error(f"{where}: stamp {seen.time} is earlier than the previous one {prev[0]}")
         if seen.time is not None:
             self.last_good[exp.port] = (seen.time, seen.cycle, seen.epoch)
