@@ -388,8 +388,9 @@ module lh_pps
       chk_copy_2_r
   )));
 
+  // The first capture stage has no reset, so a stamp is checked only with its valid
   a_stamp_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_time_r.ns < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_valid_r |-> cap_time_r.ns < NS_PER_SEC);
 `endif
 
 endmodule
