@@ -155,7 +155,7 @@ module lh_hist_sva #(
   assign bins_rec = rec_hist_bins_t'(o_rec);
   assign pick_slot = 3'(pick_r - bins_rec.first_bin);
   assign rec_has_pick = o_rec_valid && (bins_rec.rtype == REC_HIST_BINS) && (bins_rec.skew_hist == side)
-      && (bins_rec.first_bin <= pick_r) && (pick_r < bins_rec.first_bin + HIST_BIN_W'(HIST_BINS_PER_REC));
+      && (bins_rec.first_bin <= pick_r) && (int'(pick_r) < int'(bins_rec.first_bin) + HIST_BINS_PER_REC);
   assign rec_count = bins_rec.counts[pick_slot];
   assign deliver = rec_has_pick && i_rec_ready;
 
