@@ -5,7 +5,10 @@ The modules in ``rtl/common`` are the building blocks that every unit shares: a 
 wrapper, a two-flop synchronizer, a round-robin arbiter, and the two pipelined time adders. All of them
 run on ``i_clk`` and, where they hold control state, take the synchronous active-low reset ``i_rst_n``.
 Datapath flops and RAM contents are not reset. Each module carries its concurrent assertions at the end
-of its file, inside ``ifndef SYNTHESIS``.
+of its file, inside ``ifndef SYNTHESIS``. They are off in every cycle whose sampled ``i_rst_n`` is low
+(``disable iff (!$sampled(i_rst_n))``). A reset flop releases the reset just after the edge that ends it, so
+with ``!i_rst_n`` alone the attempt of that edge would judge the state from before the reset, which after a
+one-cycle reset at power-up is arbitrary.
 
 Time arithmetic
 ---------------

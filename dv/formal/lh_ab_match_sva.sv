@@ -171,48 +171,48 @@ module lh_ab_match_sva (
 
   // Newest write at every distance, once the followed slot has been written since reset
   a_fwd_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_here |-> cur_state == expect_state);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) s2_here |-> cur_state == expect_state);
   a_fwd_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       s2_here && expect_state != SLOT_EMPTY |-> cur_entry == expect_entry);
 
   // The SRAM returns the followed word as it was before a write in the same cycle
   a_ram_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ram_read_r |-> entry_t'(ram_rd_data) == ram_read_word_r);
 
   // One outcome per operation, each message either installed or reported
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(
       {do_install, do_evict, do_pair, do_dup, do_late, do_retire}
   ));
   a_msg_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       is_lookup |-> (do_install || do_evict) != (do_pair || do_late || do_dup));
 
   // A pending entry is reported exactly when the same operation replaces it
   a_entry_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       s2_valid_r && cur_state == SLOT_PENDING |-> consumes == reports_entry && consumes == wr_nxt.en);
   a_write_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       wr_nxt.en |-> wr_nxt.idx == s2_idx_r &&
       (do_pair ? wr_nxt.state == SLOT_PAIRED :
        do_retire ? wr_nxt.state == SLOT_EMPTY : wr_nxt.state == SLOT_PENDING));
   a_report_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       reports_entry |-> s2_valid_r && cur_state == SLOT_PENDING);
 
   // Age-out on the elapsed count and the clamped age-out time of the visit's own cycle, and the
   // install slot of the cycle after the lookup
   a_age_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       is_scrub && cur_state == SLOT_PENDING |-> cur_aged == (visit_age > visit_threshold));
   a_retire_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       is_scrub && cur_state == SLOT_PENDING |-> do_retire == (cur_aged || !in_window));
   a_install_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       do_install || do_evict |-> wr_nxt.entry.installed == slot_past_r[0]);
 
   // Marks on the elapsed copy that the record stage sees, the one before the last at full width
@@ -253,28 +253,28 @@ module lh_ab_match_sva (
 
   // Two steps or sets in one slot, two cycles after the mark shows
   a_crowded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       mark_valid_past_r[1] |-> record_crowded == crowded_past_r[1]);
   a_last_mark :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       record_last_valid == last_valid_r && record_last_mark == last_mark_r);
   a_mark_valid_past :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_valid_past_r[0] == last_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) mark_valid_past_r[0] == last_valid_r);
   a_crowded_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       elapsed_seen.mark_valid && !mark_new |-> crowded == crowded_past_r[0]);
   a_mark_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_mark_new == mark_new_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) record_mark_new == mark_new_r);
   a_mark_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       mark_new_r |-> record_was_valid == was_valid_r && record_same_slot == same_slot_r);
 
   // One record out per request, four cycles later, of the kind asked for
   a_rec_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_rec_valid == req_valid_r[REC_LATENCY-1]);
   a_rec_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_rec_valid |-> (o_rec[3:0] == 4'(REC_PAIR)) == req_pair_r[REC_LATENCY-1] &&
       (o_rec[3:0] == 4'(REC_PAIR) || o_rec[3:0] == 4'(REC_SOLO)));
 

@@ -64,35 +64,35 @@ module lh_fifo_sva #(
 
   // Count and handshakes agree with pushes minus pops
   a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) OCC_W'(o_count) == occ_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) OCC_W'(o_count) == occ_r);
   a_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= OCC_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) occ_r <= OCC_W'(DEPTH));
   a_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (occ_r < OCC_W'(DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_ready == (occ_r < OCC_W'(DEPTH)));
   a_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (occ_r != '0));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_valid == (occ_r != '0));
 
   // Pointers agree with the count
   a_ptr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (int'(wr_ptr_r) < DEPTH) && (int'(rd_ptr_r) < DEPTH));
   a_ptr_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       PTR_W'((OCC_W'(rd_ptr_r) + occ_r) % OCC_W'(DEPTH)) == wr_ptr_r);
 
   // The followed entry is held, in order, with its data
   a_track_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_r |-> ahead_r < occ_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) track_r |-> ahead_r < occ_r);
   a_track_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r |-> entries_r[track_slot] == track_data_r);
   a_track_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r && pop && ahead_r == '0 |-> o_data == track_data_r);
 
   // A held head does not change
   a_held_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_valid && !i_ready |=> o_valid && o_data == $past(
       o_data
   ));

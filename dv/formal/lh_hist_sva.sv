@@ -208,74 +208,74 @@ module lh_hist_sva #(
 
   // A request is taken at once when idle, waits while a dump runs, and starts in the first idle cycle
   a_req_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_IDLE && req_count != '0 |-> swap);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r == ST_IDLE && req_count != '0 |-> swap);
   a_req_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       state_r != ST_IDLE && req_count != '0 |=> pending_r || swap);
   a_pending_starts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_IDLE && pending_r |-> swap);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r == ST_IDLE && pending_r |-> swap);
   a_swap_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> state_r == ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) swap |-> state_r == ST_IDLE);
 
   // The followed bin is dumped exactly once per snapshot, with every sample taken before the snapshot
   a_swap_after_dump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap |-> !snap_open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) swap |-> !snap_open_r);
   a_dump_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_has_pick |-> snap_open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) rec_has_pick |-> snap_open_r);
   a_dump_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_has_pick |-> rec_count == HIST_CNT_W'(snap_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) rec_has_pick |-> rec_count == HIST_CNT_W'(snap_r));
 
   // Samples since the snapshot are held in the live bank
   a_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r == sat_add(active_count, active_flight));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) live_r == sat_add(active_count, active_flight));
 
   // The frozen bank holds the snapshot until its dump clears the bin, and nothing after that
   a_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       snap_open_r && !pick_cleared |-> snap_r == sat_add(frozen_count, frozen_flight));
   a_cleared_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       snap_open_r && pick_cleared |-> rec_has_pick && frozen_count == '0 && frozen_flight == '0);
   a_open_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_open_r |-> state_r != ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) snap_open_r |-> state_r != ST_IDLE);
   a_frozen_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !snap_open_r |-> frozen_count == '0 && frozen_flight == '0);
   a_closed_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       !snap_open_r |-> state_r == ST_IDLE || pick_cleared);
   a_rec_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_rec_valid |-> state_r inside {ST_LAT, ST_SKEW, ST_LAST});
   a_rec_after_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_has_pick |-> pick_cleared);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) rec_has_pick |-> pick_cleared);
   a_group_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(group_r) < RECS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(group_r) < RECS);
   a_state_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r <= ST_LAST);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) state_r <= ST_LAST);
 
   // The update pipeline agrees with our copy, and reaches the frozen bank only while it drains
   a_stage1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       stage1_valid[side] == valid_r[1] && (!valid_r[1] || smp_bank_r == tag_r[1]));
   a_stage2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       stage2_valid[side] == valid_r[2] && (!valid_r[2] || stage2_bank[side] == tag_r[2]));
   a_stage3 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       stage3_valid[side] == valid_r[3]
       && (!valid_r[3] || (stage3_bank[side] == tag_r[3] && (stage3_bin[side] == pick_r) == hit_r[3])));
   a_stage4 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       stage4_valid[side] == valid_r[4]
       && (!valid_r[4] || (stage4_bank[side] == tag_r[4] && (stage4_bin[side] == pick_r) == hit_r[4])));
   a_stage4_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       hit_r[4] |-> stage4_count[side] == counts[side][tag_r[4]][pick_r]);
   a_hit_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_r & ~valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (hit_r & ~valid_r) == '0);
   a_tag_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tags_ok);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) tags_ok);
 
 endmodule
 

@@ -75,12 +75,12 @@ module lh_lane_route_sva (
     end
 
     a_one_lane :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pop_for[feed]));
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(pop_for[feed]));
     a_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         held_r[feed] <= 2'd1 && o_msg_valid[feed] == held_r[feed][0]);
     a_out_feed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         o_msg_valid[feed] |-> o_msg[feed].feed == 1'(feed));
 
     for (genvar lane = 0; lane < N_FEED_PORTS; lane++) begin : g_lane
@@ -93,7 +93,7 @@ module lh_lane_route_sva (
       end
 
       a_wait_bound :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
           int'(waited_r[feed][lane]) <= N_FEED_PORTS - 1);
     end
   end
@@ -102,11 +102,11 @@ module lh_lane_route_sva (
   a_no_pop_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_msg_ready == '0);
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_msg_ready & ~i_msg_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_msg_ready & ~i_msg_valid) == '0);
 
   // The followed message waits at its own feed's output until it is delivered
   a_track_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       track_r |-> o_msg_valid[track_feed_r] && o_msg[track_feed_r] == track_msg_r);
 
 endmodule

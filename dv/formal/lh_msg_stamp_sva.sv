@@ -46,12 +46,12 @@ module lh_msg_stamp_sva (
 
   // A stamp leaves exactly when an event was accepted LATENCY cycles before, and it is that event's
   a_stamp_when :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stamp_valid == sent_r[LATENCY-1]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_stamp_valid == sent_r[LATENCY-1]);
   a_stamp_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_stamp_valid |-> o_stamp.tag == sent_tag_r[LATENCY-1]);
   a_stamp_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_stamp_valid |-> o_stamp.seq == sent_seq_r[LATENCY-1]);
 
 endmodule

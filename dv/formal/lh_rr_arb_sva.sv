@@ -39,9 +39,9 @@ module lh_rr_arb_sva #(
     end
 
     a_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(passed_r[index]) <= N - 1);
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(passed_r[index]) <= N - 1);
     a_bound_distance :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         int'(passed_r[index]) + ((index - int'(last_grant) - 1 + N) % N) <= N - 1);
   end
 
@@ -59,15 +59,15 @@ module lh_rr_arb_sva #(
 
   // Grant shape
   a_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(o_gnt));
   a_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_gnt & ~i_req) == '0);
   a_work :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> (|o_gnt));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|i_req) |-> (|o_gnt));
   a_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_gnt) |-> o_gnt[o_gnt_idx]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|o_gnt) |-> o_gnt[o_gnt_idx]);
   a_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_r == thermometer);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) mask_r == thermometer);
 
 endmodule
 

@@ -105,43 +105,44 @@ module lh_tod_sva (
 
   // Time goes forward except where a taken command shows, or the seconds wrap at 2^48
   a_stepped_commanded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_tod.stepped |-> step_shift_r[4] || set_shift_r[2]);
   a_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       bus_valid_r && !o_tod.stepped && !sec_wrap |-> o_tod.now >= $past(o_tod.now));
   a_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tod.now.ns < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_tod.now.ns < NS_PER_SEC);
 
   // The slew moves the increment by at most 1/512 of the addend
   a_slew_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       bus_valid_r && !set_prev_r |-> slew_diff <= 41'(addend_prev_r >> SLEW_LIMIT_SHIFT));
 
   // Every word of a snapshot is from the request cycle
   a_snap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_cfg.snap_req |=> o_sts.snap_valid && o_sts.snap_time == $past(o_tod.now) &&
       o_sts.snap_epoch == $past(o_tod.epoch) && o_sts.snap_utc_sec == $past(o_sts.utc_sec));
   a_snap_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_sts.snap_valid |-> snap_seen_r && o_sts.snap_time == snap_time_r &&
       o_sts.snap_epoch == snap_epoch_r && o_sts.snap_utc_sec == snap_utc_sec_r);
 
   // The elapsed count is the sum of the addends alone, whatever steps, sets and slews do, and the mark is the
   // count of the last cycle that showed a step or set
   a_elapsed_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_elapsed.count == elapsed_ref_d3_r[95:32]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_elapsed.count == elapsed_ref_d3_r[95:32]);
   a_mark_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_elapsed.mark_valid == (marked_r || o_tod.stepped));
   a_mark_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tod.stepped |-> o_elapsed.mark == o_elapsed.count);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      o_tod.stepped |-> o_elapsed.mark == o_elapsed.count);
   a_mark_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       bus_valid_r && !o_tod.stepped |-> o_elapsed.mark == $past(o_elapsed.mark));
   a_mark_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_elapsed.mark_valid |-> o_elapsed.mark == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !o_elapsed.mark_valid |-> o_elapsed.mark == '0);
 
 endmodule
 

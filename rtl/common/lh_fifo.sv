@@ -97,36 +97,36 @@ module lh_fifo #(
   // Occupancy bounds
   if (((1 << COUNT_W) - 1) != DEPTH) begin : g_count_bound
     a_count_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT);
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) count_r <= FULL_COUNT);
   end
   if ((1 << PTR_W) != DEPTH) begin : g_ptr_bound
     a_ptr_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         (wr_ptr_r <= LAST_PTR) && (rd_ptr_r <= LAST_PTR));
   end
 
   // No overflow or underflow
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == FULL_COUNT) |-> !push);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (count_r == FULL_COUNT) |-> !push);
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == '0) |-> !pop);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (count_r == '0) |-> !pop);
 
   // Pointers agree with the count
   a_ptr_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ((wr_ptr_r >= rd_ptr_r) ? (COUNT_W'(wr_ptr_r - rd_ptr_r) == count_r
                                  || (count_r == FULL_COUNT && wr_ptr_r == rd_ptr_r))
                               : (COUNT_W'(DEPTH) - COUNT_W'(rd_ptr_r - wr_ptr_r) == count_r)));
 
   // A pushed entry holds its data until it is popped, and a held output does not change
   a_push_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |=> entries_r[$past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) push |=> entries_r[$past(
       wr_ptr_r
   )] == $past(
       i_data
   ));
   a_data_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));

@@ -65,13 +65,13 @@ module lh_rr_arb #(
 `ifndef SYNTHESIS
   // Grant shape
   a_gnt_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(o_gnt));
   a_gnt_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_gnt & ~i_req) == '0);
   a_gnt_when_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> (|o_gnt));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|i_req) |-> (|o_gnt));
   a_gnt_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_gnt) |-> o_gnt[o_gnt_idx]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|o_gnt) |-> o_gnt[o_gnt_idx]);
 `endif
 
 endmodule

@@ -29,7 +29,7 @@ module lh_sync2 #(
 `ifndef SYNTHESIS
   // Output is the input two edges late
   a_two_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n, 2
   ) && $past(
       i_rst_n

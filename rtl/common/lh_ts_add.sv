@@ -106,7 +106,7 @@ module lh_ts_add
 `ifndef SYNTHESIS
   // Fixed latency, counted from an operation presented out of reset
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n, 1
   ) && $past(
       i_rst_n, 2
@@ -116,7 +116,7 @@ module lh_ts_add
 
   // A good result is normalized
   a_ns_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_valid && !o_err |-> o_ts.ns < NS_PER_SEC);
 `endif
 

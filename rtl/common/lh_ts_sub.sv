@@ -103,7 +103,7 @@ module lh_ts_sub
 `ifndef SYNTHESIS
   // Fixed latency, counted from an operation presented out of reset
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n, 1
   ) && $past(
       i_rst_n, 2
@@ -113,13 +113,13 @@ module lh_ts_sub
 
   // The seconds relation is one of three at most
   a_sec_relation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_1_r |-> $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) valid_1_r |-> $onehot0(
       {sec_same_1_r, sec_ahead_1_r, sec_behind_1_r}
   ));
 
   // A good result is under two seconds
   a_ival_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_valid && !o_err |-> (o_ival < 2 * $signed(
       IVAL_PER_SEC
   )) && (o_ival > -2 * $signed(

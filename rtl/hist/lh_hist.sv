@@ -461,7 +461,7 @@ module lh_hist #(
 `ifndef SYNTHESIS
   // Output held while stalled
   property p_rec_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_rst_n && o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
         o_rec
     );
   endproperty
@@ -479,7 +479,7 @@ module lh_hist #(
 
   // The frozen bank has no update in flight once the dump starts
   property p_frozen_drained;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (state_r inside {ST_HDR, ST_LAT, ST_SKEW, ST_LAST})
           |-> !lat_inflight[frozen_bank] && !skew_inflight[frozen_bank]
               && !((lat_valid_r || skew_valid_r) && (smp_bank_r == frozen_bank));
@@ -490,7 +490,7 @@ module lh_hist #(
 
   // New samples are always tagged with the active bank
   property p_tag_active;
-    @(posedge i_clk) disable iff (!i_rst_n) (lat_valid_r || skew_valid_r) |-> (smp_bank_r == $past(
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) (lat_valid_r || skew_valid_r) |-> (smp_bank_r == $past(
         active_bank_r
     ));
   endproperty
@@ -500,7 +500,7 @@ module lh_hist #(
 
   // The bank swaps only while idle. Reset may also clear the bank, seen in the first cycle after it.
   property p_swap_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) $past(
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
         i_rst_n
     ) && (active_bank_r != $past(
         active_bank_r
@@ -514,7 +514,7 @@ module lh_hist #(
 
   // A pending snapshot starts in the next idle cycle
   property p_pending_only_busy;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && pending_r && (state_r == ST_IDLE) |=> (state_r == ST_DRAIN) && !pending_r;
   endproperty
   a_pending_only_busy :
@@ -522,7 +522,7 @@ module lh_hist #(
   else $error("lh_hist: pending snapshot not started");
 
   property p_state_legal;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
       state_r inside {ST_IDLE, ST_DRAIN, ST_HDR, ST_LAT, ST_SKEW, ST_LAST};
   endproperty
   a_state_legal :

@@ -216,7 +216,7 @@ module lh_hist_array #(
 
   // A clear never meets a write to the same bank
   property p_clear_not_written;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
       (i_dump_clear || i_total_clear) |-> !(read_valid_r && (read_bank_r == i_dump_bank));
   endproperty
   a_clear_not_written :
@@ -225,7 +225,7 @@ module lh_hist_array #(
 
   // A forwarded read always follows a write of the same bin
   property p_forward_follows_write;
-    @(posedge i_clk) disable iff (!i_rst_n) read_fwd_r |-> $past(
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) read_fwd_r |-> $past(
         read_valid_r
     ) && (read_bin_r == $past(
         read_bin_r
@@ -239,7 +239,7 @@ module lh_hist_array #(
 
   // Bins map only from a known value
   property p_bin_known;
-    @(posedge i_clk) disable iff (!i_rst_n) bin_valid_r |-> !$isunknown(
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) bin_valid_r |-> !$isunknown(
         {bin_bank_r, bin_r}
     );
   endproperty

@@ -558,30 +558,30 @@ module lh_ab_match
   assign expect_entry = (wr_r.en && wr_r.idx == s2_idx_r) ? wr_r.entry : shadow_entry[s2_idx_r];
 
   a_fwd_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> cur_state == expect_state);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) s2_valid_r |-> cur_state == expect_state);
 
   a_fwd_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       s2_valid_r && cur_state != SLOT_EMPTY |-> cur_entry == expect_entry);
 
   // State encoding
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> cur_state != 2'b11);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) s2_valid_r |-> cur_state != 2'b11);
 
   // A lookup either installs its message or reports it in a record, never both or neither
   a_msg_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       is_lookup |-> (do_install || do_evict) != (do_pair || do_late || do_dup));
 
   // A pending entry leaves the table exactly when a record reports it
   a_entry_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       s2_valid_r && cur_state == SLOT_PENDING |->
       (do_pair || do_evict || do_retire) == (req_nxt.kind == RK_PAIR || req_nxt.kind == RK_SOLO_ENTRY));
 
   // At most one outcome per operation
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(
       {do_install, do_evict, do_pair, do_dup, do_late, do_retire}
   ));
 
@@ -591,11 +591,11 @@ module lh_ab_match
 
   // Pending count never exceeds the table
   a_pending_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PENDING_W'(WINDOW));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) pending_r <= PENDING_W'(WINDOW));
 
   // The scrubber never issues with the record path at or above the gate
   a_scrub_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       scrub_go |-> int'(i_rec_level) + int'(rec_inflight) + int'(s1_valid_r) + int'(s2_valid_r) < SCRUB_GATE);
 
   // Age rule: a visit of cycle c ages its entry on i_elapsed and the clamped AGE_OUT_NS of cycle c, at
@@ -614,15 +614,15 @@ module lh_ab_match
   assign check_age_ns = check_age_ns_r[1] > 32'd2_097_151 ? 32'd2_097_151 : check_age_ns_r[1];
 
   a_age_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       is_scrub && cur_state == SLOT_PENDING |-> cur_aged == (32'(check_visit_age) > check_age_ns >> SLOT_LO));
 
   a_retire_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       is_scrub && cur_state == SLOT_PENDING |-> do_retire == (cur_aged || !in_window));
 
   a_install_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       do_install || do_evict |-> wr_nxt.entry.installed == check_slot_r[0]);
 
   // Exactness rule of a table stamp, on the bus and elapsed copies of the write stage: the same epoch,
@@ -690,12 +690,12 @@ module lh_ab_match
 
   // A one-sided record of an incoming message is always exact, one of an entry by the rule
   a_exact_solo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_rec_valid && check_kind_r[3] != RK_PAIR |-> o_rec[16+RF_STAMP_VALID] == check_solo_stamp_r[3]);
 
   // A pair keeps A's own stamp valid, and its skew needs both stamps exact in one epoch
   a_exact_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_rec_valid && check_kind_r[3] == RK_PAIR |->
       o_rec[16+RF_STAMP_VALID] == check_pair_stamp_r[3] &&
       o_rec[16+RF_SKEW_VALID] == check_pair_skew_r[3]);

@@ -433,7 +433,7 @@ module lh_match_record
 
   // The skew with the split subns equals the plain difference of the stamps
   a_skew_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skew_valid_out && !skew_err |->
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) skew_valid_out && !skew_err |->
       skew_ival == ival_t'(ts_units(
       second.stamp
   ) - ts_units(
@@ -442,22 +442,22 @@ module lh_match_record
 
   // The subtractor keeps pace with the record pipeline
   a_skew_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       skew_valid_out == (valid_r[SKEW_DELAY] && kind_r[SKEW_DELAY] == RK_PAIR));
 
   // Only pair and one-sided records leave the matcher
   a_rec_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_rec_valid |-> o_rec[3:0] == REC_PAIR || o_rec[3:0] == REC_SOLO);
 
   // One-sided records carry a reason, pairs none
   a_rec_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_rec_valid |-> (o_rec[3:0] == REC_PAIR) == (o_rec[15:12] == REASON_NONE));
 
   // Samples only with records
   a_smp_with_rec :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_smp_valid |-> o_rec_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_smp_valid |-> o_rec_valid);
 `endif
 
 endmodule

@@ -88,20 +88,20 @@ module lh_match_table
 `ifndef SYNTHESIS
   // State encoding
   a_wr_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr.en |-> i_wr.state != 2'b11);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_wr.en |-> i_wr.state != 2'b11);
 
   // The SRAM copy of the write matches the one we forward
   a_wr_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_wr_ram.en == i_wr.en && (!i_wr.en || i_wr_ram.idx == i_wr.idx && i_wr_ram.entry == i_wr.entry));
 
   // A flush leaves every slot empty
   a_flush_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> state_r == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_flush |=> state_r == '0);
 
   // The previous write has reached the state flops
   a_prev_committed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       wr_prev_r.en |-> state_r[wr_prev_r.idx] == wr_prev_r.state);
 `endif
 

@@ -349,16 +349,16 @@ module lh_pps
 `ifndef SYNTHESIS
   // A started pulse runs down its width and then drops
   a_pulse_runs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && pps_r && remain_r != '0 && !start |=> pps_r && remain_r == $past(
       remain_r
   ) - 1'b1);
   a_pulse_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pps_r && remain_r == '0 |=> !pps_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) pps_r && remain_r == '0 |=> !pps_r);
 
   // The pulse rises only from a claim
   a_rise_from_claim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pps_r ##1 pps_r |-> $past(claim, 2));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !pps_r ##1 pps_r |-> $past(claim, 2));
 
   // The stamp plus the delay is the bus copy it was taken from, unless it was held at zero
   ts_t chk_copy_1_r;
@@ -378,7 +378,7 @@ module lh_pps
   endfunction
 
   a_stamp_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_valid_r && ($past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) cap_valid_r && ($past(
       i_rst_n, 3
   )) |-> (cap_time_r == '0 && ts_units(
       chk_copy_2_r
@@ -390,7 +390,7 @@ module lh_pps
 
   // The first capture stage has no reset, so a stamp is checked only with its valid
   a_stamp_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_valid_r |-> cap_time_r.ns < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) cap_valid_r |-> cap_time_r.ns < NS_PER_SEC);
 `endif
 
 endmodule

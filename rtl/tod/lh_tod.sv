@@ -550,18 +550,18 @@ module lh_tod
 `ifndef SYNTHESIS
   // Time never goes backward except on a commanded step or set, or where the seconds wrap at 2^48
   a_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && !o_tod.stepped && !(o_tod.sec_edge && o_tod.now.sec == '0) |-> o_tod.now >= $past(
       o_tod.now
   ));
 
   a_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tod.now.ns < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_tod.now.ns < NS_PER_SEC);
 
   // A counted rollover moves the seconds by exactly one
   a_sec_edge :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && o_tod.sec_edge |-> o_tod.now.sec == $past(
       o_tod.now.sec
@@ -569,7 +569,7 @@ module lh_tod
 
   // The epoch moves only with stepped
   a_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) && o_tod.epoch != $past(
       o_tod.epoch
@@ -580,12 +580,12 @@ module lh_tod
   assign slew_step_seen = slew_neg_r ? ~slew_term_r : slew_term_r;
 
   a_slew_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       ADDEND_W'(slew_step_seen) <= (addend_d1_r >> SLEW_LIMIT_SHIFT));
 
   // The registered lesser of rate and limit matches the rate of the cycle before and the limit in use
   a_rate_choice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n
   ) |-> step_amount_r == (($past(
       i_cfg.slew_rate
@@ -595,12 +595,12 @@ module lh_tod
 
   // utc_sec follows the bus seconds less the offset in force
   a_utc_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       utc_sec_r == o_tod.now.sec - SEC_W'(utc_off_r));
 
   // The elapsed count is marked in the cycle the bus shows a new epoch
   a_elapsed_mark :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tod.stepped |->
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_tod.stepped |->
       o_elapsed.mark_valid && o_elapsed.mark == o_elapsed.count);
 `endif
 

@@ -188,17 +188,17 @@ module lh_tod_counter
 `ifndef SYNTHESIS
   // Lanes stay normalized
   a_acc_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_ns_r < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) acc_ns_r < NS_PER_SEC);
 
   a_pub_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pub_ns_r < NS_PER_SEC && pub_ns_d1_r < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) pub_ns_r < NS_PER_SEC && pub_ns_d1_r < NS_PER_SEC);
 
   a_off_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) off_ns_d1_r < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) off_ns_d1_r < NS_PER_SEC);
 
   // The copies with 10^9 taken off follow the registers they stand for
   a_less_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       add_ns_less_r == NS_DIFF_W'(add_ns_r) - NS_PER_SEC_WIDE &&
       off_ns_less_d1_r == NS_DIFF_W'(off_ns_d1_r) - NS_PER_SEC_WIDE);
 `endif

@@ -82,26 +82,27 @@ module lh_tod_elapsed
   // Every cycle the count moves by the whole ns of the addend four cycles before, or one more for the
   // fraction's carry. The subtract wraps with the count at 2^64.
   a_count_advance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r[4] |->
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) run_r[4] |->
       (o_elapsed.count - $past(o_elapsed.count)) == ELAPSED_W'($past(i_addend[ADDEND_W-1:FRAC_W], 4)) ||
       (o_elapsed.count - $past(o_elapsed.count)) == ELAPSED_W'($past(i_addend[ADDEND_W-1:FRAC_W], 4)) + 1'b1);
 
   // Forward only, except through the wrap at 2^64
   a_count_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r[0] && !(&$past(o_elapsed.count[ELAPSED_W-1-:8]))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+      run_r[0] && !(&$past(o_elapsed.count[ELAPSED_W-1-:8]))
       |-> o_elapsed.count >= $past(o_elapsed.count));
 
   // The mark is the published count of the show cycle, and holds until the next one
   a_mark_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r[0] && $past(i_show) |->
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) run_r[0] && $past(i_show) |->
       o_elapsed.mark_valid && o_elapsed.mark == o_elapsed.count);
 
   a_mark_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r[0] && !$past(i_show) |->
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) run_r[0] && !$past(i_show) |->
       o_elapsed.mark_valid == $past(o_elapsed.mark_valid) && o_elapsed.mark == $past(o_elapsed.mark));
 
   a_mark_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_elapsed.mark_valid |-> o_elapsed.mark == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !o_elapsed.mark_valid |-> o_elapsed.mark == '0);
 `endif
 
 endmodule

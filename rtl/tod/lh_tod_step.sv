@@ -323,17 +323,17 @@ module lh_tod_step
 `ifndef SYNTHESIS
   // Offset stays normalized
   a_off_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) off_ns_r < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) off_ns_r < NS_PER_SEC);
 
   // One command in the pipeline at a time
   a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cap_valid_r && chk_valid_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(cap_valid_r && chk_valid_r));
 
   // A servo step never displaces a register command, and its pulse comes with the count
   a_servo_yields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_cmd && !busy |=> !cap_srv_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) reg_cmd && !busy |=> !cap_srv_r);
   a_servo_taken_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_servo_taken_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) evt_servo_taken_r |-> $past(
       o_apply_step
   ) && cnt_step_r == $past(
       cnt_step_r
@@ -341,7 +341,7 @@ module lh_tod_step
 
   // A set applies only with a valid ns field
   a_set_ns_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_set |-> cap_ns_r < NS_PER_SEC);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_apply_set |-> cap_ns_r < NS_PER_SEC);
 
   // Plain sums for the checks below
   function automatic logic [SEC_W+NS_W+SUBNS_W-1:0] plain_offset(
@@ -376,13 +376,13 @@ module lh_tod_step
 
   // The split sums agree with plain ones
   a_new_offset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_step |-> {
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_apply_step |-> {
     new_sec, new_ns, chk_subns_r
   } == plain_offset(
       off_sec_r, off_ns_r, off_subns_r, cap_sec_r, cap_ns_r, cap_subns_r
   ));
   a_refuse_sign :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_valid_r && !chk_set_r && !chk_ns_bad_r
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) chk_valid_r && !chk_set_r && !chk_ns_bad_r
       |-> ref_negative == plain_negative(
       ref_r, cap_sec_r, cap_ns_r, cap_subns_r
   ));

@@ -82,23 +82,23 @@ module lh_lane_route
 
   // A lane is taken only from its own head and by its own feed
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_msg_ready & ~i_msg_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_msg_ready & ~i_msg_valid) == '0);
   a_grant_feed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[0] & grant[N_FEEDS-1]) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (grant[0] & grant[N_FEEDS-1]) == '0);
 
   for (genvar feed = 0; feed < N_FEEDS; feed++) begin : g_check
     // Output handshake, which reset empties
     a_out_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         i_rst_n && out_valid_r[feed] && !i_msg_ready[feed] |=> out_valid_r[feed] && $stable(
         out_msg_r[feed]
     ));
     a_out_feed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
         out_valid_r[feed] |-> out_msg_r[feed].feed == 1'(feed));
     // At most one lane per feed per cycle
     a_take_one :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_msg_ready & request[feed]));
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(o_msg_ready & request[feed]));
     // A waiting head is served before any other lane of its feed is served twice
     for (genvar lane = 0; lane < N_FEED_PORTS; lane++) begin : g_fair
       logic [LANE_IDX_W:0] passed_r;
@@ -112,7 +112,7 @@ module lh_lane_route
       end
 
       a_fair :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
           passed_r < (LANE_IDX_W + 1)'(N_FEED_PORTS));
     end
   end

@@ -424,23 +424,23 @@ module lh_msg_stamp
 
   // Event handshake: held until taken, unless reset comes first
   a_evt_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && i_evt_valid && !o_evt_ready |=> i_evt_valid && $stable(
       i_evt
   ));
 
   // Fixed stamp latency, one stamp per event
   a_stamp_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       accept ##1 i_rst_n [* (STAMP_LATENCY - 1)] |=> o_stamp_valid);
   a_stamp_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n, STAMP_LATENCY
   ) && o_stamp_valid |-> $past(
       accept, STAMP_LATENCY
   ));
   a_stamp_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stamp_valid |-> o_stamp.tag == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_stamp_valid |-> o_stamp.tag == $past(
       i_evt.tag, STAMP_LATENCY
   ) && o_stamp.seq == $past(
       i_evt.seq, STAMP_LATENCY
@@ -454,13 +454,13 @@ module lh_msg_stamp
 
   // The subns formed beside the adder is the stamp's
   a_stamp_subns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stamp_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) stamp_valid |-> $past(
       add_stamp_subns_r
   ) == stamp_time.subns);
 
   // The latency with the split subns equals the plain difference
   a_latency_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lat_done && !lat_err |->
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) lat_done && !lat_err |->
       lat_interval == ival_t'($past(
       ts_units(add_info_2_r.side.decision), 2
   ) - $past(
@@ -469,30 +469,30 @@ module lh_msg_stamp
 
   // A good entry gives an in-range sum
   a_good_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       stamp_valid && !o_stamp.flags.sof_bad && !o_stamp.flags.stale |-> !stamp_err);
 
   // Reservation covers the FIFO and the pipeline
   a_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r == fifo_level + in_flight);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) used_r == fifo_level + in_flight);
   a_reserve_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= FIFO_FULL);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) used_r <= FIFO_FULL);
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lat_done |-> fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) lat_done |-> fifo_ready);
 
   // Message handshake, which reset empties
   a_msg_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       i_rst_n && o_msg_valid && !i_msg_ready |=> o_msg_valid && $stable(
       o_msg
   ));
 
   // Flag encoding
   a_flags_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       o_stamp_valid && o_stamp.flags.stale |-> !o_stamp.flags.sof_bad && !o_stamp.flags.epoch_cross);
   a_lat_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       lat_done && lat_valid |-> push_msg.flags == '0);
 `endif
 

@@ -431,10 +431,10 @@ module lh_ts_rx
 
   // A reset inside the three cycles cancels the write, so the property asks for reset to stay high
   a_write_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       first_beat && i_rst_n ##1 i_rst_n [* 2] |=> sof_valid);
   a_write_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $past(
       i_rst_n, 3
   ) && sof_valid |-> $past(
       first_beat, 3
@@ -442,20 +442,20 @@ module lh_ts_rx
 
   // The adder's own subns sum is 0, so its carry was the registered one
   a_subns_carry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sof_valid |-> add_sum.subns == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) sof_valid |-> add_sum.subns == '0);
 
   // Tags count up from zero, one per frame
   a_tag_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_valid_r |-> cap_tag_r == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) cap_valid_r |-> cap_tag_r == $past(
       next_tag_r
   ));
   a_tag_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       cap_valid_r |-> next_tag_r == cap_tag_r + 1'b1);
 
   // The lane offset is under one second, so the adder only errs on a negative result
   a_lane_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
       cap_valid_r |-> (cap_interval_r < $signed(
       IVAL_PER_SEC
   )) && (cap_interval_r > -$signed(
@@ -464,7 +464,7 @@ module lh_ts_rx
 
   // Sideband and first beat are exclusive outcomes of one cycle
   a_sideband_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(no_sideband && stray_sideband));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(no_sideband && stray_sideband));
 `endif
 
 endmodule
