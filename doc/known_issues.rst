@@ -92,6 +92,16 @@ Peer delay:
 
 Other units:
 
+* A message event accepted in the first two cycles after a one-cycle reset takes its byte time from the stamper's
+  copy as it was before the reset, which at power-up is arbitrary, while after a longer reset it takes the reset
+  value. Such a stamp is always flagged ``sof_bad``, because no SOF can have been captured since the reset, but its
+  value differs from that after a longer reset.
+* ``a_addend_in_range`` in the servo checks nothing while ``ADDEND_MIN`` is above ``ADDEND_MAX``. The clamp then
+  writes one of the two bounds, which a scratch test saw but no committed test checks.
+* The one-cycle power-up tests of the top level and the pulse-per-second unit run first in their suites, so the
+  longer power-up resets of the other tests there no longer start from the random state.
+* The peer delay rules for ``enable`` low (the timer restarts and the sample-seen bit clears) and for a restart one
+  or two cycles before an outcome's counter moves are written from the RTL. No test drives these cases.
 * While the record writer's main FIFO holds 16 records or more, both scrubbers pause, also while the ring has no
   free buffer. Pending entries then wait, and their age-out takes effect only when the backlog has drained.
 * The matchers age entries on the elapsed count in 1.024 us slots and compare every wait below 4.19 ms exactly. An
