@@ -699,7 +699,7 @@ enable, refused steps, busy drops, and a reset while locked followed by a measur
 Directed cases place a bus step in each cycle around an update's commit cycle and in the cycle of a
 measurement, with and without an update in flight. Others send the counter's answers to a servo step after a
 restart and while ``enable`` is low, and take ``enable`` low while a step waits and in a step's commit cycle.
-Range cases move ``addend_min`` or ``addend_max`` to either side of the addend in use in each cycle from a to the
+Range cases move ``addend_min`` just above or ``addend_max`` just below the addend in use in each cycle from a to the
 cycle after an update's commit, in one step and with the two bounds six cycles apart.
 
 The peer-to-peer cases take their expected values from the bit-exact servo with the link sample rules of
