@@ -536,6 +536,29 @@ If another machine of the same kind took 1.44 times as much CPU, as one did on t
 would take about 78 minutes, under the 90-minute limit. No eight-core run of this commit was made. The six-core run
 spread 103.6 core-minutes over 22.8 minutes, so eight cores would not take longer.
 
+With the sign-off fixes (commit ``90f516c``, whose RTL and tests are those of ``48e3a76``), the same pair of runs
+passed every step, with 1,217 tests passed and none failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - wall
+     - CPU
+     - steps (wall, CPU)
+   * - 2
+     - 3,041 s (50.7 min)
+     - 5,963 s (99.4 core-min)
+     - test 3,022 s, 3,213 s; coverage 2,035 s, 2,026 s; mutants-ci 93 s, 92 s; formal-ci 613 s, 613 s
+   * - 6
+     - 1,297 s (21.6 min)
+     - 6,827 s (113.8 core-min)
+     - test 1,284 s, 3,442 s; coverage 895 s, 2,429 s; mutants-ci 130 s, 130 s; formal-ci 669 s, 814 s
+
+At 1.44 times the CPU the two-core run would take about 73 minutes. An eight-core run of commit ``48e3a76`` beside
+the synthesis, two layouts and the gate-level run took 1,247 s and 129.0 core-minutes, which the load beside it
+inflates.
+
 Layout
 ------
 
@@ -966,8 +989,8 @@ time with one core each::
    make -k -j2 PNR_JOBS=2 build/pnr/{lh_ts_tx,lh_servo,lh_ptp_engine,lh_ptp_parse,lh_csr}/unit.done
 
 followed by ``syn/pnr_table.py`` over the five. The engine was laid out again once more after the responder's
-correction add was split, and the table gives that run. The RTL of the other four has not changed since their
-runs. All five meet every check, and every routed netlist was proved equal to its RTL. The other 13 layouts of the
+correction add was split, and the table gives that run. The servo has changed since (Sign-off of the current RTL
+below). All five meet every check, and every routed netlist was proved equal to its RTL. The other 13 layouts of the
 release were not run again, because their RTL did not change.
 
 .. list-table::
@@ -1047,9 +1070,9 @@ runs from ``i_dreq_busy`` to ``o_dreq_req``, a port-to-port path of the Delay_Re
 33.20 ps and the largest hold time 28.35 ps, still within the 32 ps and 29 ps that the constraint file's minimum
 delays assume.
 
-The whole design synthesizes to 460,983 cells (117,820 registers, 128,733 um2) with no negative slack, and the
-synthesis tool's layout estimate meets the clock by 120 ps (``make synth`` with ``SYNTH_THREADS=2``). Every unit
-keeps at least 249.3 ps, the PTP engine 325.2 ps. Before the responder's correction add was split, the engine kept
+With the peer delay mechanism the whole design synthesized to 460,983 cells (117,820 registers, 128,733 um2) with
+no negative slack, and the synthesis tool's layout estimate met the clock by 120 ps (``make synth`` with
+``SYNTH_THREADS=2``). Every unit kept at least 249.3 ps, the PTP engine 325.2 ps. Before the responder's correction add was split, the engine kept
 only 137.5 ps, on the upper half of that add, under the 150 ps early warning.
 
 The record writer whole
@@ -1104,6 +1127,65 @@ margin on their routed wires here. The worst hold path at BC runs from the intak
 The clock reaches the registers at 132.5 to 214.3 ps (WC) and 81.7 to 126.1 ps (BC), and the smallest clock-to-Q
 (33.3 ps, BC) and the largest hold time (25.7 ps, WC) lie within the 32 ps and 29 ps that the constraint file's
 minimum delays assume.
+
+Sign-off of the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the figures above, the servo gained a register that holds its clamp range through an update, the record
+writer gained size parameters, and the concurrent assertions of every unit changed. Synthesis reads no assertion,
+and the record writer's parameters give the same netlist at their defaults (``lh_rec_dma``, ``lh_rec_dma_intake``,
+``lh_rec_dma_cpl`` and ``lh_rec_dma_burst`` synthesized by the layout's synthesis step at full size before and
+after gave the same netlists), so of the unit layouts only the servo's netlist changed. On commit ``48e3a76`` the
+servo and the whole record writer were laid out again, two at a time with two cores each, and ``make synth`` and
+``make gls`` were run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - utilization (%)
+     - setup WC (ps)
+     - hold BC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - unrouted
+     - DRC
+     - equivalent
+   * - ``lh_servo``
+     - 19,281
+     - 2,499
+     - 48.0
+     - 498.0
+     - 18.0
+     - 1,147.1
+     - 35.6
+     - 0
+     - 0
+     - yes
+   * - ``lh_rec_dma``
+     - 43,634
+     - 6,593
+     - 44.0
+     - 410.0
+     - 14.5
+     - 480.7
+     - 26.3
+     - 0
+     - 0
+     - yes
+
+The whole record writer gave the same figures as in its section above. The servo's worst setup path at WC still
+runs from ``i_restart`` to a counter, and its clock-to-Q (33.8 ps at BC) and hold time (27.5 ps at WC) lie within
+the constraint file's 32 ps and 29 ps. The other 17 layouts were not run again.
+
+The whole design synthesizes to 462,033 cells (117,900 registers, 128,846 um2) with no negative slack, and the
+synthesis tool's layout estimate meets the clock by 54 ps (``make synth`` with ``SYNTH_THREADS=4``). The PTP
+parser keeps 98.5 ps, on the window byte enables from ``held_data_r``, which is under the 150 ps early warning, so
+the target warns of it. Every other unit keeps at least 218.4 ps (the PTP engine). The parser's logic has not changed
+since its layout, which keeps 1,213.3 ps at WC. ``make gls`` passed its three tests on the synthesized netlist from
+X in 461 s of CPU.
 
 The matcher
 ~~~~~~~~~~~

@@ -41,10 +41,10 @@ Checks not run
 * CI runs ``top`` and ``rec_long`` at seed 1 and ``stress`` at seeds 1 and 2, fewer seeds than ``make test``, and
   leaves ten proof tasks to ``make formal``, to keep its length within its limits. The release commit ran every
   seed and every task.
-* CI held to two cores took 53.8 minutes (104.4 core-minutes) on the commit that the README names for the peer
-  delay figures, and 22.8 minutes on six cores beside it (the build page). The same run took 1.44 times as much CPU
-  on another machine of the same kind on the release commit, which would make about 78 minutes of the 90 allowed
-  on two cores. No eight-core run of that commit was made.
+* CI held to two cores took 50.7 minutes (99.4 core-minutes) on the commit that the README names for the sign-off
+  fixes, and 21.6 minutes on six cores beside it (the build page). The same run took 1.44 times as much CPU on
+  another machine of the same kind on the release commit, which would make about 73 minutes of the 90 allowed on
+  two cores. No eight-core run of that commit was made alone on the machine.
 * With cocotb attached, the simulator never leaves its event-driven form, which costs about 0.2 ms a cycle on the
   whole design, while its compiled forms run the same harness without cocotb about 40 times faster. It hands a run
   over to a compiled form only while no library loaded beside the run has made a system call that it cannot
