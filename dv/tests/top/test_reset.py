@@ -286,20 +286,23 @@ async def reset_mid_traffic(dut, one_cycle):
         assert await env.csr.read("LH_PPS_CNT_EVENTS") == 0
 
 
-async def first_cycle_access(env, first):
-    """A read of IRQ_ENABLE and a write of SCRATCH presented in cycle `first`, driven on the register port's pins:
-    both are taken in the next cycle, the read answers the reset value in first + 4 and the write in first + 3."""
-    dut = env.dut
-    assert env.cycle() == first
-    dut.csr_araddr.value = R.LH_GLOBAL_IRQ_ENABLE
+def present_access(dut, read_addr, write_addr, data):
+    """A read and a write driven on the register port's pins, held until taken."""
+    dut.csr_araddr.value = read_addr
     dut.csr_arvalid.value = 1
     dut.csr_rready.value = 1
-    dut.csr_awaddr.value = R.LH_GLOBAL_SCRATCH
+    dut.csr_awaddr.value = write_addr
     dut.csr_awvalid.value = 1
-    dut.csr_wdata.value = 0x600D_F00D
+    dut.csr_wdata.value = data
     dut.csr_wstrb.value = 0xF
     dut.csr_wvalid.value = 1
     dut.csr_bready.value = 1
+
+
+async def check_first_cycle_access(env, first):
+    """The access of present_access, held in cycle `first` after a reset: both are taken in the next cycle, the
+    read answers the reset value 0 in first + 4 and the write in first + 3."""
+    dut = env.dut
     seen = {"ar": None, "aw": None, "w": None, "r": None, "b": None, "rdata": None}
     for _ in range(12):
         await RisingEdge(dut.clk)
@@ -319,6 +322,13 @@ async def first_cycle_access(env, first):
     assert seen["ar"] == first + 1 and seen["aw"] == first + 1 and seen["w"] == first + 1, seen
     assert seen["r"] == first + 4 and seen["rdata"] == 0, seen
     assert seen["b"] == first + 3, seen
+
+
+async def first_cycle_access(env, first):
+    """A read of IRQ_ENABLE and a write of SCRATCH presented in cycle `first`, the first cycle after a reset."""
+    assert env.cycle() == first
+    present_access(env.dut, R.LH_GLOBAL_IRQ_ENABLE, R.LH_GLOBAL_SCRATCH, 0x600D_F00D)
+    await check_first_cycle_access(env, first)
     assert await env.csr.read("LH_GLOBAL_SCRATCH") == 0x600D_F00D
 
 
@@ -428,43 +438,13 @@ async def test_reset_first_cycle_access(dut):
     await ClockCycles(dut.clk, 3)
     # held through the reset: an event, a read of SCRATCH and a write of IRQ_ENABLE
     env.handler.inject(0, 5, 0x4242, 120)
-    dut.csr_araddr.value = R.LH_GLOBAL_SCRATCH
-    dut.csr_arvalid.value = 1
-    dut.csr_rready.value = 1
-    dut.csr_awaddr.value = R.LH_GLOBAL_IRQ_ENABLE
-    dut.csr_awvalid.value = 1
-    dut.csr_wdata.value = 0x3
-    dut.csr_wstrb.value = 0xF
-    dut.csr_wvalid.value = 1
-    dut.csr_bready.value = 1
+    present_access(dut, R.LH_GLOBAL_SCRATCH, R.LH_GLOBAL_IRQ_ENABLE, 0x3)
     first = await reset_task
     # a one-beat frame whose first beat is in the first cycle after reset
     await env.runt_burst(1, 1, lane=4, now=True)
-    seen = {"ar": None, "aw": None, "w": None, "r": None, "b": None, "rdata": None}
-    for _ in range(12):
-        await RisingEdge(dut.clk)
-        cycle = env.cycle() - 1
-        if sample(dut.csr_arvalid) and sample(dut.csr_arready):
-            seen["ar"] = cycle
-            dut.csr_arvalid.value = 0
-        if sample(dut.csr_awvalid) and sample(dut.csr_awready):
-            seen["aw"] = cycle
-            dut.csr_awvalid.value = 0
-        if sample(dut.csr_wvalid) and sample(dut.csr_wready):
-            seen["w"] = cycle
-            dut.csr_wvalid.value = 0
-        if sample(dut.csr_rvalid) and seen["r"] is None:
-            seen["r"] = cycle
-            seen["rdata"] = sample(dut.csr_rdata)
-        if sample(dut.csr_bvalid) and seen["b"] is None:
-            seen["b"] = cycle
-    env.csr.master.read_if.r_channel.clear()
-    env.csr.master.write_if.b_channel.clear()
-    env.events_in_reset = False
     # the register port takes them one cycle after the first cycle, as specified
-    assert seen["ar"] == first + 1 and seen["aw"] == first + 1 and seen["w"] == first + 1, seen
-    assert seen["r"] == first + 4 and seen["rdata"] == 0, seen
-    assert seen["b"] == first + 3, seen
+    await check_first_cycle_access(env, first)
+    env.events_in_reset = False
     assert await env.csr.read("LH_GLOBAL_IRQ_ENABLE") == 3
     # the event held through the reset is taken in the first cycle and stamped SOF bad
     held = env.handler.accepted[0][-1]
