@@ -96,14 +96,9 @@ class PpsEnv:
         dut.bus_sec_edge.value = bus.sec_edge
         dut.bus_stepped.value = bus.stepped
 
-    async def reset(self, cycles=3, restart_bus=False, at_rising_edge=False, bus_in_reset=False):
-        """With at_rising_edge the reset changes just after rising edges, as a synchronizer flop drives it. With
-        bus_in_reset the bus runs on through the reset cycles, as the counter's output does until the reset edge
-        reaches it, instead of reading zero."""
+    def drive_reset_inputs(self):
+        """i_rst_n low, the register port idle, the pin and the lock input held."""
         dut = self.dut
-        edge = RisingEdge if at_rising_edge else FallingEdge
-        if at_rising_edge:
-            await RisingEdge(dut.clk)
         dut.rst_n.value = 0
         dut.wr_en.value = 0
         dut.rd_en.value = 0
@@ -113,6 +108,16 @@ class PpsEnv:
         dut.rd_addr.value = 0
         dut.ext_event.value = self.pin
         dut.locked.value = self.locked
+
+    async def reset(self, cycles=3, restart_bus=False, at_rising_edge=False, bus_in_reset=False):
+        """With at_rising_edge the reset changes just after rising edges, as a synchronizer flop drives it. With
+        bus_in_reset the bus runs on through the reset cycles, as the counter's output does until the reset edge
+        reaches it, instead of reading zero."""
+        dut = self.dut
+        edge = RisingEdge if at_rising_edge else FallingEdge
+        if at_rising_edge:
+            await RisingEdge(dut.clk)
+        self.drive_reset_inputs()
         running = self.gen
         if restart_bus:
             self.gen = BusGen(hold=4)

@@ -28,15 +28,7 @@ async def test_one_cycle_power_up_reset(dut):
 
     # Idle inputs and reset before the first edge
     env = PpsEnv(dut)
-    dut.rst_n.value = 0
-    dut.wr_en.value = 0
-    dut.wr_addr.value = 0
-    dut.wr_data.value = 0
-    dut.wr_strb.value = 0
-    dut.rd_en.value = 0
-    dut.rd_addr.value = 0
-    dut.ext_event.value = 0
-    dut.locked.value = 0
+    env.drive_reset_inputs()
     dut.addend.value = ADDEND_NOMINAL
     env.drive_bus(Bus())
     await RisingEdge(dut.clk)
