@@ -27,7 +27,6 @@ class Log:
         self.notes = []
         self.estimate = None
         self.limit = None
-        self.closed = False
         self.endpoints = []
         self.errors = []
 
@@ -50,7 +49,6 @@ def read_log(path):
             if in_list:
                 if line == LIST_END:
                     in_list = False
-                    log.closed = True
                     continue
                 match = ENDPOINT.match(line)
                 if match:
@@ -139,7 +137,7 @@ def unit_table(log):
     return units
 
 
-def print_table(log, margin):
+def print_table(log, units, margin):
     for note in log.notes:
         print(note)
     summary = log.summary
@@ -148,7 +146,7 @@ def print_table(log, margin):
     if log.estimate:
         print(f"layout estimate: {log.estimate[1]:+d} ps at the clock of {log.estimate[0]} ps")
     print(f"{'unit':<28} {'worst slack ps':>14} {'endpoints':>9} {'violating':>9}  {'check':<12} worst endpoint (from)")
-    for unit, entry in sorted(unit_table(log).items(), key=lambda item: item[1]["worst"]):
+    for unit, entry in sorted(units.items(), key=lambda item: item[1]["worst"]):
         state = "negative" if entry["worst"] < 0 else "under margin" if entry["worst"] < margin else "met"
         print(f"{unit:<28} {entry['worst']:>14.1f} {entry['count']:>9} {entry['violating']:>9}  {state:<12} "
               f"{entry['endpoint']} ({entry['start']})")
@@ -165,7 +163,8 @@ def main():
     except OSError as error:
         print(f"FAIL: cannot read the synthesis log: {error}")
         return 1
-    print_table(log, args.margin)
+    units = unit_table(log)
+    print_table(log, units, args.margin)
     failures = check(log)
     for failure in failures:
         print(f"FAIL: {failure}")
@@ -173,10 +172,10 @@ def main():
         return 1
 
     # The margin is a figure to read, because a unit's slack moves between runs in which its text did not change
-    under = [(unit, entry["worst"]) for unit, entry in unit_table(log).items() if entry["worst"] < args.margin]
+    under = [(unit, entry["worst"]) for unit, entry in units.items() if entry["worst"] < args.margin]
     for unit, worst in sorted(under, key=lambda item: item[1]):
         print(f"WARNING: {unit} keeps {worst:.1f} ps, under the {args.margin:g} ps margin")
-    least = min(entry["worst"] for entry in unit_table(log).values())
+    least = min(entry["worst"] for entry in units.values())
     print(f"PASS: no negative setup slack, every unit keeps at least {least:.1f} ps ({len(under)} under the "
           f"{args.margin:g} ps margin), and the layout estimate meets the clock by {log.estimate[1]} ps")
     return 0
