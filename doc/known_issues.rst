@@ -92,10 +92,11 @@ Peer delay:
 
 Other units:
 
-* A message event accepted in the first two cycles after a one-cycle reset takes its byte time from the stamper's
-  copy as it was before the reset, which at power-up is arbitrary, while after a longer reset it takes the reset
-  value. Such a stamp is always flagged ``sof_bad``, because no SOF can have been captured since the reset, but its
-  value differs from that after a longer reset.
+* A message event accepted in cycle *a* takes the byte time of cycle *a* - 2 (stamper section), so one accepted in
+  the first two cycles after a one-cycle reset, or in the first cycle after a two-cycle reset, takes the byte time
+  from before the reset, which at power-up is arbitrary. Such a stamp is always flagged ``sof_bad``, because no SOF
+  can have been captured since the reset, but its value differs from that of the same event after a reset of three
+  cycles or more, which takes the reset value.
 * ``a_addend_in_range`` in the servo checks nothing while ``ADDEND_MIN`` is above ``ADDEND_MAX``. The clamp then
   writes one of the two bounds, which a scratch test saw but no committed test checks.
 * The one-cycle power-up tests of the top level and the pulse-per-second unit run first in their suites, so the

@@ -938,7 +938,8 @@ class Env:
         self.tod.reset(cycle)
         self.mirror.reset()
         # The register keeps its value through the first reset cycle, and an event takes the byte time of two
-        # cycles before its acceptance, so events in the first two cycles after reset still use the old value.
+        # cycles before its acceptance, so an event accepted up to two cycles after the first reset cycle uses the
+        # old value: in the first two cycles after a one-cycle reset, or the first after a two-cycle reset.
         self.byte_time_level.set(self.reset_windows[-1][0] + 1, BYTE_TIME_DEFAULT)
         self.rx_latency_level = [Levels(0) for _ in range(N_FEED_PORTS)]
         self.slew_rate = SLEW_RATE_RESET
