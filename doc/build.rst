@@ -559,6 +559,31 @@ At 1.44 times the CPU the two-core run would take about 73 minutes. An eight-cor
 the synthesis, two layouts and the gate-level run took 1,247 s and 129.0 core-minutes, which the load beside it
 inflates.
 
+Commit ``389fb26``, which changes only the known issues and a comment of the top-level model, runs the same tests.
+It was run alone on the machine in two clean clones, first on all eight cores and then held to two. Both passed
+every step, with 1,217 tests passed and none failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - wall
+     - CPU
+     - steps (wall, CPU)
+   * - 8
+     - 2,251 s (37.5 min)
+     - 15,517 s (258.6 core-min)
+     - test 2,219 s, 8,457 s; coverage 1,679 s, 5,186 s; mutants-ci 271 s, 273 s; formal-ci 1,009 s, 1,570 s
+   * - 2
+     - 5,433 s (90.6 min)
+     - 10,576 s (176.3 core-min)
+     - test 5,412 s, 5,929 s; coverage 3,598 s, 3,590 s; mutants-ci 160 s, 159 s; formal-ci 878 s, 877 s
+
+The two-core run took 1.77 times the CPU of the sign-off run above for the same tests, more than the 1.44 times
+seen on the release commit. It was over the 90-minute limit by 33 s, and the eight-core run was over the 30-minute
+limit by 7.5 minutes. ``make test-top SEEDS=1`` run alone after the eight-core run took 188 s of CPU, against
+318 s for the same run inside it, so on eight cores the runs slow one another as well.
+
 Layout
 ------
 

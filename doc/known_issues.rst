@@ -45,6 +45,9 @@ Checks not run
   fixes, and 21.6 minutes on six cores beside it (the build page). The same run took 1.44 times as much CPU on
   another machine of the same kind on the release commit, which would make about 73 minutes of the 90 allowed on
   two cores. No eight-core run of that commit was made alone on the machine.
+* On a later commit with the same tests, CI took 1.77 times that CPU: 90.6 minutes held to two cores (176.3
+  core-minutes), over the 90-minute limit, and 37.5 minutes alone on eight cores (258.6 core-minutes), over the
+  30-minute limit (the build page). CI was not shortened for it.
 * With cocotb attached, the simulator never leaves its event-driven form, which costs about 0.2 ms a cycle on the
   whole design, while its compiled forms run the same harness without cocotb about 40 times faster. It hands a run
   over to a compiled form only while no library loaded beside the run has made a system call that it cannot
